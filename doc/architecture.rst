@@ -1,0 +1,215 @@
+Pakokku-DBA architecture
+========================
+
+The scheduler plans frame N+2 during frame N. Reports from the framer update a
+backlog estimate per allocation in the allocation context. At the report cutoff
+the run starts: the reports accepted before the cutoff are applied, then pk_dba
+sweeps the allocations three times and hands every allocation's total grant to
+pk_plan, which merges the grants of each ONU into a burst, places the bursts and
+writes the map records and the resolved strobe times into the frame ring of
+pk_map. pk_map sends the map to the framer, and pk_brx later reads the bursts of
+each delivered frame back from the ring and fires the receiver strobes on their
+words.
+
+.. code-block:: text
+
+   frame strobe --> pk_tbase --(time, cutoff, deadline)--> every unit
+
+   reports --> pk_rpt --ops--> pk_ctx <--read/write-- pk_dba --grants--> pk_plan
+                 |               ^                      ^                  |
+                 |               |                      | capacity         | records,
+               pk_csr (AXI, tables, flags)              +------------------+ bursts
+                 |                                                         v
+               pk_range (ONU state, grant enable, EqD updates) ------> pk_map --> map stream
+                                                                           |
+                                                                  ring --> pk_brx --> strobes
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - pk_csr
+     - AXI4-Lite slave, clock crossing, registers, flags, counters, interrupt,
+       shadow and active tables, commit check, swap and copy-back
+   * - pk_tbase
+     - word accumulator with lanes, frame and superframe counters, flywheel and
+       lock, cutoff and deadline pulses, time snapshot
+   * - pk_rpt
+     - report FIFO, validation, hold at the cutoff and drain before the run
+   * - pk_ctx
+     - allocation and ONU contexts, each with a read-modify-write pipeline
+   * - pk_dba
+     - the three passes, the share divider, credits and rotation
+   * - pk_plan
+     - free segments, burst merging, placement, strobe time resolution
+   * - pk_map
+     - frame ring, map serializer with CRC-32, deadline and abort
+   * - pk_brx
+     - read-ahead of the ring and the strobe queues
+   * - pk_range
+     - ONU state from the table modes, grant-enable vector, EqD update queue
+   * - pk_notice_off
+     - notice port sink while the notice queue is absent
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Wrapper
+     - Owner
+   * - SLA table, shadow and active
+     - 2 x 1,024 x 128
+     - pk_ram_1p
+     - pk_csr
+   * - ONU table, shadow and active
+     - 2 x 256 x 64
+     - pk_ram_1p
+     - pk_csr
+   * - allocation context
+     - 1,024 x 128
+     - pk_ram_1r1w
+     - pk_ctx
+   * - ONU context
+     - 256 x 64
+     - pk_ram_1r1w
+     - pk_ctx
+   * - DBA credits
+     - 1,024 x 64
+     - pk_ram_1r1w
+     - pk_dba
+   * - report FIFO
+     - 512 x 64
+     - pk_fifo
+     - pk_rpt
+   * - frame ring records and bursts
+     - 4 x 1,024 x 64 and 4 x 512 x 64
+     - pk_ram_1r1w
+     - pk_map
+
+Unit interfaces
+---------------
+
+Every unit port is listed in its module header. The protocols between units are
+these.
+
+Time
+~~~~
+
+pk_tbase publishes in every cycle the frame number ``tb_frame``, the frame
+cycle ``tb_fcyc``, the frame number modulo 3 ``tb_mod3`` (a counter that steps
+with the frame number), and the words of the cycle: ``tb_l0_tag`` and
+``tb_l0_word`` always, ``tb_l1_tag`` and ``tb_l1_word`` when ``tb_l1_valid``.
+``tb_frame_start`` is high in the cycle holding word 0 (``tb_fcyc`` is 0 there,
+and ``tb_frame`` already holds the new number). ``tb_sf_start`` is high with
+``tb_frame_start`` when the new frame number is a multiple of 8. ``tb_cutoff``
+and ``tb_deadline`` are high in the cycle whose frame cycle equals CUTOFF and
+DEADLINE. ``tb_slip`` and ``tb_missing`` are one-cycle pulses. ``snap_req``
+from pk_csr stores ``tb_l0_word`` and ``tb_fcyc`` of that cycle into
+``tb_snap_word`` and ``tb_snap_fcyc``.
+
+Table read ports of pk_csr
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The active SLA and ONU tables each have one read port shared by several units.
+pk_dba has priority and is always served: the data comes on ``sla_rd_data``
+(``onu_rd_data``) with ``sla_rd_valid_dba`` (``onu_rd_valid_dba``) exactly 3
+cycles after ``dba_sla_rd_en`` (``dba_onu_rd_en``). pk_rpt (pk_range) raises
+its enable with an address and holds both until ``rpt_sla_rd_gnt``
+(``range_onu_rd_gnt``) is high in the same cycle. Its data comes 3 cycles after
+the granted cycle with its own valid. A grant is given only in a cycle where
+pk_dba does not read and copy-back is not using the port.
+
+Allocation context
+~~~~~~~~~~~~~~~~~~
+
+pk_rpt issues ops with ``ctx_op_valid``, ``ctx_op_addr``, ``ctx_op_code`` and
+``ctx_op_arg``; an op is taken when ``ctx_op_ready`` is high. The only op is
+``PK_OP_REPORT`` with ``arg[23:0]`` the occupancy, ``arg[26:24]`` the report's
+frame tag and ``arg[47:32]`` the low 16 bits of the frame number. The modify
+function sets the estimate and the last report frame as the specification
+gives. Ops on one entry in consecutive cycles see each other through
+forwarding. An op taken in cycle t has reached the RAM by cycle t + 8.
+
+pk_dba raises ``ctx_active`` for the whole run. While it is high pk_ctx takes no
+op from pk_rpt (``rpt_op_ready`` is low). ``dba_rd_en`` and ``dba_rd_addr``
+give the entry on ``dba_rd_data`` exactly 3 cycles later. ``dba_wr_en`` writes a
+whole entry. pk_dba never reads an entry that it has not yet written back, so
+there is no forwarding on its port. ``ctx_gap`` is high while pk_dba has no
+access in flight between passes; debug reads of the allocation context are
+served only while ``ctx_active`` is low or ``ctx_gap`` is high.
+
+ONU context
+~~~~~~~~~~~
+
+pk_range issues ``PK_OP_WRITE`` (``arg`` is the whole entry), ``PK_OP_SET_EQD``
+(``arg[21:0]``), ``PK_OP_SET_STATE`` (``arg[2:0]``) and ``PK_OP_READ`` with the
+same handshake. Each op returns the entry after its modify on ``onu_op_rdata``
+with ``onu_op_rvalid``, in op order.
+
+Debug reads
+~~~~~~~~~~~
+
+pk_csr raises ``dbg_req`` with ``dbg_sel`` (0 allocation context, 1 ONU
+context) and ``dbg_addr`` and holds them until pk_ctx answers with a one-cycle
+``dbg_ack`` and the entry on ``dbg_rdata``.
+
+Run start
+~~~~~~~~~
+
+pk_rpt marks the FIFO position at ``tb_cutoff``, applies every report before
+the mark, waits until the last op has reached the RAM and then pulses
+``rpt_drained``. That pulse starts pk_dba and pk_plan. Reports after the mark
+stay in the FIFO until ``dba_done``.
+
+Capacity and grants
+~~~~~~~~~~~~~~~~~~~
+
+After ``run_start`` pk_plan pulses ``cap_valid`` once with ``cap_free_words``
+(FREE), ``cap_obstacles`` (K) and ``cap_pinned`` (pinned grants). pk_dba starts
+pass 1 after it. In pass 3 pk_dba sends one beat per visited allocation:
+``gnt_valid`` with ``gnt_onu``, ``gnt_alloc``, ``gnt_words`` (the total, which
+can be 0), ``gnt_prof`` (the ONU's profile), ``gnt_first`` on the ONU's first
+visited allocation and ``gnt_last`` on its last. There is no backpressure.
+``dba_done`` pulses once after the last beat.
+
+Records and bursts
+~~~~~~~~~~~~~~~~~~
+
+pk_plan pulses ``map_open`` with ``map_tag`` and ``map_frame`` (frame T) when
+the run starts, then sends the records of the map in their final order without
+header and trailer on ``rec_valid`` and ``rec_data``, and one burst descriptor
+per burst, in time order, on ``burst_valid`` and ``burst_data``. ``map_close``
+pulses after the last record. There is no backpressure. EqD updates are pulled
+from pk_range with ``eqd_valid`` and ``eqd_ready`` right after ``map_open``,
+at most 8, and become the first records.
+
+Burst descriptor: ``[17:0]`` reset word, ``[35:18]`` lock open word,
+``[53:36]`` lock close word, each a two's complement word offset from word 0 of
+frame T, ``[55:54]`` profile, ``[63:56]`` ONU.
+
+Frame ring
+~~~~~~~~~~
+
+pk_map keeps four slots, slot ``T mod 4`` for frame T. ``slot_state`` has two
+bits per slot: 0 empty, 1 planned and not yet delivered, 2 delivered (strobes
+may fire), 3 dead (aborted or discarded by a slip). ``slot_tag`` has the frame
+tag and ``slot_bursts`` the burst count of each slot. A slot is freed when frame
+T + 2 begins. pk_brx reads burst descriptor ``ring_rd_index`` of slot
+``ring_rd_slot`` on ``ring_rd_data`` exactly 2 cycles after ``ring_rd_en``.
+``done_valid`` pulses once per map with ``done_tag`` and ``done_aborted``.
+
+ONU state
+~~~~~~~~~
+
+pk_range keeps ``onu_active`` (in service now, used by report validation) and
+``grant_en`` (``onu_active`` sampled at ``tb_cutoff``, stable for the run). At
+``cfg_swap`` it reads the ONU table entries whose bit in ``cfg_onu_changed`` is
+set and updates their state.

@@ -1,0 +1,1105 @@
+Pakokku-DBA interface specification
+===================================
+
+Pakokku-DBA is the upstream burst scheduler of one OLT port of a 25.6 Gb/s TDM
+PON. Every frame it turns buffer reports and the SLA tables into a grant map for
+the downstream framer, and it drives the burst receiver with strobes placed on
+exact words. This document gives everything that can be seen at the ports and
+registers of ``pk_top``. It is written so that the reference model and the tests
+can be built from it without reading the RTL. Where this document and the RTL
+disagree, this document decides which one is fixed.
+
+Parts of the block that are not built yet (the notice queue, the arrival monitor,
+the statistics, discovery and ranging windows) are specified here at the level
+of their formats and registers, and marked *not built*. Their ports exist and
+behave as stated for the current build.
+
+Ports
+-----
+
+All ports of the scheduler domain are synchronous to ``clk`` (533.33 MHz). The
+AXI4-Lite slave and ``irq`` are synchronous to ``s_axil_aclk`` (200 MHz).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     -
+     - scheduler clock, two thirds of the word rate
+   * - ``rst``
+     - in
+     - 1
+     - clk
+     - synchronous reset of the scheduler domain, active high
+   * - ``s_axil_aclk``
+     - in
+     - 1
+     -
+     - control clock, 200 MHz
+   * - ``s_axil_aresetn``
+     - in
+     - 1
+     - aclk
+     - synchronous reset of the AXI slave, active low
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - 
+     - addr 12, data 32
+     - aclk
+     - AXI4-Lite slave (no PROT signals); see Register access
+   * - ``irq``
+     - out
+     - 1
+     - aclk
+     - level interrupt, OR of FLAGS and IRQ_EN, two aclk stages after the flag
+   * - ``s_rpt_tvalid``, ``s_rpt_tready``, ``s_rpt_tdata[63:0]``
+     - in/out/in
+     - 64
+     - clk
+     - buffer reports from the framer
+   * - ``s_ntc_tvalid``, ``s_ntc_tready``, ``s_ntc_tdata[63:0]``
+     - in/out/in
+     - 64
+     - clk
+     - advance notices from the mobile scheduler
+   * - ``m_map_tvalid``, ``m_map_tready``, ``m_map_tdata[63:0]``, ``m_map_tlast``
+     - out/in/out/out
+     - 64
+     - clk
+     - grant maps to the downstream framer, TLAST on each trailer
+   * - ``frame_strobe``, ``frame_strobe_lane``
+     - in
+     - 1, 1
+     - clk
+     - marks the cycle holding word 0 of a frame, and its lane
+   * - ``phy_meas_valid``, ``phy_meas_word[16:0]``, ``phy_meas_bit[4:0]``, ``phy_meas_lane``
+     - in
+     - 1, 17, 5, 1
+     - clk
+     - delimiter arrival measurement (used by the arrival monitor, not built)
+   * - ``phy_energy[1:0]``
+     - in
+     - 2
+     - clk
+     - energy detect per lane of the cycle (not built)
+   * - ``brx_reset``, ``brx_reset_lane``, ``brx_profile[1:0]``
+     - out
+     - 1, 1, 2
+     - clk
+     - receiver reset strobe with its lane and the expected profile
+   * - ``brx_lock_open``, ``brx_lock_open_lane``
+     - out
+     - 1, 1
+     - clk
+     - lock window opens
+   * - ``brx_lock_close``, ``brx_lock_close_lane``
+     - out
+     - 1, 1
+     - clk
+     - lock window closes
+
+AXI4-Stream ports carry no TKEEP, TSTRB, TID or TUSER. The report and notice
+ports ignore TLAST and have none.
+
+Build parameters
+~~~~~~~~~~~~~~~~
+
+``pk_top`` has three parameters, ``NOTICE_EN``, ``STAT_EN`` and ``ROGUE_EN``,
+each 1 by default. The min build sets all three to 0. The ports stay the same in
+every build. The CAPABILITY register tells firmware which options are present.
+In the current release the notice queue, the statistics and the rogue-energy
+counter are not built, so CAPABILITY reads 0 in bits 2:0 in every build, the
+notice port accepts every beat and discards it, and the statistics window is
+absent.
+
+Reset and the RAM sweep
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst`` resets every register of the ``clk`` domain to its reset value. When
+``rst`` falls, every unit clears its RAMs in one sweep of at most 1,024 cycles,
+all units in parallel. STATUS.READY is 0 until every sweep has ended. Until
+then:
+
+- ``s_rpt_tready`` and ``s_ntc_tready`` are 0;
+- ``m_map_tvalid`` is 0 and every strobe output is 0;
+- the AXI slave accepts no access (AWREADY, WREADY and ARREADY stay 0).
+
+While ``rst`` is high the same holds. After the sweep every table and context
+reads as zero, so every ONU and allocation is disabled and the block sends empty
+maps (header and trailer only) for each frame it plans.
+
+Time base
+---------
+
+An upstream word is 32 bits and a frame is 100,000 words, numbered 0 to 99,999.
+Time advances three words every two ``clk`` cycles. Counting words continuously,
+a cycle holds either two word starts (lanes 0 and 1) or one (lane 0), and the
+two kinds alternate. Because 100,000 is not a multiple of 3, the position of
+word 0 moves from frame to frame in a cycle of three:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Cycle holding word 0
+     - Lane of word 0
+     - Frame length in cycles
+   * - A
+     - two-word cycle (words 0 and 1)
+     - 0
+     - 66,666
+   * - B
+     - two-word cycle (words 99,999 and 0)
+     - 1
+     - 66,667
+   * - C
+     - one-word cycle (word 0)
+     - 0
+     - 66,667
+
+A frame in phase A is followed by one in phase B, then C, then A again.
+
+The **frame cycle** counts from 0 in the cycle that holds word 0 and runs to the
+cycle before the next word 0 (66,665 or 66,666). The **frame number** is a
+32-bit count that steps in the cycle holding word 0. The lane-0 word of a cycle
+that holds word 0 in lane 1 belongs to the previous frame. A **frame tag** is
+the low three bits of a frame number. Times inside the block are pairs of frame
+tag and word, compared modulo 8.
+
+``frame_strobe`` is high for one cycle, the cycle holding word 0, and
+``frame_strobe_lane`` gives the lane of word 0 in that cycle.
+
+- The first strobe after reset or after a slip aligns the time base: word 0 is
+  placed in the given lane of that cycle, and the frame number steps. A strobe
+  in lane 1 means phase B. A strobe in lane 0 is taken as phase A.
+- Each later strobe is compared with the flywheel. A strobe in the expected
+  cycle and lane is **in place**. Lock (STATUS.LOCKED and the LOCK flag) is
+  declared when two consecutive strobes have been in place.
+- A strobe that is not in place is a **slip**: the time base realigns to it as
+  for a first strobe, lock is lost, the SLIP flag is set and the SLIP counter
+  counts. A phase C frame aligned as phase A is corrected by the next strobe in
+  this way (a slip), after which lock follows two frames later.
+- When the flywheel reaches word 0 and no strobe comes in that cycle, the
+  MISSING flag is set, the MISSING_STROBE counter counts, and the flywheel
+  carries on. Missing strobes are only detected once the time base is aligned.
+
+A slip discards every frame planned before it: maps not yet fully sent are
+closed with an abort mark, no strobes fire for those frames, and the next DBA
+run after the slip plans normally. Before the first strobe the time base runs
+free from frame 0 in phase A, and maps are planned against it.
+
+Reading TIME_FRAME returns the current frame number and stores the lane-0 word
+and the frame cycle of the same cycle. TIME_WORD and TIME_CYCLE return the
+stored values until the next read of TIME_FRAME.
+
+Frame timeline
+--------------
+
+During frame N the block plans frame N+2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame cycle of frame N
+     - Event
+   * - 0
+     - Frame start. At a superframe start (frame number a multiple of 8) a
+       passed commit is swapped in.
+   * - CUTOFF (50,000)
+     - Report cutoff. The frame number N, the active tables and the
+       grant-enable vector are latched for the run.
+   * - after CUTOFF
+     - Reports accepted before the cutoff are applied, then the DBA run plans
+       frame N+2. Reports accepted from the cutoff on wait in the FIFO and are
+       applied after the run.
+   * - DEADLINE (60,000)
+     - The map for N+2 must have been fully accepted by the framer. If it has
+       not, the DEADLINE flag is set and DEADLINE_MISS counts once.
+
+A report counts in the map for N+2 exactly when its transfer was accepted on the
+report port in a cycle whose frame cycle is below CUTOFF in frame N (or in an
+earlier frame). Accepted means TVALID and TREADY high at a rising edge of
+``clk``.
+
+The run takes at most 6,000 cycles after the cutoff with 1,024 backlogged
+allocations and an idle framer, so the map ends before the deadline with the
+reset values.
+
+A map is **delivered** when the framer has accepted its trailer. The **abort
+point** of the map for frame T lies ABORT_LEAD = T_EQ + TX_LATENCY words before
+word 0 of frame T. A map not delivered by the abort point is aborted: its
+remaining records are not sent, the next beat is its trailer with the abort bit
+set and TLAST, and frame T is marked *not sent*. No strobe fires for a not-sent
+frame, and its EqD updates are queued again. ABORT_LEAD must lie after the
+deadline, so the commit check refuses T_EQ + TX_LATENCY above
+200,000 - 1.5 x DEADLINE - 1 words, and below 1,280 words (the longest strobe
+lead of 255 words plus a read-ahead margin).
+
+Report format
+-------------
+
+One report is one beat on the report port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - allocation (1,024 and above are out of range)
+   * - 23:16
+     - ONU that sent the burst
+   * - 26:24
+     - frame tag of the frame in which the burst arrived (stamped by the framer)
+   * - 55:32
+     - occupancy in words after the burst's payload (the ONU's queue)
+   * - 15:12, 31:27, 63:56
+     - reserved, must be zero
+
+A report is validated when it is applied. It is dropped, counted by cause and
+sets the RPT_DROP flag when, checked in this order:
+
+1. reserved bits are set (RPT_DROP_RSVD);
+2. the allocation is 1,024 or above (RPT_DROP_RANGE);
+3. the allocation's SLA entry is disabled (RPT_DROP_DISABLED);
+4. the allocation's ONU field differs from the report's ONU (RPT_DROP_ONU);
+5. the ONU is not active, that is not in service (RPT_DROP_INACTIVE);
+6. the frame tag is not one of N, N-1, N-2 or N-3 modulo 8, where N is the
+   frame number when it is applied (RPT_DROP_TAG).
+
+Every accepted beat that passes counts in RPT_ACCEPTED and sets the allocation's
+estimate as given under Backlog estimate.
+
+The report FIFO holds 512 reports. When it is full ``s_rpt_tready`` is low and
+no report is lost.
+
+Notice format (not built)
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - allocation
+   * - 31:16
+     - low 16 bits of the target frame number
+   * - 48:32
+     - demand in words
+   * - 15:12, 63:49
+     - reserved, must be zero
+
+Map format
+----------
+
+A map is a sequence of 64-bit beats: a header, the records, and a trailer that
+carries TLAST. Bits 63:60 of every beat hold its type.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Record
+     - Fields
+   * - 1
+     - header
+     - 31:0 frame number of the planned frame
+   * - 7
+     - EqD update
+     - 59:52 ONU, 21:0 EqD in bits
+   * - 3
+     - burst
+     - 59:52 ONU, 51:50 profile, 33:17 start word, 16:0 length in words
+   * - 2
+     - grant
+     - 59:52 ONU, 49:40 allocation, 33:17 start word, 16:0 length in words
+   * - 4
+     - pinned grant (not built)
+     - as grant
+   * - 5
+     - ranging window (not built)
+     - 59:52 ONU, 33:17 start word, 16:0 length in words
+   * - 6
+     - discovery window (not built)
+     - 33:17 start word, 16:0 length in words
+   * - 15
+     - trailer
+     - 59 abort mark, 47:32 record count, 31:0 CRC-32
+
+All other bits are zero. The records of a map come in this order:
+
+1. the header;
+2. the EqD update records of the map, at most 8, in the order they were queued;
+3. the bursts in increasing start word, each burst record followed by the grant
+   records of its grants in increasing start word;
+4. the trailer.
+
+The record count is the number of beats between the header and the trailer.
+The CRC-32 is the one of IEEE 802.3 (polynomial 0x04C11DB7, reflected input and
+output, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF), computed over the
+header and every record sent before the trailer, each beat taken as eight bytes
+with bits 7:0 first. It equals zlib's ``crc32`` of those bytes. An aborted map's
+trailer has bit 59 set, and its count and CRC cover the beats actually sent.
+
+Maps leave in frame order, one map per planned frame, back to back at up to one
+beat per cycle. TVALID does not fall within a map while the map's records are
+ready, and TDATA and TLAST are held while TVALID is high and TREADY low.
+
+Burst layout and strobes
+------------------------
+
+A burst starting at word S with profile p occupies words S to S + L - 1, where L
+is its length. It holds guard (``g``), preamble (``pre``) and delimiter
+(``del``) words, then the grants back to back in allocation order. The expected
+delimiter word is D = S + g + pre. The overhead of profile p is
+``g + pre + del``. Every grant record of the burst starts at
+S + overhead + (sum of the earlier grants of the burst).
+
+Each burst gives three strobes, all with their frame and word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Strobe
+     - Word
+   * - receiver reset, with ``brx_profile`` = p
+     - D - RESET_LEAD(p)
+   * - lock window open
+     - D - OPEN_LEAD(p)
+   * - lock window close
+     - D + CLOSE_LAG(p)
+
+A word below 0 lies in the previous frame (100,000 added), and a word of
+100,000 or above lies in the next frame. A strobe is high for exactly the one
+cycle that holds its word, with its lane output giving the word's lane in that
+cycle. ``brx_profile`` is valid while ``brx_reset`` is high and zero otherwise.
+The profile values used are the ones active when the frame was planned, so a
+commit never moves a strobe of a frame already planned. Strobes of one kind
+are strictly increasing in time and at least two words apart, because the commit
+check requires, for each strobe kind, that the lead of any profile minus the
+lead of any other is at most M - 1, where M is the smallest DELIM of the four
+profiles plus the smallest GUARD + PREAMBLE of the four profiles.
+
+A strobe whose word has already passed when it is due (after a slip) does not
+fire and counts in BRX_LATE. No strobe fires for a frame discarded by a slip or
+not sent.
+
+Equalized time and ranging
+--------------------------
+
+The map's words are in equalized time at the OLT receiver. Every ONU is given an
+equalization delay (EqD) in bits so that its round trip plus its EqD equals the
+equalized delay T_EQ (32 x T_EQ bits). An ONU applying EqD E answers a grant
+whose delimiter word is D with its delimiter at 32 x D - (E_req - E) bits, where
+E_req is its required EqD. EqD is at most EQD_MAX bits (at most one frame,
+3,200,000 bits).
+
+Ranging (not built) grants a directed ranging window to an ONU whose delimiter
+word in the window is D_r. A ranging grant is always answered with EqD 0, what
+ever value the ONU holds, so a measured arrival at word A with bit offset b
+gives ``EqD = 32 x (D_r + RESP_TIME) - (32 x A + b)``. A result below 0 or above
+EQD_MAX is a failure.
+
+An EqD update record tells the ONU to apply the value from the map's own frame
+on. The PHY reports each delimiter at most 256 cycles after the cycle that holds
+its word.
+
+Backlog estimate
+----------------
+
+Each allocation has an estimate ``est`` (24 bits, words) and a grant history of
+the three most recently planned frames (grant and frame tag per entry).
+
+- A report for allocation a with frame tag F and occupancy Q, applied in frame
+  N, sets ``est = max(0, Q - H)``, where H is the sum of the history grants whose
+  frame tag t satisfies ``(t - F) mod 8`` in 1 to 4. It also records the low 16
+  bits of N as the allocation's last report frame.
+- Each DBA run subtracts the frame's grant from the estimate (see DBA run).
+- Two reports for one allocation are applied in acceptance order; the later one
+  wins.
+- In pass 1 of a run for frame N+2, an allocation whose last report frame R
+  satisfies ``(N - R) mod 65,536 > STALE_FRAMES`` and ``STALE_FRAMES != 0`` has
+  its estimate set to 0. If the estimate was not already 0, the STALE counter
+  counts and the STALE flag is set.
+
+History entries whose tag is older than 8 frames alias. An ONU that comes back
+to service after more than 8 frames can see its estimate reduced by old grants
+until its allocations have been planned three times. Polling recovers it.
+
+SLA, ONU, profile and pinned tables
+-----------------------------------
+
+SLA entry (one per allocation, 128 bits, DATA0 holds bits 31:0):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 22:0
+     - FIXED, words per frame, 6 fractional bits
+   * - 54:32
+     - ASSURED, words per frame, 6 fractional bits
+   * - 80:64
+     - MAXR, maximum rate, whole words per frame
+   * - 95:88
+     - WEIGHT, surplus weight (0 takes no surplus)
+   * - 103:96
+     - ONU
+   * - 127
+     - EN
+   * - others
+     - reserved, written as given and read back
+
+ONU entry (one per ONU, 64 bits):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 21:0
+     - PRESET, EqD in bits for preset mode
+   * - 33:32
+     - MODE: 0 disabled, 1 enabled for ranging, 2 enabled with preset EqD, 3
+       refused by the commit check
+   * - 37:36
+     - PROFILE
+   * - 49:40
+     - FIRST, first allocation of the ONU
+   * - 60:56
+     - COUNT, number of allocations (0 to 16)
+
+Profile p (PROFp_A at 0x100 + 8p, PROFp_B at 0x104 + 8p), reset values in
+brackets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - PROFp_A
+     - 7:0
+     - GUARD words [32]
+   * - PROFp_A
+     - 15:8
+     - PREAMBLE words [64]
+   * - PROFp_A
+     - 23:16
+     - DELIM words [32]
+   * - PROFp_A
+     - 31:24
+     - RESET_LEAD words before the delimiter [80]
+   * - PROFp_B
+     - 7:0
+     - OPEN_LEAD words before the delimiter [8]
+   * - PROFp_B
+     - 15:8
+     - CLOSE_LAG words after the delimiter start [40]
+
+Pinned slot s (PINs_A at 0x200 + 8s, PINs_B at 0x204 + 8s): PINs_A holds OFFSET
+(16:0, word of the slot's burst start) and EN (31), PINs_B holds SIZE (16:0,
+payload words) and ALLOC (29:20). Pinned slots are used by the notice queue (not
+built). Their sizes already count in the commit check.
+
+ONU modes
+~~~~~~~~~
+
+- Disabled: never granted, reports dropped as inactive.
+- Enabled for ranging: waits for a ranging window (not built), so it stays out
+  of service in the current release.
+- Enabled with a preset EqD: when a swap changes the ONU's MODE to preset or
+  changes its PRESET value while in preset mode, the ONU leaves service, an EqD
+  update record with PRESET is queued, and the ONU is granted again only in maps
+  planned after the map carrying that update was delivered. A swap that leaves
+  MODE and PRESET unchanged leaves the ONU's state and EqD alone.
+
+An ONU **in service** is active for report validation. The **grant-enable
+vector** is the set of ONUs in service, sampled at the cutoff; only those ONUs
+are visited by the run. An EqD update whose map is aborted is queued again. The
+update queue holds one entry per ONU; a newer update for the same ONU replaces
+a queued one.
+
+Commit check
+~~~~~~~~~~~~
+
+Writing CTRL.COMMIT = 1 starts a check of the shadow bank. The rules, checked in
+this order, with the reason code kept in REFUSE.REASON and the first failing
+entry in REFUSE.INDEX:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Rule
+   * - 10
+     - MODE
+     - no ONU has MODE 3
+   * - 1
+     - ALLOC_RANGE
+     - every ONU with MODE not 0 has COUNT at most 16 and FIRST + COUNT at most
+       1,024, and no two such ONUs' blocks overlap
+   * - 2
+     - ALLOC_ONU
+     - every enabled SLA entry lies in the block of the ONU named in its ONU
+       field, and that ONU has MODE not 0
+   * - 3
+     - RATE
+     - FIXED + ASSURED is at most 64 x MAXR for every enabled entry
+   * - 6
+     - PROFILE
+     - every profile's overhead is at least 4, and for each strobe kind the
+       lead spread rule of Burst layout holds
+   * - 5
+     - PIN_FRAME
+     - every enabled pinned slot's burst (overhead of its allocation's ONU
+       profile plus SIZE) ends at or before word 100,000, its ALLOC is enabled
+   * - 4
+     - PIN_OVERLAP
+     - enabled pinned bursts do not overlap
+   * - 7
+     - TIMELINE
+     - DEADLINE - CUTOFF is at least 6,000, DEADLINE is at most 64,000, and
+       ABORT_LEAD is within its bounds (Frame timeline)
+   * - 8
+     - ADMISSION
+     - the admission sum is at most 100,000 words
+   * - 9
+     - RECORDS
+     - the record count is at most 512
+
+The **admission sum** is, over the enabled SLA entries of ONUs with MODE not 0:
+``ceil((FIXED + ASSURED) / 64)``, plus the overhead of every such ONU that has an
+entry with FIXED or ASSURED above 0, plus every enabled pinned slot's SIZE and
+overhead, plus ``(P + 1) x OVH_MAX`` for split reserves (P enabled pinned slots,
+one quiet window, OVH_MAX the largest profile overhead), plus QW_ALLOW, plus
+``POLL_LIMIT x (POLL_WORDS + OVH_MAX)``.
+
+The **record count** is the number of enabled SLA entries with FIXED or ASSURED
+above 0, plus P, plus P + 1, plus POLL_LIMIT.
+
+A check that passes waits for the next superframe start and swaps the banks in
+that cycle (SWAPPED flag). The new shadow bank is then refilled from the new
+active bank (copy-back, about 1,300 cycles). CTRL.COMMIT reads 1 from the write
+until copy-back ends. A check that fails clears CTRL.COMMIT, sets the REFUSED
+flag and keeps the reason; the active bank does not change.
+
+Writes to the shadow bank (globals, profiles, pinned slots, and table writes
+to the SLA and ONU shadow tables) while CTRL.COMMIT reads 1 are not applied,
+answer SLVERR and set the SHADOW_WR flag.
+
+DBA run
+-------
+
+The run for frame T = N+2 starts when the reports accepted before the cutoff
+have been applied. Let ``ovh(o)`` be the overhead of ONU o's profile.
+
+Sweep order
+~~~~~~~~~~~
+
+ONUs are visited from the rotating start r: r, r+1, ..., 255, 0, ..., r-1. An
+ONU that is not in the grant-enable vector is skipped. Within an ONU, its
+allocations FIRST to FIRST + COUNT - 1 are visited in index order, and an
+allocation whose SLA entry is disabled is skipped. The sweep is the same in all
+three passes. The start r is 0 after reset.
+
+Capacity and the take rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the start of the run:
+
+- ``cap = FREE - K x OVH_MAX``, where FREE is 100,000 less the words of pinned
+  bursts and quiet windows, and K is the number of obstacles (pinned bursts and
+  quiet windows). With nothing pinned and no quiet window, ``cap = 100,000``.
+- ``recs = 512 - (pinned grants) - K``.
+- ``opened(o) = 0`` for every ONU, ``polls = POLL_LIMIT``.
+
+Every grant of every pass goes through one rule, ``take(o, a, want)``:
+
+- ``ovh_need = opened(o) ? 0 : ovh(o)``; ``rec_need = 1`` if allocation a has no
+  grant yet in this frame, else 0.
+- If ``want = 0``: grant 0, no cut.
+- Else if ``recs < rec_need``: grant 0, **cut**.
+- Else if ``cap >= want + ovh_need``: grant ``want``.
+- Else if ``cap > ovh_need``: grant ``cap - ovh_need``, **cut**.
+- Else: grant 0, **cut**.
+- A grant g above 0 sets ``cap = cap - g - ovh_need``, ``recs = recs -
+  rec_need`` and ``opened(o) = 1``.
+
+Per allocation state
+~~~~~~~~~~~~~~~~~~~~
+
+The DBA keeps per allocation a fixed credit ``fc`` (6 fractional bits, below 1
+word after each pass 1), an assured credit ``ac`` (23 bits, 6 fractional) and a
+deficit ``dc`` (25 bits, 8 fractional, saturating at 2^25 - 1). All are zero after
+reset. ``x >> k`` is a logical shift, ``frac6(x)`` is ``x mod 64``. ``est`` and
+``tot`` below are the allocation's estimate and its running total for frame T.
+``tot`` starts at 0.
+
+Pass 1, fixed and polling
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every allocation in sweep order:
+
+1. Apply staleness (Backlog estimate).
+2. ``f = fc + FIXED``; ``want = f >> 6``; ``fc = frac6(f)``.
+3. The allocation is **due** for polling when POLL_PERIOD is not 0 and
+   ``(T - LGF) mod 65,536 >= POLL_PERIOD``, where LGF is the low 16 bits of the
+   last frame in which it had a grant above 0 (0 after reset). If it is due and
+   ``polls > 0``, ``want = want + POLL_WORDS`` and the allocation is **polled**.
+4. ``g = take(o, a, want)``. If polled and ``g > 0``, ``polls = polls - 1``.
+5. ``tot = g``; ``est = max(0, est - g)``.
+
+Pass 2, assured, and classification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every allocation in sweep order, with ``rem = est``:
+
+1. ``x = ac + ASSURED``.
+2. If ``rem = 0``: ``ac = frac6(x)``, grant 0.
+3. Else ``want = min(x >> 6, rem)``, ``g = take(o, a, want)``, ``est = rem - g``,
+   ``tot = tot + g``, and ``ac`` becomes ``frac6(x)`` if ``est = 0``, else
+   ``min(x - 64 g, ASSURED)`` if ``g < want`` (a cut), else ``x - 64 g``.
+4. Classification, after the grant: ``room = min(est, max(0, MAXR - tot))``. An
+   allocation with ``room > 0`` and ``WEIGHT > 0`` is **classified**. It is
+   **limited** if ``room x 2^18 < WEIGHT x S_prev`` and **open** otherwise,
+   where S_prev is the share of the previous run (0 after reset).
+5. Sums over classified allocations: ``W_all`` adds WEIGHT; a limited one adds
+   ``room`` to ``L_room``; an open one adds WEIGHT to ``W_open``.
+6. At the end of each ONU's allocations: if the ONU has at least one classified
+   allocation and ``opened(o) = 0``, ``O_sum = O_sum + ovh(o)``.
+
+Share
+~~~~~
+
+After pass 2, with ``C2 = cap``:
+
+- ``all_open = (L_room + O_sum > C2)``.
+- ``base = all_open ? C2 : C2 - L_room``; ``W = all_open ? W_all : W_open``.
+- ``O_eff = min(O_sum, base >> 1)``; ``num = base - O_eff``.
+- ``S = (W = 0) ? 0 : floor(num x 2^18 / W)`` (35 bits, 18 fractional).
+
+``O_eff`` keeps at least half of the remaining capacity for payload when the
+overhead of the waiting ONUs would eat it all. Pass 3 then serves the ONUs in
+sweep order until the capacity is gone, the first ONU left out is cut, and the
+rotation makes it the first of the next run, so each ONU is reached in turn
+while its deficit grows. A zero divisor gives a zero share, which makes every
+classified allocation open in the next run.
+
+Pass 3, surplus
+~~~~~~~~~~~~~~~
+
+For every allocation in sweep order, ``room`` and the classification are
+computed again as in pass 2 (same S_prev; every classified allocation is open if
+``all_open``):
+
+- Limited: ``want = room``; ``g = take(o, a, want)``.
+- Open: ``dc = min(dc + ((WEIGHT x S) >> 10), 2^25 - 1)``; ``want = min(dc >>
+  8, room)``; ``g = take(o, a, want)``; ``dc = dc - 256 g``.
+- Not classified: grant 0.
+- ``tot = tot + g``; ``est = est - g``. If ``est = 0``, ``dc = 0``.
+- If ``tot > 0``, LGF becomes the low 16 bits of T.
+- History entry ``T mod 3`` (entries 0, 1, 2 at the bit positions given under
+  Table window) is set to ``tot`` with frame tag T, for every visited
+  allocation, also when ``tot = 0``.
+
+After pass 3, S_prev becomes S.
+
+Rotation
+~~~~~~~~
+
+The next run starts at the first ONU, in this run's sweep order, that had a
+cut in any pass. If nothing was cut, it starts at ``(r + 1) mod 256``. The
+DBA_CUT counter counts runs with a cut.
+
+Grants out
+~~~~~~~~~~
+
+An allocation with ``tot > 0`` at the end of pass 3 gets one grant record of
+``tot`` words. The frame's grant records never exceed 512.
+
+Packing
+-------
+
+With no pinned slot and no quiet window (the current release) the bursts are
+placed from word 0 in sweep order: each ONU with at least one grant forms one
+burst starting at the first free word, of length ``ovh(o)`` plus its grants,
+and the next burst starts right after it. Capacity accounting guarantees that
+the last burst ends at or before word 100,000.
+
+With obstacles (pinned bursts and quiet windows), a burst that does not fit
+before the next obstacle is split there: the grants that fit stay, the grant
+that crosses is cut at the obstacle, and the rest continues in a new burst of
+the same ONU (with its own overhead) after the obstacle. A pinned burst starts
+exactly at its slot OFFSET. A pinned grant that overlaps a quiet window is
+dropped and counted in NOTICE_MISS.
+
+Register access
+---------------
+
+The AXI4-Lite slave serves one access at a time. A write needs both the address
+and the data beat. WSTRB must be 0xF, otherwise the write answers SLVERR and is
+not applied. An unmapped address reads as 0, and a write to it is ignored with
+OKAY. Every access crosses into ``clk`` through a four-phase handshake and is
+applied there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and effect
+   * - 0x000
+     - ID
+     - RO
+     - 0x504B4442
+     -
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     -
+   * - 0x008
+     - CAPABILITY
+     - RO
+     - see text
+     - 0 notice queue, 1 statistics, 2 rogue counter, 23:16 log2 ONUs (8),
+       31:24 log2 allocations (10)
+   * - 0x010
+     - CTRL
+     - RW
+     - 0
+     - 0 COMMIT: write 1 starts a commit, reads 1 while it is pending
+   * - 0x014
+     - STATUS
+     - RO
+     - 0
+     - 0 LOCKED, 1 READY, 2 COMMIT pending, 3 active BANK, 4 DBA busy
+   * - 0x018
+     - REFUSE
+     - RO
+     - 0
+     - 3:0 REASON, 27:16 INDEX of the last refusal
+   * - 0x020
+     - FLAGS
+     - W1C
+     - 0
+     - see Flags
+   * - 0x024
+     - IRQ_EN
+     - RW
+     - 0
+     - one enable per flag, takes effect at once
+   * - 0x030
+     - TIME_FRAME
+     - RO
+     - 0
+     - frame number; the read snapshots TIME_WORD and TIME_CYCLE
+   * - 0x034
+     - TIME_WORD
+     - RO
+     - 0
+     - 16:0 snapshot of the lane-0 word
+   * - 0x038
+     - TIME_CYCLE
+     - RO
+     - 0
+     - 16:0 snapshot of the frame cycle
+   * - 0x040 to 0x07C
+     - counters
+     - RO, write clears
+     - 0
+     - see Counters
+   * - 0x080
+     - CUTOFF
+     - shadow
+     - 50,000
+     - 16:0 frame cycle of the cutoff
+   * - 0x084
+     - DEADLINE
+     - shadow
+     - 60,000
+     - 16:0 frame cycle of the deadline
+   * - 0x088
+     - POLL
+     - shadow
+     - 0x0008_1008
+     - 7:0 POLL_PERIOD frames, 15:8 POLL_LIMIT, 31:16 POLL_WORDS
+   * - 0x08C
+     - STALE_FRAMES
+     - shadow
+     - 64
+     - 7:0, 0 disables aging
+   * - 0x090
+     - QW_ALLOW
+     - shadow
+     - 0
+     - 16:0 words of quiet window allowed per frame
+   * - 0x094
+     - T_EQ
+     - shadow
+     - 10,000
+     - 16:0 equalized delay in words
+   * - 0x098
+     - TX_LATENCY
+     - shadow
+     - 2,000
+     - 15:0 framer transmit latency in words
+   * - 0x09C
+     - EQD_MAX
+     - shadow
+     - 1,600,000
+     - 21:0 bits
+   * - 0x0A0
+     - RESP_TIME
+     - shadow
+     - 0
+     - 15:0 ranging response time in words
+   * - 0x100 to 0x11C
+     - PROFp_A, PROFp_B
+     - shadow
+     - see tables
+     -
+   * - 0x200 to 0x2FC
+     - PINs_A, PINs_B
+     - shadow
+     - 0
+     -
+   * - 0x300
+     - TBL_CMD
+     - RW
+     - 0
+     - 9:0 INDEX, 18:16 TABLE, 31 WRITE; a write runs the command
+   * - 0x310 to 0x31C
+     - TBL_DATA0 to 3
+     - RW
+     - 0
+     - staging words of a table entry
+
+Shadow registers read back the shadow value. The active copy is what the
+scheduler uses, and it changes only at a swap.
+
+Table window
+~~~~~~~~~~~~
+
+Table entries are wider than a register, and the RAMs have no write mask, so
+entries move whole through four staging registers. To write an entry, firmware
+writes TBL_DATA0 to 3 (bits 31:0 in DATA0), then TBL_CMD with WRITE = 1. To read
+one, it writes TBL_CMD with WRITE = 0 and then reads the staging registers. The
+TBL_CMD write answers once the command is complete. 64-bit entries use DATA0 and
+DATA1; a read clears DATA2 and DATA3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TABLE
+     - Table
+     - Index range
+     - Access
+   * - 0
+     - SLA shadow
+     - 0 to 1,023
+     - read, write
+   * - 1
+     - ONU shadow
+     - 0 to 255
+     - read, write
+   * - 2
+     - SLA active
+     - 0 to 1,023
+     - read
+   * - 3
+     - ONU active
+     - 0 to 255
+     - read
+   * - 4
+     - allocation context
+     - 0 to 1,023
+     - read
+   * - 5
+     - ONU context
+     - 0 to 255
+     - read
+
+A write command to a read-only table, a TABLE of 6 or 7 or an INDEX out of range
+answers SLVERR and does nothing. A read of the allocation context waits for a
+gap between DBA passes, so it can take up to about 1,500 ``clk`` cycles.
+
+Allocation context entry (read through the window): 23:0 estimate, 39:24 last
+report frame, 55:40 last grant frame, then three history entries at 75:56, 95:76
+and 115:96, each with the grant in its bits 16:0 and the frame tag in 19:17.
+ONU context entry: 21:0 EqD in bits, 26:24 state (0 off, 1 unranged, 2 EqD
+pending, 3 in service, 4 suspended, 5 ranging failed), 47:32 drift, 55:48
+missing bursts, 63:56 correction frame.
+
+Flags
+~~~~~
+
+FLAGS is write-one-to-clear. Each bit is updated in one statement, next = (flags
+and not cleared) or events, so an event in the cycle of the clearing write keeps
+its flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - MISSING
+     - a frame strobe is missing
+   * - 1
+     - SLIP
+     - a frame strobe is out of place
+   * - 2
+     - DEADLINE
+     - a map was not delivered by the deadline
+   * - 3
+     - ABORT
+     - a map was aborted
+   * - 4
+     - REFUSED
+     - a commit was refused
+   * - 5
+     - SHADOW_WR
+     - a shadow write came while a commit was pending
+   * - 6
+     - RPT_DROP
+     - a report was dropped
+   * - 7
+     - STALE
+     - an estimate aged out
+   * - 8
+     - SWAPPED
+     - a commit was swapped in
+   * - 9
+     - LOCK
+     - the time base locked
+   * - 10
+     - RANGE_FAIL
+     - ranging failed (not built)
+   * - 11
+     - SUSPEND
+     - an ONU was suspended (not built)
+   * - 12
+     - NOTICE_MISS
+     - a notice or pinned grant was missed
+   * - 13
+     - ROGUE
+     - rogue energy (not built)
+   * - 14
+     - BRX_LATE
+     - a strobe was dropped because its word had passed
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits and saturates at 0xFFFFFFFF. A write of any value
+clears it. An event in the cycle of the clearing write is kept, so the counter
+then reads 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+   * - 0x040
+     - RPT_ACCEPTED
+   * - 0x044
+     - RPT_DROP_RANGE
+   * - 0x048
+     - RPT_DROP_DISABLED
+   * - 0x04C
+     - RPT_DROP_ONU
+   * - 0x050
+     - RPT_DROP_INACTIVE
+   * - 0x054
+     - RPT_DROP_RSVD
+   * - 0x058
+     - RPT_DROP_TAG
+   * - 0x05C
+     - STALE
+   * - 0x060
+     - MAP_SENT
+   * - 0x064
+     - MAP_ABORT
+   * - 0x068
+     - DEADLINE_MISS
+   * - 0x06C
+     - MISSING_STROBE
+   * - 0x070
+     - SLIP
+   * - 0x074
+     - DBA_CUT
+   * - 0x078
+     - BRX_LATE
+   * - 0x07C
+     - NOTICE_MISS
+
+Flags, counters and STATUS reflect an event at most 8 ``clk`` cycles after it.
+``irq`` follows FLAGS and IRQ_EN within 8 ``clk`` cycles plus 3 ``s_axil_aclk``
+cycles.
+
+Resets of one domain
+--------------------
+
+``rst`` alone resets the whole ``clk`` domain as described under Reset and the
+RAM sweep. Tables, contexts, flags, counters and the time base return to zero
+or their reset values and lock must be acquired again. An AXI access already
+accepted when ``rst`` rises completes with SLVERR (a read returns 0). No new
+access is accepted until the ``clk`` side has left reset and its sweep has
+ended.
+
+``s_axil_aresetn`` alone resets only the AXI slave and its half of the
+handshake. Registers, tables and scheduling carry on. An access in flight is
+either applied whole on the ``clk`` side or not at all, and its response is
+lost. After the reset, the slave accepts nothing until the ``clk`` side has
+been seen idle after a full synchronizer round trip (about 10 ``s_axil_aclk``
+cycles), so the first access after either reset is never answered with the
+acknowledge of an older one.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - W1C write to FLAGS and an event of the same flag in the same cycle
+     - the flag stays set
+   * - Counter clearing write and an event of that counter in the same cycle
+     - the counter reads 1
+   * - A commit's swap (SWAPPED) and a write clearing SWAPPED in the same cycle
+     - SWAPPED stays set
+   * - Two reports for one allocation
+     - applied in acceptance order; the later estimate wins
+   * - A report accepted exactly at the cutoff cycle
+     - it is held and counts in the next frame's run
+   * - A shadow write while a commit is pending
+     - not applied, SLVERR, SHADOW_WR set
+   * - A CTRL.COMMIT write while a commit is pending
+     - ignored, OKAY
+   * - A table read or write command on the shadow bank during copy-back
+     - a write answers SLVERR (pending commit); a read returns the shadow entry
+       as far as copy-back has got, so firmware should wait for COMMIT to read 0
+   * - A debug read of the allocation context during a DBA run
+     - waits for the next gap between passes
+   * - A TIME_FRAME read and a frame start in the same cycle
+     - the snapshot holds the new frame's number with word and cycle of that
+       cycle
+   * - A slip during a map's delivery
+     - the map is closed with the abort mark
+   * - Notice at the cutoff read-out (not built)
+     - counts for the frame only if accepted before the cutoff

@@ -1,0 +1,208 @@
+// pk_ram_1r1w: one read port and one write port RAM on one clock.
+//
+// Read latency is exactly 2: the word at rd_addr given with rd_en shows on
+// rd_data two clock edges later (macro or array stage, then an output
+// register inside this wrapper, so users may put logic after rd_data) and is
+// held until the next read completes. Writes take effect at the clock edge.
+// A read of the address written in the same cycle returns undefined data (the
+// simulation returns random bits): users must forward. Addresses must be below
+// DEPTH when enabled (bound checker pk_ram_1r1w_chk).
+//
+// DEPTH*WIDTH <= 4096 bits: flop array. Larger: tiles of the ASAP7
+// fakeregfile macros (the one of smallest total area, then fewest tiles),
+// depth tiles selected by the upper address bits, width tiles side by side,
+// write mask tied to all ones, registered row select driving the output mux
+// into the output register. Partial tiles are padded (unused words and bits).
+module pk_ram_1r1w #(
+    parameter DEPTH = 1024,
+    parameter WIDTH = 64
+) (
+    input  wire                                         clk,
+    input  wire                                         wr_en,
+    input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] wr_addr,
+    input  wire [WIDTH-1:0]                             wr_data,
+    input  wire                                         rd_en,
+    input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] rd_addr,
+    output reg  [WIDTH-1:0]                             rd_data
+);
+
+    localparam integer AW        = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+    localparam integer FLOP_BITS = 4096;
+    localparam         USE_TILES = (DEPTH * WIDTH) > FLOP_BITS;
+
+    // Tile catalogue (1R1W macros): depth, width, area in 0.1 um^2.
+    //   0 fakeregfile_128x64  1 fakeregfile_64x64  2 fakeregfile_32x46
+    localparam integer NKIND = 3;
+
+    function integer tile_d;
+        input integer k;
+        begin
+            case (k)
+                0:       tile_d = 128;
+                1:       tile_d = 64;
+                default: tile_d = 32;
+            endcase
+        end
+    endfunction
+
+    function integer tile_w;
+        input integer k;
+        begin
+            case (k)
+                0:       tile_w = 64;
+                1:       tile_w = 64;
+                default: tile_w = 46;
+            endcase
+        end
+    endfunction
+
+    function integer tile_a;
+        input integer k;
+        begin
+            case (k)
+                0:       tile_a = 2752;
+                1:       tile_a = 2293;
+                default: tile_a = 824;
+            endcase
+        end
+    endfunction
+
+    function integer cdiv;
+        input integer a;
+        input integer b;
+        begin
+            cdiv = (a + b - 1) / b;
+        end
+    endfunction
+
+    // Smallest total macro area; ties go to fewer tiles, then lower index.
+    function integer pick_kind;
+        input integer d;
+        input integer w;
+        integer k, n, cost, best, best_cost, best_n;
+        begin
+            best = 0;
+            best_n = cdiv(d, tile_d(0)) * cdiv(w, tile_w(0));
+            best_cost = best_n * tile_a(0);
+            for (k = 1; k < NKIND; k = k + 1) begin
+                n = cdiv(d, tile_d(k)) * cdiv(w, tile_w(k));
+                cost = n * tile_a(k);
+                if ((cost < best_cost) || ((cost == best_cost) && (n < best_n))) begin
+                    best = k;
+                    best_cost = cost;
+                    best_n = n;
+                end
+            end
+            pick_kind = best;
+        end
+    endfunction
+
+    generate
+        if (!USE_TILES) begin : g_flop
+            reg [WIDTH-1:0] mem [0:DEPTH-1];
+            reg [WIDTH-1:0] arr_q;
+            reg             arr_v;
+
+            always @(posedge clk) begin
+                if (wr_en) mem[wr_addr] <= wr_data;
+                arr_v <= rd_en;
+                if (rd_en) arr_q <= mem[rd_addr];
+`ifndef SYNTHESIS
+                // Same-cycle read of the written address: undefined, as the macros.
+                if (rd_en && wr_en && (rd_addr == wr_addr)) arr_q <= sim_rand(1'b0);
+`endif
+            end
+
+            always @(posedge clk) begin
+                if (arr_v) rd_data <= arr_q;
+            end
+        end else begin : g_tile
+            localparam integer KIND = pick_kind(DEPTH, WIDTH);
+            localparam integer TD   = tile_d(KIND);
+            localparam integer TW   = tile_w(KIND);
+            localparam integer TAW  = $clog2(TD);
+            localparam integer ND   = cdiv(DEPTH, TD);
+            localparam integer NW   = cdiv(WIDTH, TW);
+            localparam integer RW   = (ND > 1) ? $clog2(ND) : 1;
+            localparam integer PAW  = TAW + RW;
+            localparam integer PW   = NW * TW;
+
+            wire [PAW-1:0] wa_p;
+            wire [PAW-1:0] ra_p;
+            wire [PW-1:0]  wd_p;
+            wire [ND*PW-1:0] rd_all;
+            reg  [RW-1:0]  rd_row_q;
+            reg            rd_v_q;
+
+            if (PAW > AW) begin : g_apad
+                assign wa_p = {{(PAW-AW){1'b0}}, wr_addr};
+                assign ra_p = {{(PAW-AW){1'b0}}, rd_addr};
+            end else begin : g_anopad
+                assign wa_p = wr_addr;
+                assign ra_p = rd_addr;
+            end
+
+            if (PW > WIDTH) begin : g_dpad
+                assign wd_p = {{(PW-WIDTH){1'b0}}, wr_data};
+            end else begin : g_dnopad
+                assign wd_p = wr_data;
+            end
+
+            wire [RW-1:0]  wr_row = wa_p[PAW-1:TAW];
+            wire [RW-1:0]  rd_row = ra_p[PAW-1:TAW];
+
+            genvar r, c;
+            for (r = 0; r < ND; r = r + 1) begin : g_row
+                localparam [RW-1:0] ROW = r;
+                wire wen = wr_en && (wr_row == ROW);
+                wire ren = rd_en && (rd_row == ROW);
+                for (c = 0; c < NW; c = c + 1) begin : g_col
+                    pk_ram_tile_1r1w #(
+                        .KIND (KIND),
+                        .TAW  (TAW),
+                        .TW   (TW)
+                    ) u_tile (
+                        .clk   (clk),
+                        .wen   (wen),
+                        .waddr (wa_p[TAW-1:0]),
+                        .wdata (wd_p[c*TW +: TW]),
+                        .ren   (ren),
+                        .raddr (ra_p[TAW-1:0]),
+                        .rdata (rd_all[r*PW + c*TW +: TW])
+                    );
+                end
+            end
+
+            always @(posedge clk) begin
+                rd_v_q <= rd_en;
+                if (rd_en) rd_row_q <= rd_row;
+            end
+
+            // Output mux on the registered row select, into the output register.
+            /* verilator lint_off UNUSEDSIGNAL */ // padding bits above WIDTH are dropped
+            wire [PW-1:0] row_data = rd_all[rd_row_q*PW +: PW];
+            /* verilator lint_on UNUSEDSIGNAL */
+
+            always @(posedge clk) begin
+                if (rd_v_q) rd_data <= row_data[WIDTH-1:0];
+            end
+        end
+    endgenerate
+
+`ifndef SYNTHESIS
+    // WIDTH random bits for undefined read data in simulation.
+    function [WIDTH-1:0] sim_rand;
+        input dummy;
+        /* verilator lint_off UNUSEDSIGNAL */ // top bits of the buffer are spare
+        reg [WIDTH+31:0] buf_r;
+        /* verilator lint_on UNUSEDSIGNAL */
+        integer i;
+        begin
+            buf_r = {(WIDTH+32){dummy}};
+            for (i = 0; i < WIDTH; i = i + 32) buf_r = {buf_r[WIDTH-1:0], $random};
+            sim_rand = buf_r[WIDTH-1:0];
+        end
+    endfunction
+`endif
+
+endmodule

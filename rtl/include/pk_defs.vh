@@ -1,0 +1,201 @@
+// Shared widths, fields, record types and codes of the burst scheduler.
+`ifndef PK_DEFS_VH
+`define PK_DEFS_VH
+
+// SIZES
+`define PK_NUM_ONU          256
+`define PK_ONU_W            8
+`define PK_NUM_ALLOC        1024
+`define PK_ALLOC_W          10
+`define PK_ALLOC_ID_W       12           // report and notice field, 1024 and up invalid
+`define PK_MAX_ALLOC_PER_ONU 16
+`define PK_ACOUNT_W         5
+`define PK_MAX_RECORDS      512
+`define PK_REC_CNT_W        10
+`define PK_NUM_PROFILE      4
+`define PK_PROF_W           2
+`define PK_NUM_PINNED       32
+`define PK_PIN_W            5
+`define PK_MAX_EQD_UPD      8
+
+// TIME
+`define PK_FRAME_WORDS      100000
+`define PK_WORD_W           17
+`define PK_FCYC_W           17
+`define PK_FRAME_CYC_MAX    66666
+`define PK_FRAME_W          32
+`define PK_TAG_W            3
+`define PK_FR16_W           16
+`define PK_SF_FRAMES        8
+
+// RATES AND GRANTS
+`define PK_RATE_FRAC        6
+`define PK_RATE_W           23           // 17.6 words per frame
+`define PK_MAXR_W           17
+`define PK_WEIGHT_W         8
+`define PK_GRANT_W          17
+`define PK_EST_W            24
+`define PK_OCC_W            24
+`define PK_SHARE_FRAC       18
+`define PK_SHARE_W          35           // 17.18
+`define PK_DEF_FRAC         8
+`define PK_DEF_W            25           // 17.8
+`define PK_WSUM_W           18
+`define PK_EQD_W            22           // bits
+
+// STREAMS
+`define PK_AXIL_AW          12
+`define PK_AXIL_DW          32
+`define PK_STREAM_W         64
+
+// REPORT BEAT
+`define PK_RPT_ALLOC        11:0
+`define PK_RPT_ONU          23:16
+`define PK_RPT_TAG          26:24
+`define PK_RPT_OCC          55:32
+`define PK_RPT_RSVD_MASK    64'hFF00_0000_F800_F000
+
+// NOTICE BEAT
+`define PK_NTC_ALLOC        11:0
+`define PK_NTC_FRAME        31:16
+`define PK_NTC_DEMAND       48:32
+`define PK_NTC_RSVD_MASK    64'hFFFE_0000_0000_F000
+
+// MAP RECORD FIELDS
+`define PK_REC_TYPE         63:60
+`define PK_REC_ONU          59:52
+`define PK_REC_PROF         51:50
+`define PK_REC_ALLOC        49:40
+`define PK_REC_START        33:17
+`define PK_REC_LEN          16:0
+`define PK_REC_FRAME        31:0
+`define PK_REC_EQD          21:0
+`define PK_REC_ABORT        59
+`define PK_REC_COUNT        47:32
+`define PK_REC_CRC          31:0
+
+// MAP RECORD TYPES
+`define PK_RT_HEADER        4'h1
+`define PK_RT_GRANT         4'h2
+`define PK_RT_BURST         4'h3
+`define PK_RT_PINNED        4'h4
+`define PK_RT_RANGING       4'h5
+`define PK_RT_DISCOVERY     4'h6
+`define PK_RT_EQD           4'h7
+`define PK_RT_TRAILER       4'hF
+
+// SLA ENTRY (128 BITS)
+`define PK_SLA_FIXED        22:0
+`define PK_SLA_ASSURED      54:32
+`define PK_SLA_MAXR         80:64
+`define PK_SLA_WEIGHT       95:88
+`define PK_SLA_ONU          103:96
+`define PK_SLA_EN           127
+
+// ONU TABLE ENTRY (64 BITS)
+`define PK_ONU_PRESET       21:0
+`define PK_ONU_MODE         33:32
+`define PK_ONU_PROF         37:36
+`define PK_ONU_FIRST        49:40
+`define PK_ONU_COUNT        60:56
+
+// ONU MODES
+`define PK_MODE_OFF         2'd0
+`define PK_MODE_RANGE       2'd1
+`define PK_MODE_PRESET      2'd2
+
+// ALLOCATION CONTEXT (128 BITS)
+`define PK_ACX_EST          23:0
+`define PK_ACX_LRF          39:24
+`define PK_ACX_LGF          55:40
+`define PK_ACX_H0           75:56
+`define PK_ACX_H1           95:76
+`define PK_ACX_H2           115:96
+`define PK_HIST_W           20           // grant 16:0, tag 19:17
+
+// ONU CONTEXT (64 BITS)
+`define PK_OCX_EQD          21:0
+`define PK_OCX_STATE        26:24
+`define PK_OCX_DRIFT        47:32
+`define PK_OCX_MISS         55:48
+`define PK_OCX_CORR         63:56
+
+// ONU STATES
+`define PK_OST_OFF          3'd0
+`define PK_OST_UNRANGED     3'd1
+`define PK_OST_EQD_PEND     3'd2
+`define PK_OST_SERVICE      3'd3
+`define PK_OST_SUSPENDED    3'd4
+`define PK_OST_FAILED       3'd5
+
+// DBA CREDIT ENTRY (64 BITS)
+`define PK_CRD_FIXED        5:0
+`define PK_CRD_ASSURED      28:6
+`define PK_CRD_DEFICIT      53:29
+
+// PROFILE REGISTERS (TWO WORDS EACH)
+`define PK_PRF_GUARD        7:0
+`define PK_PRF_PREAMBLE     15:8
+`define PK_PRF_DELIM        23:16
+`define PK_PRF_RESET_LEAD   31:24
+`define PK_PRF_OPEN_LEAD    39:32
+`define PK_PRF_CLOSE_LAG    47:40
+`define PK_PRF_W            64
+
+// PINNED SLOT REGISTERS (TWO WORDS EACH)
+`define PK_PIN_OFFSET       16:0
+`define PK_PIN_EN           31
+`define PK_PIN_SIZE         48:32
+`define PK_PIN_ALLOC        61:52
+
+// CONTEXT CLIENT OPS
+`define PK_OP_W             3
+`define PK_OP_NONE          3'd0
+`define PK_OP_REPORT        3'd1
+`define PK_OP_WRITE         3'd2
+`define PK_OP_READ          3'd3
+`define PK_OP_SET_EQD       3'd4
+`define PK_OP_SET_STATE     3'd5
+`define PK_OP_ADD_DRIFT     3'd6
+
+// FLAG BITS
+`define PK_FLAG_W           16
+`define PK_FL_MISSING       0
+`define PK_FL_SLIP          1
+`define PK_FL_DEADLINE      2
+`define PK_FL_ABORT         3
+`define PK_FL_REFUSED       4
+`define PK_FL_SHADOW_WR     5
+`define PK_FL_RPT_DROP      6
+`define PK_FL_STALE         7
+`define PK_FL_SWAPPED       8
+`define PK_FL_LOCK          9
+`define PK_FL_RANGE_FAIL    10
+`define PK_FL_SUSPEND       11
+`define PK_FL_NOTICE_MISS   12
+`define PK_FL_ROGUE         13
+`define PK_FL_BRX_LATE      14
+
+// COMMIT REFUSAL REASONS
+`define PK_RSN_NONE         4'd0
+`define PK_RSN_ALLOC_RANGE  4'd1
+`define PK_RSN_ALLOC_ONU    4'd2
+`define PK_RSN_RATE         4'd3
+`define PK_RSN_PIN_OVERLAP  4'd4
+`define PK_RSN_PIN_FRAME    4'd5
+`define PK_RSN_PROFILE      4'd6
+`define PK_RSN_TIMELINE     4'd7
+`define PK_RSN_ADMISSION    4'd8
+`define PK_RSN_RECORDS      4'd9
+`define PK_RSN_MODE         4'd10
+
+// REPORT DROP CAUSES
+`define PK_DROP_RANGE       0
+`define PK_DROP_DISABLED    1
+`define PK_DROP_ONU         2
+`define PK_DROP_INACTIVE    3
+`define PK_DROP_RSVD        4
+`define PK_DROP_TAG         5
+`define PK_DROP_N           6
+
+`endif
