@@ -1,18 +1,4 @@
-// pk_fifo: synchronous show-ahead FIFO with valid/ready on both sides.
-//
-// Push when in_valid && in_ready, pop when out_valid && out_ready; one push
-// and one pop may happen every cycle. in_ready is low only when the FIFO holds
-// DEPTH words (it does not look at out_ready). out_data is the oldest word
-// while out_valid is high and stays put until it is popped. count is the
-// number of words held (pushed and not popped), 0..DEPTH, registered.
-//
-// DEPTH*WIDTH <= 4096 bits: flop ring, out_valid the cycle after the push.
-// Larger: words go to a pk_ram_1r1w of DEPTH words, read ahead into a 4-word
-// prefetch buffer that hides the 2-cycle read latency and keeps full rate;
-// while the RAM and its read pipeline are empty a pushed word goes straight
-// into the prefetch buffer (out_valid the cycle after the push). The RAM never
-// reads the word written in the same cycle. out_valid can be low for a few
-// cycles with count != 0 (words on their way out of the RAM).
+// Synchronous show-ahead FIFO.
 module pk_fifo #(
     parameter DEPTH = 512,
     parameter WIDTH = 64
@@ -92,8 +78,9 @@ module pk_fifo #(
             wire [2:0] pf_used = pf_cnt_q + {2'b00, rd1_q} + {2'b00, rd2_q};
             wire ram_empty = (ram_cnt_q == {CW{1'b0}});
             wire bypass    = push && ram_empty && !rd1_q && !rd2_q && !pf_cnt_q[2];
-            wire ram_wr    = push && !bypass;
-            wire ram_rd    = !ram_empty && (pf_used < 3'd4);
+            // RAM enables are low in a reset cycle (clean for the RAM checker).
+            wire ram_wr    = !rst && push && !bypass;
+            wire ram_rd    = !rst && !ram_empty && (pf_used < 3'd4);
             wire pf_in     = rd2_q || bypass;
 
             pk_ram_1r1w #(

@@ -1,29 +1,7 @@
-// pk_hs_dst: destination side of the four-phase request/acknowledge crossing
-// with a busy level (pairs with pk_hs_src in the other clock domain).
-//
-// take pulses for one cycle when the synchronized req is seen high while idle
-// (req up); the source payload is stable from then until ack is seen high and
-// is sampled only on take. finish (one-cycle pulse, in the take cycle or
-// later) says the work is complete and the response registers (outside this
-// cell) are loaded: ack rises (ack up). The response must stay stable while
-// ack is high; the source samples it only on its done. ack drops when the
-// synchronized req is seen low (req down, ack down) and the cell is idle
-// again. busy is high from take until ack drops (taken and not finished, or
-// ack high).
-//
-// Reset of this side alone: ack and busy drop, any work in progress is
-// abandoned, and no take happens for RT_CYCLES cycles, so that a source that
-// still saw the old ack has time to finish (it samples the old response,
-// which must not be reset) and drop req. A source still holding req after
-// that gets its request taken again and completed once.
-//
-// RT_CYCLES (destination clocks) must cover (STAGES+2) source clocks plus
-// STAGES+1 destination clocks plus margin; 16 covers a 533.33 MHz destination
-// with a source of 200 MHz or faster.
-// ack and busy reach the source straight from their flops.
+// Destination half of the four-phase request and acknowledge crossing.
 module pk_hs_dst #(
     parameter STAGES    = 2,
-    parameter RT_CYCLES = 16
+    parameter RT_CYCLES = 16  // destination cycles before a request is taken again after reset
 ) (
     input  wire clk,
     input  wire rst,
@@ -34,7 +12,7 @@ module pk_hs_dst #(
     output wire busy
 );
 
-    localparam integer RTW = $clog2(RT_CYCLES + 1);
+    localparam integer RTW = $clog2(RT_CYCLES + 2);
     localparam [RTW-1:0] RT_END = RT_CYCLES;
 
     localparam [1:0] D_GUARD = 2'd0;  // after reset: no take for RT_CYCLES
@@ -92,7 +70,8 @@ module pk_hs_dst #(
         end
     end
 
-    assign take = (state_q == D_IDLE) && req_s;
+    // No take in a reset cycle (the state is being reset).
+    assign take = !rst && (state_q == D_IDLE) && req_s;
     assign ack  = ack_q;
     assign busy = busy_q;
 

@@ -1,30 +1,10 @@
-// pk_hs_src: source side of a four-phase request/acknowledge clock crossing
-// with a busy level (pairs with pk_hs_dst in the other clock domain).
-//
-// Four phases: req up, ack up, req down, ack down. start (one-cycle pulse,
-// only while ready is high) raises req; done pulses for one cycle when the
-// synchronized ack is seen high, and req drops on the next edge; ready comes
-// back only after ack has been seen low again.
-//
-// Payload: the request payload registers (outside this cell) are loaded with
-// start and must not change while req is high or ready is low; the
-// destination samples them only on take. The destination holds its response
-// registers stable while ack is high; the source samples them only in the
-// done cycle. Neither side should reset those data registers.
-//
-// Reset of this side alone (at any time, even mid-transfer): req drops and no
-// start is accepted until, RT_CYCLES cycles after rst is released (a full
-// synchronizer round trip), the synchronized busy and ack levels are both seen
-// low. The destination then is idle and has seen req low, so a stale ack of
-// an aborted transfer can never complete a new one.
-//
-// RT_CYCLES (source clocks) must cover (STAGES+1) destination clocks plus
-// STAGES+1 source clocks plus a cycle of margin; 8 covers a 200 MHz source
-// with a destination of 200 MHz or faster (e.g. 533.33 MHz).
-// req must reach the destination straight from its flop (it is one here).
+// Source half of the four-phase request and acknowledge crossing.
+
+// The payload is loaded only with start and the response is sampled only in
+// the done cycle, so neither side may reset those data registers.
 module pk_hs_src #(
     parameter STAGES    = 2,
-    parameter RT_CYCLES = 8
+    parameter RT_CYCLES = 8  // source cycles of a full round trip to a 200 MHz or faster destination
 ) (
     input  wire clk,
     input  wire rst,
@@ -36,7 +16,7 @@ module pk_hs_src #(
     output wire done
 );
 
-    localparam integer RTW = $clog2(RT_CYCLES + 1);
+    localparam integer RTW = $clog2(RT_CYCLES + 2);
     localparam [RTW-1:0] RT_END = RT_CYCLES;
 
     localparam [1:0] S_WAIT = 2'd0;  // after reset: round trip, then busy low
@@ -95,8 +75,9 @@ module pk_hs_src #(
         end
     end
 
-    assign ready = (state_q == S_IDLE);
+    // ready and done are low in a reset cycle (the state is being reset).
+    assign ready = !rst && (state_q == S_IDLE);
     assign req   = req_q;
-    assign done  = (state_q == S_REQ) && ack_s;
+    assign done  = !rst && (state_q == S_REQ) && ack_s;
 
 endmodule

@@ -1,15 +1,4 @@
-// pk_ram_1p: single-port RAM (one address for read or write, no write mask).
-//
-// en && we writes wr_data at addr. en && !we reads: the word shows on rd_data
-// two clock edges later (macro or array stage, then an output register inside
-// this wrapper) and is held until the next read completes. Addresses must be
-// below DEPTH when en is high (bound checker pk_ram_1p_chk).
-//
-// DEPTH*WIDTH <= 4096 bits: flop array. Larger: tiles of the ASAP7 fakeram
-// macros (the one of smallest total area, then fewest tiles; fakeram7_64x256 is
-// left out as it costs twice the area per bit), depth tiles selected by the
-// upper address bits, width tiles side by side, registered row select driving
-// the output mux into the output register. Partial tiles are padded.
+// One-port RAM wrapper over flops or ASAP7 fake macros.
 module pk_ram_1p #(
     parameter DEPTH = 1024,
     parameter WIDTH = 128

@@ -1,18 +1,4 @@
-// pk_ram_1r1w: one read port and one write port RAM on one clock.
-//
-// Read latency is exactly 2: the word at rd_addr given with rd_en shows on
-// rd_data two clock edges later (macro or array stage, then an output
-// register inside this wrapper, so users may put logic after rd_data) and is
-// held until the next read completes. Writes take effect at the clock edge.
-// A read of the address written in the same cycle returns undefined data (the
-// simulation returns random bits): users must forward. Addresses must be below
-// DEPTH when enabled (bound checker pk_ram_1r1w_chk).
-//
-// DEPTH*WIDTH <= 4096 bits: flop array. Larger: tiles of the ASAP7
-// fakeregfile macros (the one of smallest total area, then fewest tiles),
-// depth tiles selected by the upper address bits, width tiles side by side,
-// write mask tied to all ones, registered row select driving the output mux
-// into the output register. Partial tiles are padded (unused words and bits).
+// One-read one-write RAM wrapper over flops or ASAP7 fake register files.
 module pk_ram_1r1w #(
     parameter DEPTH = 1024,
     parameter WIDTH = 64

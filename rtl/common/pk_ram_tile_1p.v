@@ -1,20 +1,4 @@
-// pk_ram_tile_1p: one single-port ASAP7 fakeram macro selected by KIND, used
-// by pk_ram_1p. TAW/TW must match the macro (pk_ram_1p computes them from the
-// same table):
-//    0 fakeram7_128x64
-//    1 fakeram7_2048x39
-//    2 fakeram7_256x256
-//    3 fakeram7_256x32
-//    4 fakeram7_256x34
-//    5 fakeram7_64x21
-//    6 fakeram7_64x25
-//    7 fakeram7_64x28
-//    8 fakeram_256x128
-//    9 fakeram_256x64
-//   10 fakeram_32x46
-//   11 fakeram_512x8
-//   12 fakeram_64x20
-//   13 fakeram_64x22
+// One one-port fake macro picked by kind.
 module pk_ram_tile_1p #(
     parameter KIND = 9,
     parameter TAW  = 8,

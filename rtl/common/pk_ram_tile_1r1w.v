@@ -1,7 +1,4 @@
-// pk_ram_tile_1r1w: one 1R1W ASAP7 fakeregfile macro selected by KIND, used by
-// pk_ram_1r1w. Both ports on one clock, write mask tied to all ones.
-//   KIND 0 fakeregfile_128x64, 1 fakeregfile_64x64, 2 fakeregfile_32x46.
-// TAW/TW must match the macro (pk_ram_1r1w computes them from the same table).
+// One fake register file picked by kind.
 module pk_ram_tile_1r1w #(
     parameter KIND = 0,
     parameter TAW  = 7,

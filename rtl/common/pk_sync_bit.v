@@ -1,8 +1,4 @@
-// pk_sync_bit: synchronizer of one asynchronous level into the clk domain.
-// STAGES flops (at least 2 for CDC; 1 is accepted for tests only), reset 0.
-// d must come straight from a flop of the other domain (no logic before it).
-// The flops carry async_reg for placement next to each other and for CDC
-// tools; constrain the path into stage 0 as a false path or max-delay.
+// Bit synchronizer.
 module pk_sync_bit #(
     parameter STAGES = 2
 ) (

@@ -1,0 +1,146 @@
+// Checkers of the common cells.
+`ifndef PK_TEST_NAME
+`define PK_TEST_NAME "pk_common_chk"
+`endif
+
+`define PK_CHK_FAIL(msg) begin $display("FAIL %0s: %m %0s", `PK_TEST_NAME, msg); $fatal(1); end
+
+// RAM 1R1W: addresses below DEPTH when enabled, enables known. Active from
+// the first clock edge: the user's enables must be low out of reset.
+module pk_ram_1r1w_chk #(
+    parameter DEPTH = 1024,
+    parameter AW    = 10
+) (
+    input logic          clk,
+    input logic          wr_en,
+    input logic [AW-1:0] wr_addr,
+    input logic          rd_en,
+    input logic [AW-1:0] rd_addr
+);
+    a_en_known: assert property (@(posedge clk) !$isunknown({wr_en, rd_en}))
+        else `PK_CHK_FAIL("wr_en/rd_en unknown")
+    a_wr_addr: assert property (@(posedge clk) wr_en |-> (32'(wr_addr) < DEPTH))
+        else `PK_CHK_FAIL("wr_addr out of range")
+    a_rd_addr: assert property (@(posedge clk) rd_en |-> (32'(rd_addr) < DEPTH))
+        else `PK_CHK_FAIL("rd_addr out of range")
+endmodule
+
+// RAM 1-port: address below DEPTH when enabled, enables known.
+module pk_ram_1p_chk #(
+    parameter DEPTH = 1024,
+    parameter AW    = 10
+) (
+    input logic          clk,
+    input logic          en,
+    input logic          we,
+    input logic [AW-1:0] addr
+);
+    a_en_known: assert property (@(posedge clk) !$isunknown(en))
+        else `PK_CHK_FAIL("en unknown")
+    a_we_known: assert property (@(posedge clk) en |-> !$isunknown(we))
+        else `PK_CHK_FAIL("we unknown while en")
+    a_addr: assert property (@(posedge clk) en |-> (32'(addr) < DEPTH))
+        else `PK_CHK_FAIL("addr out of range")
+endmodule
+
+// FIFO: no push when full, no pop when empty, count bounds and bookkeeping,
+// in_ready low only when full, show-ahead output stable until popped.
+// Data order is checked by the scoreboard of the unit test.
+module pk_fifo_chk #(
+    parameter DEPTH = 512,
+    parameter WIDTH = 64,
+    parameter CW    = 10
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             in_valid,
+    input logic             in_ready,
+    input logic             out_valid,
+    input logic [WIDTH-1:0] out_data,
+    input logic             out_ready,
+    input logic [CW-1:0]    count
+);
+    wire push = in_valid && in_ready;
+    wire pop  = out_valid && out_ready;
+
+    a_count_max: assert property (@(posedge clk) disable iff (rst) 32'(count) <= DEPTH)
+        else `PK_CHK_FAIL("count above DEPTH")
+    a_no_push_full: assert property (@(posedge clk) disable iff (rst)
+        (32'(count) == DEPTH) |-> !in_ready)
+        else `PK_CHK_FAIL("in_ready while full")
+    a_ready_not_full: assert property (@(posedge clk) disable iff (rst)
+        (32'(count) < DEPTH) |-> in_ready)
+        else `PK_CHK_FAIL("in_ready low while not full")
+    a_no_pop_empty: assert property (@(posedge clk) disable iff (rst)
+        (count == '0) |-> !out_valid)
+        else `PK_CHK_FAIL("out_valid while empty")
+    a_count_step: assert property (@(posedge clk) disable iff (rst)
+        !$past(rst) |-> (count == CW'($past(count) + CW'($past(push)) - CW'($past(pop)))))
+        else `PK_CHK_FAIL("count does not follow push/pop")
+    a_out_hold: assert property (@(posedge clk) disable iff (rst)
+        (out_valid && !out_ready) |=> (out_valid && $stable(out_data)))
+        else `PK_CHK_FAIL("out_data changed or dropped before pop")
+    a_known: assert property (@(posedge clk) disable iff (rst)
+        !$isunknown({in_valid, out_ready, in_ready, out_valid}))
+        else `PK_CHK_FAIL("handshake unknown")
+endmodule
+
+// Handshake, source side (clock of pk_hs_src). ack_s is the synchronized ack.
+// All checks are off while rst is high (the state before the first reset is
+// random); reset effects are checked on the first cycle after it.
+module pk_hs_src_chk (
+    input logic clk,
+    input logic rst,
+    input logic start,
+    input logic ready,
+    input logic req,
+    input logic done,
+    input logic ack_s
+);
+    a_start_ready: assert property (@(posedge clk) disable iff (rst) start |-> ready)
+        else `PK_CHK_FAIL("start while not ready")
+    a_ready_idle: assert property (@(posedge clk) disable iff (rst) ready |-> (!req && !ack_s))
+        else `PK_CHK_FAIL("ready with req high or ack seen high")
+    a_req_rise: assert property (@(posedge clk) disable iff (rst) $rose(req) |-> $past(start && !rst))
+        else `PK_CHK_FAIL("req rose without start")
+    a_req_fall: assert property (@(posedge clk) disable iff (rst) $fell(req) |-> $past(done || rst))
+        else `PK_CHK_FAIL("req fell before ack rose")
+    a_done_req: assert property (@(posedge clk) disable iff (rst) done |-> (req && ack_s))
+        else `PK_CHK_FAIL("done without req and ack")
+    a_done_pulse: assert property (@(posedge clk) disable iff (rst) done |=> !done)
+        else `PK_CHK_FAIL("done longer than one cycle")
+    a_rst_req: assert property (@(posedge clk) disable iff (rst) $past(rst) |-> !req)
+        else `PK_CHK_FAIL("req high after reset")
+endmodule
+
+// Handshake, destination side (clock of pk_hs_dst). req_s is the
+// synchronized req.
+module pk_hs_dst_chk (
+    input logic clk,
+    input logic rst,
+    input logic req_s,
+    input logic take,
+    input logic finish,
+    input logic ack,
+    input logic busy
+);
+    a_take_idle: assert property (@(posedge clk) disable iff (rst) take |-> (!busy && !ack && req_s && !rst))
+        else `PK_CHK_FAIL("take while not idle or without req")
+    a_take_pulse: assert property (@(posedge clk) disable iff (rst) take |=> !take)
+        else `PK_CHK_FAIL("take longer than one cycle")
+    a_finish_work: assert property (@(posedge clk) disable iff (rst)
+        finish |-> (take || (busy && !ack)))
+        else `PK_CHK_FAIL("finish without a taken request")
+    a_ack_rise: assert property (@(posedge clk) disable iff (rst) $rose(ack) |-> $past(finish && (take || busy)))
+        else `PK_CHK_FAIL("ack rose without finish")
+    a_ack_fall: assert property (@(posedge clk) disable iff (rst) $fell(ack) |-> $past(rst || !req_s))
+        else `PK_CHK_FAIL("ack fell before req fell")
+    a_ack_busy: assert property (@(posedge clk) disable iff (rst) ack |-> busy)
+        else `PK_CHK_FAIL("ack high without busy")
+    a_busy_rise: assert property (@(posedge clk) disable iff (rst) $rose(busy) |-> $past(take))
+        else `PK_CHK_FAIL("busy rose without take")
+    a_busy_fall: assert property (@(posedge clk) disable iff (rst) $fell(busy) |-> ($past(rst) || $fell(ack)))
+        else `PK_CHK_FAIL("busy fell while working")
+    a_rst: assert property (@(posedge clk) disable iff (rst) $past(rst) |-> (!ack && !busy))
+        else `PK_CHK_FAIL("ack or busy high after reset")
+endmodule

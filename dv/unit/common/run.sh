@@ -1,0 +1,192 @@
+#!/usr/bin/env bash
+# Builds and runs the unit tests of the common cells (rtl/common) with
+# Verilator, after linting each cell. Usage: run.sh [build_dir]
+# (default /work/build/common) [seed] (default 1: Verilator's random initial
+# state; the stimulus seeds are fixed in the testbenches).
+# Exits non-zero if anything fails.
+#
+# Tests:
+#   lint  verilator --lint-only -Wall and slang on every cell and macro model,
+#         the RAM and FIFO cells at several sizes (flop and tiled paths)
+#   ram   pk_ram_1r1w / pk_ram_1p, flop and tiled sizes, random traffic
+#         against a behavioural array (latency 2, hold, no collision check)
+#   fifo  pk_fifo flop and RAM sizes, random push/pop to full and empty,
+#         streaming at full rate, resets mid-run, scoreboard order
+#   synmap  yosys elaborates the RAM cells and the large FIFO at the project's
+#         sizes with the ASAP7 fake macros read from their liberty as
+#         blackboxes (the models in rtl/common/macros are not read) and checks
+#         the tile type and count of each
+#   hs    pk_hs_src (200 MHz) to pk_hs_dst (533.33 MHz) with random line
+#         delays and random resets of either side alone mid-transfer: every
+#         done gets its own response, one take per transfer
+set -u
+HERE="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+ROOT="$(cd "$HERE/../../.." && pwd)"
+BUILD="${1:-/work/build/common}"
+JOBS="${PK_JOBS:-$(nproc 2>/dev/null || echo 2)}"
+SEED="${2:-${PK_SEED:-1}}"
+mkdir -p "$BUILD"
+
+RTL="$ROOT/rtl/common"
+INC="$ROOT/rtl/include"
+CHK=("$ROOT/dv/checkers/pk_common_chk.sv" "$ROOT/dv/checkers/pk_common_bind.sv")
+
+pass=0
+fail=0
+results=()
+
+record() {  # name, status line
+    results+=("$2")
+    case "$2" in
+        PASS*) pass=$((pass + 1)) ;;
+        *) fail=$((fail + 1)) ;;
+    esac
+}
+
+# ---------------------------------------------------------------- lint
+lint() {
+    local log="$BUILD/lint.log" bad=0
+    : > "$log"
+    vl() {  # top, params...
+        local top=$1; shift
+        if ! verilator --lint-only -Wall -I"$INC" -y "$RTL" -y "$RTL/macros" \
+                --top-module "$top" "$@" "$RTL/$top.v" >> "$log" 2>&1; then
+            echo "lint: verilator $top $*" >> "$log"; bad=1
+        fi
+    }
+    for f in "$RTL"/macros/*.v; do
+        verilator --lint-only -Wall "$f" >> "$log" 2>&1 || { echo "lint: verilator $f" >> "$log"; bad=1; }
+    done
+    vl pk_sync_bit
+    vl pk_sync_bit -GSTAGES=3
+    vl pk_hs_src
+    vl pk_hs_dst
+    for p in "16 8" "64 64" "1024 64" "1024 128" "256 64" "512 64" "4096 64" "2048 64" \
+             "1024 96" "300 70" "96 46" "64 100" "1 8"; do
+        set -- $p
+        vl pk_ram_1r1w -GDEPTH=$1 -GWIDTH=$2
+        vl pk_ram_1p -GDEPTH=$1 -GWIDTH=$2
+    done
+    for p in "1 8" "5 7" "64 64" "65 64" "512 64" "100 100"; do
+        set -- $p
+        vl pk_fifo -GDEPTH=$1 -GWIDTH=$2
+    done
+    if command -v slang > /dev/null; then
+        for top in pk_ram_1r1w pk_ram_1p pk_fifo pk_sync_bit pk_hs_src pk_hs_dst; do
+            slang -q --top "$top" -I "$INC" "$RTL"/*.v "$RTL"/macros/*.v >> "$log" 2>&1 \
+                || { echo "lint: slang $top" >> "$log"; bad=1; }
+        done
+        for p in "300 70" "4096 64" "1 8"; do
+            set -- $p
+            for top in pk_ram_1r1w pk_ram_1p pk_fifo; do
+                slang -q --top "$top" -G DEPTH=$1 -G WIDTH=$2 -I "$INC" "$RTL"/*.v "$RTL"/macros/*.v \
+                    >> "$log" 2>&1 || { echo "lint: slang $top $p" >> "$log"; bad=1; }
+            done
+        done
+    else
+        echo "lint: slang not found" >> "$log"; bad=1
+    fi
+    if [ $bad = 0 ]; then
+        echo "PASS lint" | tee -a "$log"
+        record lint "PASS lint"
+    else
+        echo "FAIL lint: see $log" | tee -a "$log"
+        grep -E "^(%|lint:)" "$log" | head -20
+        record lint "FAIL lint: see $log"
+    fi
+}
+
+# ---------------------------------------------------------------- synmap
+synmap() {
+    local log="$BUILD/synmap.log" bad=0 lib libs="" out
+    local libdir="${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM"
+    : > "$log"
+    for lib in "$libdir"/fakeregfile_*.lib "$libdir"/fakeram*.lib; do
+        [ -f "$lib" ] && libs="$libs $lib"
+    done
+    if [ -z "$libs" ] || ! command -v yosys > /dev/null; then
+        echo "FAIL synmap: yosys or the ASAP7 fake macro liberty ($libdir) not found" | tee -a "$log"
+        record synmap "FAIL synmap: yosys or liberty not found"
+        return
+    fi
+    # top depth width expected-macro expected-count
+    while read -r top d w macro n; do
+        out=$(yosys -q -p "read_liberty -lib $libs; read_verilog -sv -I$INC $RTL/pk_ram_1r1w.v \
+                $RTL/pk_ram_1p.v $RTL/pk_ram_tile_1r1w.v $RTL/pk_ram_tile_1p.v $RTL/pk_fifo.v; \
+                hierarchy -check -top $top -chparam DEPTH $d -chparam WIDTH $w; proc; flatten; \
+                opt -fast; tee -o /dev/stdout stat" 2>&1)
+        echo "== $top $d x $w" >> "$log"
+        echo "$out" >> "$log"
+        got=$(echo "$out" | awk -v m="$macro" '$2 == m { print $1 }' | head -1)
+        others=$(echo "$out" | awk -v m="$macro" '$2 ~ /^fake/ && $2 != m' | wc -l)
+        if [ "$macro" = "-" ]; then
+            [ "$(echo "$out" | grep -c ' fake')" = 0 ] || { echo "synmap: $top $d x $w has macros" >> "$log"; bad=1; }
+        elif [ "$got" != "$n" ] || [ "$others" != 0 ]; then
+            echo "synmap: $top $d x $w: $macro x ${got:-0}, expected $n" | tee -a "$log"
+            bad=1
+        fi
+    done <<'LIST'
+pk_ram_1r1w 1024 64   fakeregfile_128x64 8
+pk_ram_1r1w 1024 128  fakeregfile_128x64 16
+pk_ram_1r1w 256  64   fakeregfile_128x64 2
+pk_ram_1r1w 4096 64   fakeregfile_128x64 32
+pk_ram_1r1w 2048 64   fakeregfile_128x64 16
+pk_ram_1r1w 96   46   fakeregfile_32x46  3
+pk_ram_1r1w 64   100  fakeregfile_64x64  2
+pk_ram_1r1w 64   64   -                  0
+pk_fifo     512  64   fakeregfile_128x64 4
+pk_fifo     64   64   -                  0
+pk_ram_1p   1024 128  fakeram_256x128    4
+pk_ram_1p   256  64   fakeram_256x64     1
+pk_ram_1p   1024 96   fakeram7_256x32    12
+pk_ram_1p   8    8    -                  0
+LIST
+    if [ $bad = 0 ]; then
+        echo "PASS synmap" | tee -a "$log"
+        record synmap "PASS synmap"
+    else
+        echo "FAIL synmap: see $log"
+        record synmap "FAIL synmap: see $log"
+    fi
+}
+
+# ---------------------------------------------------------------- sims
+sim() {  # name
+    local name=$1 dir="$BUILD/$1" line
+    rm -rf "$dir"
+    mkdir -p "$dir"
+    if ! verilator --binary --timing --assert -j "$JOBS" \
+            --timescale 1ns/1ps --sched-zero-delay --x-assign unique --x-initial unique \
+            -DPK_TEST_NAME="\"$name\"" -I"$INC" -y "$RTL" -y "$RTL/macros" \
+            "${CHK[@]}" "$HERE/tb_$name.sv" --top "tb_$name" \
+            -Mdir "$dir" -o "tb_$name" > "$dir/build.log" 2>&1; then
+        grep -E "^%(Error|Warning)" "$dir/build.log" | head -20
+        echo "FAIL $name: build failed, see $dir/build.log"
+        record "$name" "FAIL $name: build failed, see $dir/build.log"
+        return
+    fi
+    "$dir/tb_$name" +verilator+rand+reset+2 +verilator+seed+"$SEED" > "$dir/run.log" 2>&1
+    local rc=$?
+    line=$(grep -E "^(PASS|FAIL) " "$dir/run.log" | tail -1)
+    grep -E "^$name: " "$dir/run.log"
+    if [ $rc -eq 0 ] && [ "$line" = "PASS $name" ]; then
+        echo "$line"
+        record "$name" "$line"
+    else
+        [ -n "$line" ] || line="FAIL $name: exit $rc without a result line, see $dir/run.log"
+        tail -5 "$dir/run.log"
+        echo "$line"
+        record "$name" "$line"
+    fi
+}
+
+lint
+synmap
+sim ram
+sim fifo
+sim hs
+
+echo "---- common cells ----"
+for r in "${results[@]}"; do echo "$r"; done
+echo "$pass passed, $fail failed"
+[ $fail -eq 0 ]
