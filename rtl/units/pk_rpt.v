@@ -1,44 +1,266 @@
-// Port skeleton, body to be written.
+// Report FIFO, validation, and the hold of later reports at the cutoff.
 `include "pk_defs.vh"
 
 module pk_rpt (
-    input  wire  clk,
-    input  wire  rst,
-    input  wire  sys_ready,
-    input  wire  s_rpt_tvalid,
-    output wire  s_rpt_tready,
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    sys_ready,
+    input  wire                    s_rpt_tvalid,
+    output wire                    s_rpt_tready,
     input  wire [`PK_STREAM_W-1:0] s_rpt_tdata,
-    input  wire [`PK_FRAME_W-1:0] tb_frame,
-    input  wire  tb_cutoff,
-    input  wire  tb_slip,
-    input  wire [`PK_NUM_ONU-1:0] onu_active,
-    output wire  sla_rd_en,
-    output wire [`PK_ALLOC_W-1:0] sla_rd_addr,
-    input  wire  sla_rd_gnt,
-    input  wire  sla_rd_valid,
-    input  wire [127:0] sla_rd_data,
-    output wire  ctx_op_valid,
-    input  wire  ctx_op_ready,
-    output wire [`PK_ALLOC_W-1:0] ctx_op_addr,
-    output wire [`PK_OP_W-1:0] ctx_op_code,
-    output wire [63:0] ctx_op_arg,
-    input  wire  dba_done,
-    output wire  rpt_drained,
-    output wire  rpt_init_done,
-    output wire  ev_accepted,
-    output wire [`PK_DROP_N-1:0] ev_drop
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ `PK_FRAME_W-1:0] tb_frame,
+    input  wire                    tb_cutoff,
+    input  wire                    tb_slip,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [ `PK_NUM_ONU-1:0] onu_active,
+    output wire                    sla_rd_en,
+    output wire [ `PK_ALLOC_W-1:0] sla_rd_addr,
+    input  wire                    sla_rd_gnt,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                    sla_rd_valid,
+    input  wire [           127:0] sla_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                    ctx_op_valid,
+    input  wire                    ctx_op_ready,
+    output wire [ `PK_ALLOC_W-1:0] ctx_op_addr,
+    output wire [    `PK_OP_W-1:0] ctx_op_code,
+    output wire [            63:0] ctx_op_arg,
+    input  wire                    dba_done,
+    output wire                    rpt_drained,
+    output wire                    rpt_init_done,
+    output wire                    ev_accepted,
+    output wire [  `PK_DROP_N-1:0] ev_drop
 );
 
-  assign s_rpt_tready = 0;
-  assign sla_rd_en = 0;
-  assign sla_rd_addr = 0;
-  assign ctx_op_valid = 0;
-  assign ctx_op_addr = 0;
-  assign ctx_op_code = 0;
-  assign ctx_op_arg = 0;
-  assign rpt_drained = 0;
-  assign rpt_init_done = 0;
-  assign ev_accepted = 0;
-  assign ev_drop = 0;
+  localparam FIFO_DEPTH = 512;
+  localparam CNT_W = 10;
+  localparam OPQ_DEPTH = 8;
+  localparam OPQ_W = `PK_ALLOC_W + 43;  // allocation, frame, tag, occupancy
+  localparam REP_W = 45;  // allocation 44:35, ONU 34:27, tag 26:24, occupancy 23:0
+  localparam SETTLE = 3'd7;  // an op is in the context RAM 8 cycles after it is taken
+
+  localparam [1:0] ST_FREE = 2'd0;
+  localparam [1:0] ST_DRAIN = 2'd1;
+  localparam [1:0] ST_HOLD = 2'd2;
+
+  // REPORT FIFO
+  wire                    fifo_in_ready;
+  wire                    fifo_out_valid;
+  wire [`PK_STREAM_W-1:0] fifo_out_data;
+  wire [       CNT_W-1:0] fifo_count;
+  wire                    fifo_pop;
+
+  assign s_rpt_tready = fifo_in_ready && sys_ready;
+
+  pk_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(`PK_STREAM_W)
+  ) u_fifo (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (s_rpt_tvalid && sys_ready),
+      .in_data  (s_rpt_tdata),
+      .in_ready (fifo_in_ready),
+      .out_valid(fifo_out_valid),
+      .out_data (fifo_out_data),
+      .out_ready(fifo_pop),
+      .count    (fifo_count)
+  );
+
+  // CUTOFF MARK
+  reg [1:0] state_reg;
+  reg [CNT_W-1:0] mark_left_reg;  // reports before the mark still in the FIFO
+  reg [2:0] settle_reg;
+  reg drained_reg;
+  reg init_done_reg;
+
+  wire pop_allowed = (state_reg == ST_FREE) ||
+      ((state_reg == ST_DRAIN) && (mark_left_reg != {CNT_W{1'b0}}));
+
+  // LOOKUP REQUEST STAGE
+  reg req_valid_reg;
+  reg req_lookup_reg;
+  reg req_rsvd_reg;
+  reg req_range_reg;
+  reg [REP_W-1:0] req_rep_reg;
+
+  reg d1_valid_reg;
+  reg d2_valid_reg;
+  reg d3_valid_reg;
+  wire [3:0] opq_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire opq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Room for every report in flight, so the fixed-latency stages never stall
+  wire room = ({1'b0, opq_count} + d1_valid_reg + d2_valid_reg + d3_valid_reg) < OPQ_DEPTH;
+  wire req_advance = req_valid_reg && room && (!req_lookup_reg || sla_rd_gnt);
+
+  assign fifo_pop = fifo_out_valid && pop_allowed && (!req_valid_reg || req_advance);
+
+  wire beat_rsvd = |(fifo_out_data & `PK_RPT_RSVD_MASK);
+  wire beat_range = |fifo_out_data[`PK_ALLOC_ID_W-1:`PK_ALLOC_W];
+  wire [REP_W-1:0] beat_rep = {
+    fifo_out_data[`PK_ALLOC_W-1:0],
+    fifo_out_data[`PK_RPT_ONU],
+    fifo_out_data[`PK_RPT_TAG],
+    fifo_out_data[`PK_RPT_OCC]
+  };
+
+  always @(posedge clk) begin
+    if (rst) req_valid_reg <= 1'b0;
+    else if (fifo_pop) req_valid_reg <= 1'b1;
+    else if (req_advance) req_valid_reg <= 1'b0;
+    if (fifo_pop) begin
+      req_rep_reg    <= beat_rep;
+      req_rsvd_reg   <= beat_rsvd;
+      req_range_reg  <= beat_range;
+      req_lookup_reg <= !beat_rsvd && !beat_range;
+    end
+  end
+
+  assign sla_rd_en   = req_valid_reg && req_lookup_reg && room;
+  assign sla_rd_addr = req_rep_reg[44:35];
+
+  // LOOKUP LATENCY
+  reg                  d1_rsvd_reg;
+  reg                  d1_range_reg;
+  reg  [    REP_W-1:0] d1_rep_reg;
+  reg                  d2_rsvd_reg;
+  reg                  d2_range_reg;
+  reg  [    REP_W-1:0] d2_rep_reg;
+  reg                  d3_rsvd_reg;
+  reg                  d3_range_reg;
+  reg                  d3_active_reg;
+  reg                  d3_tag_ok_reg;
+  reg  [         15:0] d3_frame_reg;
+  reg  [    REP_W-1:0] d3_rep_reg;
+
+  wire [`PK_TAG_W-1:0] d2_age = tb_frame[`PK_TAG_W-1:0] - d2_rep_reg[26:24];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d1_valid_reg <= 1'b0;
+      d2_valid_reg <= 1'b0;
+      d3_valid_reg <= 1'b0;
+    end else begin
+      d1_valid_reg <= req_advance;
+      d2_valid_reg <= d1_valid_reg;
+      d3_valid_reg <= d2_valid_reg;
+    end
+    d1_rsvd_reg   <= req_rsvd_reg;
+    d1_range_reg  <= req_range_reg;
+    d1_rep_reg    <= req_rep_reg;
+    d2_rsvd_reg   <= d1_rsvd_reg;
+    d2_range_reg  <= d1_range_reg;
+    d2_rep_reg    <= d1_rep_reg;
+    d3_rsvd_reg   <= d2_rsvd_reg;
+    d3_range_reg  <= d2_range_reg;
+    d3_active_reg <= onu_active[d2_rep_reg[34:27]];
+    d3_tag_ok_reg <= d2_age <= 3'd3;
+    d3_frame_reg  <= tb_frame[15:0];
+    d3_rep_reg    <= d2_rep_reg;
+  end
+
+  // VALIDATION
+  wire sla_enabled = sla_rd_data[`PK_SLA_EN];
+  wire sla_onu_ok = sla_rd_data[`PK_SLA_ONU] == d3_rep_reg[34:27];
+
+  reg [`PK_DROP_N-1:0] drop;
+
+  always @(*) begin
+    drop = {`PK_DROP_N{1'b0}};
+    if (d3_rsvd_reg) drop[`PK_DROP_RSVD] = 1'b1;
+    else if (d3_range_reg) drop[`PK_DROP_RANGE] = 1'b1;
+    else if (!sla_enabled) drop[`PK_DROP_DISABLED] = 1'b1;
+    else if (!sla_onu_ok) drop[`PK_DROP_ONU] = 1'b1;
+    else if (!d3_active_reg) drop[`PK_DROP_INACTIVE] = 1'b1;
+    else if (!d3_tag_ok_reg) drop[`PK_DROP_TAG] = 1'b1;
+  end
+
+  wire                  apply = d3_valid_reg && (drop == {`PK_DROP_N{1'b0}});
+
+  reg                   ev_accepted_reg;
+  reg  [`PK_DROP_N-1:0] ev_drop_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_accepted_reg <= 1'b0;
+      ev_drop_reg     <= {`PK_DROP_N{1'b0}};
+    end else begin
+      ev_accepted_reg <= apply;
+      ev_drop_reg     <= d3_valid_reg ? drop : {`PK_DROP_N{1'b0}};
+    end
+  end
+
+  assign ev_accepted = ev_accepted_reg;
+  assign ev_drop     = ev_drop_reg;
+
+  // CONTEXT OPS
+  wire [OPQ_W-1:0] opq_in = {d3_rep_reg[44:35], d3_frame_reg, d3_rep_reg[26:0]};
+  wire [OPQ_W-1:0] opq_out;
+
+  pk_fifo #(
+      .DEPTH(OPQ_DEPTH),
+      .WIDTH(OPQ_W)
+  ) u_opq (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (apply),
+      .in_data  (opq_in),
+      .in_ready (opq_in_ready),
+      .out_valid(ctx_op_valid),
+      .out_data (opq_out),
+      .out_ready(ctx_op_ready),
+      .count    (opq_count)
+  );
+
+  assign ctx_op_addr = opq_out[OPQ_W-1:43];
+  assign ctx_op_code = `PK_OP_REPORT;
+  assign ctx_op_arg  = {16'd0, opq_out[42:27], 5'd0, opq_out[26:0]};
+
+  // DRAIN AND HOLD
+  // A cutoff that comes before the previous run's dba_done is ignored, and
+  // the mark of that run stays.
+  wire pipe_empty = !req_valid_reg && !d1_valid_reg && !d2_valid_reg && !d3_valid_reg &&
+      (opq_count == 4'd0);
+  wire drain_end = (state_reg == ST_DRAIN) && (mark_left_reg == {CNT_W{1'b0}}) && pipe_empty &&
+      (settle_reg == 3'd0);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg     <= ST_FREE;
+      mark_left_reg <= {CNT_W{1'b0}};
+      settle_reg    <= 3'd0;
+      drained_reg   <= 1'b0;
+      init_done_reg <= 1'b0;
+    end else begin
+      init_done_reg <= 1'b1;
+      drained_reg   <= drain_end;
+
+      if (ctx_op_valid && ctx_op_ready) settle_reg <= SETTLE;
+      else if (settle_reg != 3'd0) settle_reg <= settle_reg - 1'b1;
+
+      case (state_reg)
+        ST_FREE: begin
+          if (tb_cutoff) begin
+            state_reg     <= ST_DRAIN;
+            mark_left_reg <= fifo_count - fifo_pop;
+          end
+        end
+        ST_DRAIN: begin
+          if (fifo_pop) mark_left_reg <= mark_left_reg - 1'b1;
+          if (drain_end) state_reg <= ST_HOLD;
+        end
+        default: begin
+          if (dba_done) state_reg <= ST_FREE;
+        end
+      endcase
+    end
+  end
+
+  assign rpt_drained   = drained_reg;
+  assign rpt_init_done = init_done_reg;
 
 endmodule

@@ -1,0 +1,83 @@
+// Assertions on the table read, the context ops and the EqD queue of pk_range.
+module pk_range_chk (
+    input logic         clk,
+    input logic         rst,
+    input logic         tb_cutoff,
+    input logic         onu_rd_en,
+    input logic [  7:0] onu_rd_addr,
+    input logic         onu_rd_gnt,
+    input logic         onu_rd_valid,
+    input logic         read_due,
+    input logic         ctx_op_valid,
+    input logic         ctx_op_ready,
+    input logic [  7:0] ctx_op_addr,
+    input logic [ 63:0] ctx_op_arg,
+    input logic         op_push,
+    input logic         opq_in_ready,
+    input logic         q_push,
+    input logic         q_in_ready,
+    input logic         map_open,
+    input logic         send,
+    input logic [  3:0] cur_count,
+    input logic [255:0] grant_en
+);
+
+  // TABLE READ
+  a_read_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    onu_rd_en && !onu_rd_gnt |=> onu_rd_en && $stable(
+      onu_rd_addr
+  ));
+
+  a_read_data :
+  assert property (@(posedge clk) disable iff (rst) onu_rd_valid == read_due);
+
+  // CONTEXT OPS AND QUEUES
+  a_op_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    ctx_op_valid && !ctx_op_ready |=> ctx_op_valid && $stable(
+      ctx_op_addr
+  ) && $stable(
+      ctx_op_arg
+  ));
+
+  a_op_room :
+  assert property (@(posedge clk) disable iff (rst) op_push |-> opq_in_ready);
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (rst) q_push |-> q_in_ready);
+
+  // EQD RECORDS AND GRANT ENABLES
+  a_map_limit :
+  assert property (@(posedge clk) disable iff (rst) send |-> cur_count < 4'd8);
+
+  a_send_in_map :
+  assert property (@(posedge clk) disable iff (rst) send |-> !map_open);
+
+  a_grant_at_cutoff :
+  assert property (@(posedge clk) disable iff (rst) !tb_cutoff |=> $stable(grant_en));
+
+endmodule
+
+bind pk_range pk_range_chk u_pk_range_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .tb_cutoff   (tb_cutoff),
+    .onu_rd_en   (onu_rd_en),
+    .onu_rd_addr (onu_rd_addr),
+    .onu_rd_gnt  (onu_rd_gnt),
+    .onu_rd_valid(onu_rd_valid),
+    .read_due    (r3_valid_reg),
+    .ctx_op_valid(ctx_op_valid),
+    .ctx_op_ready(ctx_op_ready),
+    .ctx_op_addr (ctx_op_addr),
+    .ctx_op_arg  (ctx_op_arg),
+    .op_push     (op_push),
+    .opq_in_ready(opq_in_ready),
+    .q_push      (q_push),
+    .q_in_ready  (q_in_ready),
+    .map_open    (map_open),
+    .send        (send),
+    .cur_count   (cur_count),
+    .grant_en    (grant_en)
+);

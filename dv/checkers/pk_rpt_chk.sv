@@ -1,0 +1,89 @@
+// Assertions on the report stream, the SLA lookup and the op port of pk_rpt.
+module pk_rpt_chk (
+    input logic        clk,
+    input logic        rst,
+    input logic        sys_ready,
+    input logic        s_rpt_tvalid,
+    input logic        s_rpt_tready,
+    input logic [63:0] s_rpt_tdata,
+    input logic        sla_rd_en,
+    input logic [ 9:0] sla_rd_addr,
+    input logic        sla_rd_gnt,
+    input logic        sla_rd_valid,
+    input logic        lookup_due,
+    input logic        ctx_op_valid,
+    input logic        ctx_op_ready,
+    input logic [ 9:0] ctx_op_addr,
+    input logic [63:0] ctx_op_arg,
+    input logic        opq_push,
+    input logic        opq_in_ready,
+    input logic        rpt_drained,
+    input logic        ev_accepted,
+    input logic [ 5:0] ev_drop
+);
+
+  // REPORT STREAM
+  a_ready_needs_sys :
+  assert property (@(posedge clk) disable iff (rst) s_rpt_tready |-> sys_ready);
+
+  a_stream_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    s_rpt_tvalid && !s_rpt_tready |=> s_rpt_tvalid && $stable(
+      s_rpt_tdata
+  ));
+
+  // SLA LOOKUP
+  a_lookup_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    sla_rd_en && !sla_rd_gnt |=> sla_rd_en && $stable(
+      sla_rd_addr
+  ));
+
+  a_lookup_data :
+  assert property (@(posedge clk) disable iff (rst) sla_rd_valid == lookup_due);
+
+  // CONTEXT OPS
+  a_op_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    ctx_op_valid && !ctx_op_ready |=> ctx_op_valid && $stable(
+      ctx_op_addr
+  ) && $stable(
+      ctx_op_arg
+  ));
+
+  a_op_room :
+  assert property (@(posedge clk) disable iff (rst) opq_push |-> opq_in_ready);
+
+  // EVENTS
+  a_drop_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(
+      ev_drop
+  ) && !(ev_accepted && (ev_drop != 0)));
+
+  a_drained_pulse :
+  assert property (@(posedge clk) disable iff (rst) rpt_drained |=> !rpt_drained);
+
+endmodule
+
+bind pk_rpt pk_rpt_chk u_pk_rpt_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .sys_ready   (sys_ready),
+    .s_rpt_tvalid(s_rpt_tvalid),
+    .s_rpt_tready(s_rpt_tready),
+    .s_rpt_tdata (s_rpt_tdata),
+    .sla_rd_en   (sla_rd_en),
+    .sla_rd_addr (sla_rd_addr),
+    .sla_rd_gnt  (sla_rd_gnt),
+    .sla_rd_valid(sla_rd_valid),
+    .lookup_due  (d3_valid_reg && !d3_rsvd_reg && !d3_range_reg),
+    .ctx_op_valid(ctx_op_valid),
+    .ctx_op_ready(ctx_op_ready),
+    .ctx_op_addr (ctx_op_addr),
+    .ctx_op_arg  (ctx_op_arg),
+    .opq_push    (apply),
+    .opq_in_ready(opq_in_ready),
+    .rpt_drained (rpt_drained),
+    .ev_accepted (ev_accepted),
+    .ev_drop     (ev_drop)
+);

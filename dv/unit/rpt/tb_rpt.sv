@@ -1,0 +1,395 @@
+// pk_rpt with a model of the SLA port and of context op acceptance.
+`timescale 1ns / 1ps
+`include "pk_defs.vh"
+
+module tb_rpt;
+
+  localparam int WATCHDOG = 400000;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic                    rst = 1'b1;
+  logic                    sys_ready = 1'b0;
+  logic                    s_rpt_tvalid = 1'b0;
+  logic                    s_rpt_tready;
+  logic [`PK_STREAM_W-1:0] s_rpt_tdata = '0;
+  logic [ `PK_FRAME_W-1:0] tb_frame = 32'd100;
+  logic                    tb_cutoff = 1'b0;
+  logic                    tb_slip = 1'b0;
+  logic [ `PK_NUM_ONU-1:0] onu_active = '0;
+  logic                    sla_rd_en;
+  logic [ `PK_ALLOC_W-1:0] sla_rd_addr;
+  logic                    sla_rd_gnt;
+  logic                    sla_rd_valid = 1'b0;
+  logic [           127:0] sla_rd_data = '0;
+  logic                    ctx_op_valid;
+  logic                    ctx_op_ready = 1'b0;
+  logic [ `PK_ALLOC_W-1:0] ctx_op_addr;
+  logic [    `PK_OP_W-1:0] ctx_op_code;
+  logic [            63:0] ctx_op_arg;
+  logic                    dba_done = 1'b0;
+  logic                    rpt_drained;
+  logic                    rpt_init_done;
+  logic                    ev_accepted;
+  logic [  `PK_DROP_N-1:0] ev_drop;
+
+  pk_rpt dut (
+      .clk          (clk),
+      .rst          (rst),
+      .sys_ready    (sys_ready),
+      .s_rpt_tvalid (s_rpt_tvalid),
+      .s_rpt_tready (s_rpt_tready),
+      .s_rpt_tdata  (s_rpt_tdata),
+      .tb_frame     (tb_frame),
+      .tb_cutoff    (tb_cutoff),
+      .tb_slip      (tb_slip),
+      .onu_active   (onu_active),
+      .sla_rd_en    (sla_rd_en),
+      .sla_rd_addr  (sla_rd_addr),
+      .sla_rd_gnt   (sla_rd_gnt),
+      .sla_rd_valid (sla_rd_valid),
+      .sla_rd_data  (sla_rd_data),
+      .ctx_op_valid (ctx_op_valid),
+      .ctx_op_ready (ctx_op_ready),
+      .ctx_op_addr  (ctx_op_addr),
+      .ctx_op_code  (ctx_op_code),
+      .ctx_op_arg   (ctx_op_arg),
+      .dba_done     (dba_done),
+      .rpt_drained  (rpt_drained),
+      .rpt_init_done(rpt_init_done),
+      .ev_accepted  (ev_accepted),
+      .ev_drop      (ev_drop)
+  );
+
+  // SLA TABLE AND PORT MODEL
+  logic [127:0] sla[`PK_NUM_ALLOC];
+  int unsigned gnt_pct = 60;
+  logic gnt_allow = 1'b0;
+  logic s1_v = 1'b0, s2_v = 1'b0;
+  logic [`PK_ALLOC_W-1:0] s1_a, s2_a;
+
+  assign sla_rd_gnt = sla_rd_en && gnt_allow;
+
+  // EXPECTED OUTCOMES
+  logic [63:0] sent_q[$];
+  int unsigned epoch_q[$];  // cutoffs seen when the beat was taken
+  int unsigned n_cut = 0;
+  int unsigned n_at_cut = 0;  // beats taken in the cutoff cycle itself
+  logic [63:0] op_q[$];
+  logic [`PK_ALLOC_W-1:0] op_addr_q[$];
+
+  int unsigned cyc = 0;
+  int unsigned n_acc = 0, n_sent = 0, n_ops = 0;
+  int unsigned n_cause[`PK_DROP_N];
+  int unsigned ctx_pct = 85;
+  int unsigned last_op_cyc = 0;
+  int unsigned n_drained = 0, drained_cyc = 0, cut_cyc = 0;
+
+  // cutoff bookkeeping
+  bit held = 0;  // between a cutoff and dba_done
+  bit cut_req = 0;
+
+  task automatic fail(string msg);
+    $display("FAIL rpt: %s at cycle %0d", msg, cyc);
+    $fatal(1);
+  endtask
+
+  // Expected drop cause per the report format, -1 when applied
+  function automatic int expect_cause(logic [63:0] beat);
+    logic [127:0] e;
+    logic [  2:0] age;
+    if ((beat & `PK_RPT_RSVD_MASK) != 0) return `PK_DROP_RSVD;
+    if (beat[11:0] >= 12'd1024) return `PK_DROP_RANGE;
+    e = sla[beat[9:0]];
+    if (!e[127]) return `PK_DROP_DISABLED;
+    if (e[103:96] != beat[23:16]) return `PK_DROP_ONU;
+    if (!onu_active[beat[23:16]]) return `PK_DROP_INACTIVE;
+    age = tb_frame[2:0] - beat[26:24];
+    if (age > 3'd3) return `PK_DROP_TAG;
+    return -1;
+  endfunction
+
+  // STIMULUS STATE
+  bit src_en = 0;
+  int unsigned src_pct = 70;
+  int unsigned src_mode = 0;  // 0 mixed, 1 all valid
+
+  function automatic logic [63:0] make_beat();
+    logic [63:0] b;
+    logic [ 9:0] a;
+    b = '0;
+    a = 10'($urandom_range(0, 63));
+    b[11:0] = {2'b00, a};
+    b[23:16] = sla[a][103:96];
+    b[26:24] = tb_frame[2:0] - 3'($urandom_range(0, 3));
+    b[55:32] = 24'($urandom);
+    if (src_mode == 0) begin
+      case ($urandom_range(
+          0, 11
+      ))
+        0: b = b | ({$urandom, $urandom} & `PK_RPT_RSVD_MASK);
+        1: b[11:10] = 2'($urandom_range(1, 3));
+        2: b[23:16] = 8'($urandom);
+        3: b[26:24] = 3'($urandom);
+        4: begin
+          b = b | ({$urandom, $urandom} & `PK_RPT_RSVD_MASK);
+          b[11:10] = 2'($urandom_range(1, 3));
+        end
+        5: b[9:0] = 10'($urandom_range(64, 1023));
+        default: ;
+      endcase
+    end
+    return b;
+  endfunction
+
+  // PER-CYCLE MODEL
+  always @(posedge clk) begin
+    int cause;
+    cyc <= cyc + 1;
+    if (cyc > WATCHDOG) fail("watchdog");
+
+    // SLA port: data three cycles after the granted cycle, junk otherwise
+    s1_v <= sla_rd_en && sla_rd_gnt;
+    s1_a <= sla_rd_addr;
+    s2_v <= s1_v;
+    s2_a <= s1_a;
+    sla_rd_valid <= s2_v;
+    sla_rd_data <= s2_v ? sla[s2_a] : {$urandom, $urandom, $urandom, $urandom};
+    gnt_allow <= ($urandom_range(0, 99) < gnt_pct);
+
+    if (!rst) begin
+      // beats taken
+      if (s_rpt_tvalid && s_rpt_tready) begin
+        if (!sys_ready) fail("beat taken while not ready");
+        sent_q.push_back(s_rpt_tdata);
+        epoch_q.push_back(n_cut);
+        if (tb_cutoff) n_at_cut++;
+        n_sent++;
+      end
+
+      // outcome of the oldest report
+      if (ev_accepted || ev_drop != 0) begin
+        if (sent_q.size() == 0) fail("event without a report");
+        if (ev_accepted && ev_drop != 0) fail("accepted and dropped together");
+        if (!$onehot0(ev_drop)) fail($sformatf("drop causes not one-hot: %b", ev_drop));
+        if (held && epoch_q[0] == n_cut) fail("report after the mark applied before dba_done");
+        cause = expect_cause(sent_q[0]);
+        if (cause < 0 && !ev_accepted)
+          fail($sformatf("report %h dropped (%b), expected applied", sent_q[0], ev_drop));
+        if (cause >= 0 && !ev_drop[cause])
+          fail($sformatf(
+               "report %h: drop %b accepted %0d, expected cause %0d",
+               sent_q[0],
+               ev_drop,
+               ev_accepted,
+               cause
+               ));
+        if (cause < 0) begin
+          op_addr_q.push_back(sent_q[0][9:0]);
+          op_q.push_back({16'd0, tb_frame[15:0], 5'd0, sent_q[0][26:24], sent_q[0][55:32]});
+          n_acc++;
+        end else n_cause[cause]++;
+        void'(sent_q.pop_front());
+        void'(epoch_q.pop_front());
+      end
+
+      // context ops, in report order
+      if (ctx_op_valid && ctx_op_ready) begin
+        if (op_q.size() == 0) fail("context op without an applied report");
+        if (ctx_op_code !== `PK_OP_REPORT || ctx_op_addr !== op_addr_q[0] || ctx_op_arg !== op_q[0])
+          fail($sformatf(
+               "op %0d %0d %h, expected %0d %h",
+               ctx_op_code,
+               ctx_op_addr,
+               ctx_op_arg,
+               op_addr_q[0],
+               op_q[0]
+               ));
+        void'(op_q.pop_front());
+        void'(op_addr_q.pop_front());
+        last_op_cyc = cyc;
+        n_ops++;
+      end
+
+      // drain
+      if (rpt_drained) begin
+        if (!held) fail("drained without a cutoff");
+        if (n_drained != 0) fail("second drained pulse for one cutoff");
+        if (epoch_q.size() != 0 && epoch_q[0] != n_cut)
+          fail("drained with reports before the mark left");
+        if (op_q.size() != 0) fail("drained with context ops pending");
+        if (n_ops != 0 && cyc - last_op_cyc < 8) fail("drained before the last op reached the RAM");
+        if (last_op_cyc > cut_cyc && cyc - last_op_cyc > 12) fail("drained late after the last op");
+        n_drained++;
+        drained_cyc = cyc;
+      end
+    end
+
+    // stream source, TDATA held while stalled
+    if (!s_rpt_tvalid || s_rpt_tready) begin
+      s_rpt_tvalid <= 1'b0;
+      if (src_en && (src_mode == 1 || $urandom_range(0, 99) < src_pct)) begin
+        s_rpt_tvalid <= 1'b1;
+        s_rpt_tdata  <= make_beat();
+      end
+    end
+
+    ctx_op_ready <= ($urandom_range(0, 99) < ctx_pct);
+
+    // cutoff pulse on request
+    tb_cutoff <= 1'b0;
+    if (cut_req) begin
+      cut_req = 0;
+      tb_cutoff <= 1'b1;
+      held = 1;
+      cut_cyc = cyc;
+      n_cut++;
+    end
+  end
+
+  // SEQUENCE HELPERS
+  task automatic quiesce();
+    // every beat sent has its outcome and every op was taken
+    src_en = 0;
+    @(posedge clk);
+    while (s_rpt_tvalid) @(posedge clk);
+    repeat (2) @(posedge clk);
+    while (sent_q.size() != 0 || op_q.size() != 0 || ctx_op_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic new_frame(int step);
+    tb_frame <= tb_frame + step;
+    for (int i = 0; i < `PK_NUM_ONU; i++) onu_active[i] <= ($urandom_range(0, 5) != 0);
+    @(posedge clk);
+  endtask
+
+  task automatic run_cutoff(int unsigned lead, int unsigned hold_cycles);
+    int unsigned t0;
+    // cutoff while the stream runs, then check the hold and drain
+    src_en = 1;
+    repeat (lead) @(posedge clk);
+    n_drained = 0;
+    cut_req = 1;
+    t0 = cyc;
+    @(posedge clk);
+    while (n_drained == 0) begin
+      @(posedge clk);
+      if (cyc - t0 > 3000) fail("no drained pulse after the cutoff");
+    end
+    // the run: beats keep coming into the FIFO and stay there
+    repeat (hold_cycles) @(posedge clk);
+    if (n_drained != 1) fail("drained pulse count");
+    if (epoch_q.size() != 0 && epoch_q[0] != n_cut) fail("report before the mark still waiting");
+    dba_done <= 1'b1;
+    held = 0;
+    @(posedge clk);
+    dba_done <= 1'b0;
+  endtask
+
+  initial begin
+    int unsigned seed, t0, nfill;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    foreach (n_cause[i]) n_cause[i] = 0;
+    foreach (sla[i]) begin
+      sla[i] = {$urandom, $urandom, $urandom, $urandom};
+      sla[i][127] = (i < 64) ? ($urandom_range(0, 7) != 0) : 1'($urandom);
+    end
+    for (int i = 0; i < `PK_NUM_ONU; i++) onu_active[i] = ($urandom_range(0, 5) != 0);
+
+    // reset, no beat taken before sys_ready
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    src_en = 1;
+    repeat (40) @(posedge clk);
+    if (n_sent != 0) fail("beats taken before sys_ready");
+    if (!rpt_init_done) fail("rpt_init_done low after reset");
+    sys_ready <= 1'b1;
+
+    // mixed traffic with random grants and context stalls
+    for (int k = 0; k < 6; k++) begin
+      src_en = 1;
+      repeat (1500) @(posedge clk);
+      quiesce();
+      new_frame($urandom_range(1, 3));
+    end
+
+    // full rate: grants and context every cycle, one report per cycle
+    quiesce();
+    gnt_pct = 100;
+    ctx_pct = 100;
+    src_mode = 1;
+    nfill = n_sent;
+    src_en = 1;
+    repeat (1000) @(posedge clk);
+    src_en = 0;
+    t0 = nfill;
+    nfill = cyc;
+    while (sent_q.size() != 0) @(posedge clk);
+    if (n_sent - t0 < 990) fail($sformatf("only %0d beats taken at full rate", n_sent - t0));
+    if (cyc - nfill > 12)
+      fail($sformatf("reports still queued %0d cycles after the stream ended", cyc - nfill));
+    quiesce();
+    src_mode = 0;
+    gnt_pct  = 60;
+    ctx_pct  = 85;
+
+    // cutoffs with the stream running, beats at the cutoff cycle included
+    for (int k = 0; k < 12; k++) begin
+      if (k % 3 == 0) src_mode = 1;
+      run_cutoff($urandom_range(5, 300), $urandom_range(1, 400));
+      src_mode = 0;
+      if (k % 4 == 3) begin
+        quiesce();
+        new_frame(1);
+      end
+    end
+    quiesce();
+
+    // cutoff with nothing queued
+    n_drained = 0;
+    cut_req = 1;
+    t0 = cyc;
+    while (n_drained == 0) @(posedge clk);
+    if (cyc - t0 > 30) fail("drain of an empty FIFO took too long");
+    repeat (5) @(posedge clk);
+    dba_done <= 1'b1;
+    held = 0;
+    @(posedge clk);
+    dba_done <= 1'b0;
+
+    // full FIFO while held: exactly 512 beats taken, none lost
+    n_drained = 0;
+    cut_req   = 1;
+    while (n_drained == 0) @(posedge clk);
+    src_mode = 1;
+    t0 = n_sent;
+    src_en = 1;
+    repeat (700) @(posedge clk);
+    if (n_sent - t0 != 512)
+      fail($sformatf("%0d beats taken into a held FIFO, expected 512", n_sent - t0));
+    if (s_rpt_tready) fail("tready high with a full FIFO");
+    src_en = 0;
+    @(posedge clk);
+    dba_done <= 1'b1;
+    held = 0;
+    @(posedge clk);
+    dba_done <= 1'b0;
+    quiesce();
+    src_mode = 0;
+
+    if (n_at_cut < 3) fail($sformatf("only %0d beats taken in a cutoff cycle", n_at_cut));
+    if (n_acc < 1000 || n_ops != n_acc) fail($sformatf("applied %0d ops %0d", n_acc, n_ops));
+    foreach (n_cause[i])
+    if (n_cause[i] < 20) fail($sformatf("drop cause %0d seen %0d times", i, n_cause[i]));
+    $display(
+        "rpt: beats %0d, applied %0d, drops range %0d disabled %0d onu %0d inactive %0d rsvd %0d tag %0d",
+        n_sent, n_acc, n_cause[0], n_cause[1], n_cause[2], n_cause[3], n_cause[4], n_cause[5]);
+    $display("PASS rpt");
+    $finish;
+  end
+
+endmodule
