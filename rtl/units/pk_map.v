@@ -1,58 +1,466 @@
-// Port skeleton, body to be written.
+// Frame ring of map records and burst descriptors, and the map serializer.
 `include "pk_defs.vh"
 
 module pk_map (
-    input  wire  clk,
-    input  wire  rst,
-    input  wire  sys_ready,
-    input  wire [`PK_FRAME_W-1:0] tb_frame,
-    input  wire [`PK_FCYC_W-1:0] tb_fcyc,
-    input  wire [`PK_TAG_W-1:0] tb_l0_tag,
-    input  wire [`PK_WORD_W-1:0] tb_l0_word,
-    input  wire  tb_deadline,
-    input  wire  tb_slip,
-    input  wire [17:0] cfg_abort_lead,
-    input  wire  map_open,
-    input  wire [`PK_TAG_W-1:0] map_tag,
-    input  wire [`PK_FRAME_W-1:0] map_frame,
-    input  wire  map_close,
-    input  wire  rec_valid,
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    sys_ready,
+    input  wire [ `PK_FRAME_W-1:0] tb_frame,
+    input  wire [  `PK_FCYC_W-1:0] tb_fcyc,
+    input  wire [   `PK_TAG_W-1:0] tb_l0_tag,
+    input  wire [  `PK_WORD_W-1:0] tb_l0_word,
+    input  wire                    tb_deadline,
+    input  wire                    tb_slip,
+    input  wire [            17:0] cfg_abort_lead,
+    input  wire                    map_open,
+    input  wire [   `PK_TAG_W-1:0] map_tag,
+    input  wire [ `PK_FRAME_W-1:0] map_frame,
+    input  wire                    map_close,
+    input  wire                    rec_valid,
     input  wire [`PK_STREAM_W-1:0] rec_data,
-    input  wire  burst_valid,
-    input  wire [63:0] burst_data,
-    output wire  m_map_tvalid,
-    input  wire  m_map_tready,
+    input  wire                    burst_valid,
+    input  wire [            63:0] burst_data,
+    output wire                    m_map_tvalid,
+    input  wire                    m_map_tready,
     output wire [`PK_STREAM_W-1:0] m_map_tdata,
-    output wire  m_map_tlast,
-    input  wire  ring_rd_en,
-    input  wire [1:0] ring_rd_slot,
-    input  wire [8:0] ring_rd_index,
-    output wire [63:0] ring_rd_data,
-    output wire [7:0] slot_state,
-    output wire [11:0] slot_tag,
-    output wire [39:0] slot_bursts,
-    output wire  done_valid,
-    output wire [`PK_TAG_W-1:0] done_tag,
-    output wire  done_aborted,
-    output wire  map_init_done,
-    output wire  ev_sent,
-    output wire  ev_abort,
-    output wire  ev_deadline
+    output wire                    m_map_tlast,
+    input  wire                    ring_rd_en,
+    input  wire [             1:0] ring_rd_slot,
+    input  wire [             8:0] ring_rd_index,
+    output wire [            63:0] ring_rd_data,
+    output wire [             7:0] slot_state,
+    output wire [            11:0] slot_tag,
+    output wire [            39:0] slot_bursts,
+    output wire                    done_valid,
+    output wire [   `PK_TAG_W-1:0] done_tag,
+    output wire                    done_aborted,
+    output wire                    map_init_done,
+    output wire                    ev_sent,
+    output wire                    ev_abort,
+    output wire                    ev_deadline
 );
 
-  assign m_map_tvalid = 0;
-  assign m_map_tdata = 0;
-  assign m_map_tlast = 0;
-  assign ring_rd_data = 0;
-  assign slot_state = 0;
-  assign slot_tag = 0;
-  assign slot_bursts = 0;
-  assign done_valid = 0;
-  assign done_tag = 0;
-  assign done_aborted = 0;
-  assign map_init_done = 0;
-  assign ev_sent = 0;
-  assign ev_abort = 0;
-  assign ev_deadline = 0;
+  // SLOT STATES
+  localparam [1:0] SL_EMPTY = 2'd0;
+  localparam [1:0] SL_PLANNED = 2'd1;
+  localparam [1:0] SL_SENT = 2'd2;
+  localparam [1:0] SL_DEAD = 2'd3;
+
+  // SERIALIZER STATES
+  localparam [2:0] T_IDLE = 3'd0;
+  localparam [2:0] T_HDR = 3'd1;
+  localparam [2:0] T_BODY = 3'd2;
+  localparam [2:0] T_TRL = 3'd3;
+  localparam [2:0] T_LAST = 3'd4;
+
+  localparam [17:0] ONE_FRAME = `PK_FRAME_WORDS;
+  localparam [17:0] TWO_FRAMES = 2 * `PK_FRAME_WORDS;
+
+  // SLOT TABLE
+  reg [1:0] state_reg[0:3];
+  reg [`PK_TAG_W-1:0] tag_reg[0:3];
+  reg [`PK_FRAME_W-1:0] frame_reg[0:3];
+  reg [9:0] bursts_reg[0:3];
+  reg [10:0] recs_reg[0:3];
+  reg [3:0] closed_reg;
+  reg [3:0] queued_reg;
+  reg [`PK_TAG_W-1:0] abort_tag_reg[0:3];
+  reg [`PK_WORD_W-1:0] abort_word_reg[0:3];
+
+  // WRITE SIDE
+  reg [1:0] wr_slot_reg;
+  reg [10:0] wr_rec_reg;
+  reg [9:0] wr_burst_reg;
+  reg init_done_reg;
+
+  wire [1:0] open_slot = map_tag[1:0];
+  wire [`PK_TAG_W-1:0] abort_tag_next = map_tag - ((cfg_abort_lead > ONE_FRAME) ? 3'd2 : 3'd1);
+  wire [17:0] abort_word_next = ((cfg_abort_lead > ONE_FRAME) ? TWO_FRAMES : ONE_FRAME) - cfg_abort_lead;
+
+  // SEND QUEUE, IN FRAME ORDER
+  reg [1:0] queue_reg[0:3];
+  reg [1:0] q_wr_reg;
+  reg [1:0] q_rd_reg;
+  reg [2:0] q_count_reg;
+
+  // SERIALIZER
+  reg [2:0] ser_state_reg;
+  reg [1:0] ser_slot_reg;
+  reg ser_abort_reg;
+  reg [10:0] ser_recs_reg;
+  reg [10:0] rd_index_reg;
+  reg [10:0] sent_reg;
+  reg [31:0] crc_reg;
+  reg out_valid_reg;
+  reg [63:0] out_data_reg;
+  reg out_last_reg;
+
+  // READ-AHEAD BUFFER
+  reg [63:0] pf_data_reg[0:3];
+  reg [1:0] pf_wr_reg;
+  reg [1:0] pf_rd_reg;
+  reg [2:0] pf_count_reg;
+  reg rd1_reg;
+  reg rd2_reg;
+
+  // EVENTS
+  reg done_valid_reg;
+  reg [`PK_TAG_W-1:0] done_tag_reg;
+  reg done_aborted_reg;
+  reg ev_sent_reg;
+  reg ev_abort_reg;
+  reg ev_deadline_reg;
+  reg fcyc_zero_reg;
+
+  // ABORT POINT OF THE QUEUE HEAD
+  reg [1:0] hit_slot_reg;
+  reg abort_hit_reg;
+
+  wire [1:0] head_slot = queue_reg[q_rd_reg];
+  wire [`PK_TAG_W-1:0] head_tag_diff = tb_l0_tag - abort_tag_reg[head_slot];
+  wire head_reached = (head_tag_diff == 3'd0) ? (tb_l0_word >= abort_word_reg[head_slot]) :
+      (head_tag_diff <= 3'd3);
+  wire hit_ok = (hit_slot_reg == head_slot);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hit_slot_reg  <= 2'd0;
+      abort_hit_reg <= 1'b0;
+    end else begin
+      hit_slot_reg  <= head_slot;
+      abort_hit_reg <= (q_count_reg != 3'd0) && head_reached;
+    end
+  end
+
+  wire load_ok = !out_valid_reg || m_map_tready;
+  wire out_taken = out_valid_reg && m_map_tready;
+  wire ser_dead = (state_reg[ser_slot_reg] == SL_DEAD);
+  wire abort_now = (abort_hit_reg && hit_ok) || ser_dead;
+  wire head_ready = (q_count_reg != 3'd0) && sys_ready && hit_ok;
+  wire head_abort = abort_hit_reg || (state_reg[head_slot] == SL_DEAD);
+
+  wire body_active = (ser_state_reg == T_BODY) && !abort_now;
+  wire rd_issue = body_active && (rd_index_reg != ser_recs_reg) &&
+      ((pf_count_reg + {2'd0, rd1_reg} + {2'd0, rd2_reg}) < 3'd4);
+  wire body_load = body_active && load_ok && (pf_count_reg != 3'd0);
+  wire hdr_load = (ser_state_reg == T_HDR) && load_ok;
+  wire trl_load = (ser_state_reg == T_TRL) && load_ok;
+  wire finish = (ser_state_reg == T_LAST) && out_taken;
+  wire flush = (ser_state_reg == T_BODY) && abort_now;
+
+  wire [63:0] hdr_beat = {`PK_RT_HEADER, 28'd0, frame_reg[ser_slot_reg]};
+  wire [63:0] pf_head = pf_data_reg[pf_rd_reg];
+  wire [63:0] crc_beat = hdr_load ? hdr_beat : pf_head;
+  wire [31:0] crc_base = hdr_load ? 32'hFFFF_FFFF : crc_reg;
+  wire [31:0] crc_next;
+  wire trl_abort = ser_abort_reg || abort_now;
+
+  pk_map_crc u_crc (
+      .crc_in(crc_base),
+      .data(crc_beat),
+      .crc_out(crc_next)
+  );
+
+  // RING MEMORIES
+  wire [63:0] rec_rd_data;
+
+  pk_ram_1r1w #(
+      .DEPTH(4096),
+      .WIDTH(64)
+  ) u_rec_ram (
+      .clk(clk),
+      .wr_en(rec_valid),
+      .wr_addr({wr_slot_reg, wr_rec_reg[9:0]}),
+      .wr_data(rec_data),
+      .rd_en(rd_issue),
+      .rd_addr({ser_slot_reg, rd_index_reg[9:0]}),
+      .rd_data(rec_rd_data)
+  );
+
+  pk_ram_1r1w #(
+      .DEPTH(2048),
+      .WIDTH(64)
+  ) u_burst_ram (
+      .clk(clk),
+      .wr_en(burst_valid),
+      .wr_addr({wr_slot_reg, wr_burst_reg[8:0]}),
+      .wr_data(burst_data),
+      .rd_en(ring_rd_en),
+      .rd_addr({ring_rd_slot, ring_rd_index}),
+      .rd_data(ring_rd_data)
+  );
+
+  // WRITE POINTERS
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_slot_reg <= 2'd0;
+      wr_rec_reg <= 11'd0;
+      wr_burst_reg <= 10'd0;
+      init_done_reg <= 1'b0;
+    end else begin
+      init_done_reg <= 1'b1;
+      if (map_open) begin
+        wr_slot_reg  <= open_slot;
+        wr_rec_reg   <= 11'd0;
+        wr_burst_reg <= 10'd0;
+      end else begin
+        if (rec_valid) begin
+          wr_rec_reg <= wr_rec_reg + 1'b1;
+        end
+        if (burst_valid) begin
+          wr_burst_reg <= wr_burst_reg + 1'b1;
+        end
+      end
+    end
+  end
+
+  // SLOT TABLE
+  wire fstart = (tb_fcyc == {`PK_FCYC_W{1'b0}}) && !fcyc_zero_reg;
+  wire [1:0] free_slot = tb_frame[1:0] + 2'd2;
+  wire [`PK_TAG_W-1:0] free_tag = tb_frame[`PK_TAG_W-1:0] - 3'd2;
+  wire [1:0] dl_slot = tb_frame[1:0] + 2'd2;
+  wire [`PK_TAG_W-1:0] dl_tag = tb_frame[`PK_TAG_W-1:0] + 3'd2;
+  wire abort_start = (ser_state_reg == T_IDLE) && head_ready && head_abort;
+
+  integer s;
+  always @(posedge clk) begin
+    if (rst) begin
+      for (s = 0; s < 4; s = s + 1) begin
+        state_reg[s] <= SL_EMPTY;
+        tag_reg[s] <= {`PK_TAG_W{1'b0}};
+        bursts_reg[s] <= 10'd0;
+        recs_reg[s] <= 11'd0;
+        abort_tag_reg[s] <= {`PK_TAG_W{1'b0}};
+        abort_word_reg[s] <= {`PK_WORD_W{1'b0}};
+      end
+      closed_reg <= 4'd0;
+      queued_reg <= 4'd0;
+      fcyc_zero_reg <= 1'b0;
+    end else begin
+      fcyc_zero_reg <= (tb_fcyc == {`PK_FCYC_W{1'b0}});
+
+      // Free a slot two frames after its own, unless it still waits to be sent.
+      if (fstart && (tag_reg[free_slot] == free_tag) && !queued_reg[free_slot]) begin
+        state_reg[free_slot] <= SL_EMPTY;
+      end
+
+      if (tb_slip) begin
+        for (s = 0; s < 4; s = s + 1) begin
+          if (state_reg[s] == SL_PLANNED || state_reg[s] == SL_SENT) begin
+            state_reg[s] <= SL_DEAD;
+          end
+        end
+      end
+
+      if (abort_start || flush) begin
+        state_reg[abort_start?head_slot : ser_slot_reg] <= SL_DEAD;
+      end
+
+      if (finish) begin
+        queued_reg[ser_slot_reg] <= 1'b0;
+        state_reg[ser_slot_reg]  <= (out_data_reg[`PK_REC_ABORT] || ser_dead) ? SL_DEAD : SL_SENT;
+      end
+
+      if (burst_valid) begin
+        bursts_reg[wr_slot_reg] <= wr_burst_reg + 1'b1;
+      end
+
+      if (map_close) begin
+        closed_reg[wr_slot_reg] <= 1'b1;
+        recs_reg[wr_slot_reg]   <= wr_rec_reg + {10'd0, rec_valid};
+      end
+
+      if (map_open) begin
+        state_reg[open_slot] <= SL_PLANNED;
+        tag_reg[open_slot] <= map_tag;
+        bursts_reg[open_slot] <= 10'd0;
+        recs_reg[open_slot] <= 11'd0;
+        closed_reg[open_slot] <= 1'b0;
+        queued_reg[open_slot] <= 1'b1;
+        abort_tag_reg[open_slot] <= abort_tag_next;
+        abort_word_reg[open_slot] <= abort_word_next[`PK_WORD_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (map_open) begin
+      frame_reg[open_slot] <= map_frame;
+    end
+  end
+
+  // SEND QUEUE
+  always @(posedge clk) begin
+    if (rst) begin
+      q_wr_reg <= 2'd0;
+      q_rd_reg <= 2'd0;
+      q_count_reg <= 3'd0;
+    end else begin
+      if (map_open) begin
+        queue_reg[q_wr_reg] <= open_slot;
+        q_wr_reg <= q_wr_reg + 1'b1;
+      end
+      if (finish) begin
+        q_rd_reg <= q_rd_reg + 1'b1;
+      end
+      q_count_reg <= q_count_reg + {2'd0, map_open} - {2'd0, finish};
+    end
+  end
+
+  // SERIALIZER
+  // A map that is dead or past its abort point when it comes up is still sent
+  // as a header and an aborted trailer, so the framer sees every planned frame.
+  always @(posedge clk) begin
+    if (rst) begin
+      ser_state_reg <= T_IDLE;
+      ser_slot_reg <= 2'd0;
+      ser_abort_reg <= 1'b0;
+      ser_recs_reg <= 11'd0;
+      rd_index_reg <= 11'd0;
+      sent_reg <= 11'd0;
+      crc_reg <= 32'd0;
+      out_valid_reg <= 1'b0;
+      out_last_reg <= 1'b0;
+      done_valid_reg <= 1'b0;
+      done_aborted_reg <= 1'b0;
+      done_tag_reg <= {`PK_TAG_W{1'b0}};
+      ev_sent_reg <= 1'b0;
+      ev_abort_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= 1'b0;
+      ev_sent_reg <= 1'b0;
+      ev_abort_reg <= 1'b0;
+      if (out_taken) begin
+        out_valid_reg <= 1'b0;
+      end
+
+      case (ser_state_reg)
+        T_IDLE: begin
+          if (head_ready && (head_abort || closed_reg[head_slot])) begin
+            ser_slot_reg <= head_slot;
+            ser_abort_reg <= head_abort;
+            ser_recs_reg <= recs_reg[head_slot];
+            rd_index_reg <= 11'd0;
+            sent_reg <= 11'd0;
+            ser_state_reg <= T_HDR;
+          end
+        end
+
+        T_HDR: begin
+          if (hdr_load) begin
+            out_valid_reg <= 1'b1;
+            out_data_reg <= hdr_beat;
+            out_last_reg <= 1'b0;
+            crc_reg <= crc_next;
+            ser_state_reg <= (ser_abort_reg || ser_recs_reg == 11'd0) ? T_TRL : T_BODY;
+          end
+        end
+
+        T_BODY: begin
+          if (rd_issue) begin
+            rd_index_reg <= rd_index_reg + 1'b1;
+          end
+          if (flush) begin
+            ser_abort_reg <= 1'b1;
+            ser_state_reg <= T_TRL;
+          end else if (body_load) begin
+            out_valid_reg <= 1'b1;
+            out_data_reg <= pf_head;
+            crc_reg <= crc_next;
+            sent_reg <= sent_reg + 1'b1;
+            if (sent_reg + 1'b1 == ser_recs_reg) begin
+              ser_state_reg <= T_TRL;
+            end
+          end
+        end
+
+        T_TRL: begin
+          if (trl_load) begin
+            out_valid_reg <= 1'b1;
+            out_data_reg  <= {`PK_RT_TRAILER, trl_abort, 11'd0, 5'd0, sent_reg, ~crc_reg};
+            out_last_reg  <= 1'b1;
+            ser_state_reg <= T_LAST;
+          end
+        end
+
+        T_LAST: begin
+          if (finish) begin
+            out_last_reg <= 1'b0;
+            done_valid_reg <= 1'b1;
+            done_tag_reg <= tag_reg[ser_slot_reg];
+            done_aborted_reg <= out_data_reg[`PK_REC_ABORT] || ser_dead;
+            ev_sent_reg <= !(out_data_reg[`PK_REC_ABORT] || ser_dead);
+            ev_abort_reg <= out_data_reg[`PK_REC_ABORT] || ser_dead;
+            ser_state_reg <= T_IDLE;
+          end
+        end
+
+        default: ser_state_reg <= T_IDLE;
+      endcase
+    end
+  end
+
+  // READ-AHEAD
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      rd1_reg <= 1'b0;
+      rd2_reg <= 1'b0;
+      pf_wr_reg <= 2'd0;
+      pf_rd_reg <= 2'd0;
+      pf_count_reg <= 3'd0;
+    end else begin
+      rd1_reg <= rd_issue;
+      rd2_reg <= rd1_reg;
+      if (rd2_reg) begin
+        pf_wr_reg <= pf_wr_reg + 1'b1;
+      end
+      if (body_load) begin
+        pf_rd_reg <= pf_rd_reg + 1'b1;
+      end
+      pf_count_reg <= pf_count_reg + {2'd0, rd2_reg} - {2'd0, body_load};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd2_reg) begin
+      pf_data_reg[pf_wr_reg] <= rec_rd_data;
+    end
+  end
+
+  // DEADLINE
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_deadline_reg <= 1'b0;
+    end else begin
+      ev_deadline_reg <= tb_deadline && (tag_reg[dl_slot] == dl_tag) &&
+          (state_reg[dl_slot] == SL_PLANNED);
+    end
+  end
+
+  // Only the tag of the frame number matters here, and the abort word is
+  // below one frame.
+  wire unused_ok = ^{tb_frame[`PK_FRAME_W-1:`PK_TAG_W], abort_word_next[17]};
+
+  // OUTPUTS
+  assign m_map_tvalid = out_valid_reg;
+  assign m_map_tdata  = out_data_reg;
+  assign m_map_tlast  = out_last_reg;
+
+  genvar g;
+  generate
+    for (g = 0; g < 4; g = g + 1) begin : g_slot
+      assign slot_state[2*g+:2] = state_reg[g];
+      assign slot_tag[3*g+:3] = tag_reg[g];
+      assign slot_bursts[10*g+:10] = bursts_reg[g];
+    end
+  endgenerate
+
+  assign done_valid = done_valid_reg;
+  assign done_tag = done_tag_reg;
+  assign done_aborted = done_aborted_reg;
+  assign map_init_done = init_done_reg;
+  assign ev_sent = ev_sent_reg;
+  assign ev_abort = ev_abort_reg;
+  assign ev_deadline = ev_deadline_reg;
 
 endmodule

@@ -1,0 +1,88 @@
+// Assertions on pk_map, bound into every instance.
+`include "pk_defs.vh"
+
+module pk_map_chk (
+    input logic        clk,
+    input logic        rst,
+    input logic        sys_ready,
+    input logic        m_map_tvalid,
+    input logic        m_map_tready,
+    input logic [63:0] m_map_tdata,
+    input logic        m_map_tlast,
+    input logic        map_open,
+    input logic [ 1:0] open_slot,
+    input logic [ 3:0] queued,
+    input logic [ 2:0] q_count,
+    input logic        rec_valid,
+    input logic        burst_valid,
+    input logic [ 1:0] wr_slot,
+    input logic [10:0] wr_rec,
+    input logic [ 9:0] wr_burst,
+    input logic [ 2:0] ser_state,
+    input logic [ 1:0] ser_slot,
+    input logic [ 2:0] pf_count,
+    input logic        rd_issue,
+    input logic        done_valid,
+    input logic        ring_rd_en,
+    input logic [ 8:0] ring_rd_index,
+    input logic [39:0] slot_bursts,
+    input logic [ 7:0] slot_state,
+    input logic [ 1:0] ring_rd_slot
+);
+
+  localparam logic [2:0] T_BODY = 3'd2;
+
+  // MAP STREAM
+  a_hold: assert property (@(posedge clk) disable iff (rst)
+      m_map_tvalid && !m_map_tready |=>
+      m_map_tvalid && $stable(m_map_tdata) && $stable(m_map_tlast));
+  a_not_ready: assert property (@(posedge clk) disable iff (rst) !sys_ready |-> !m_map_tvalid);
+  a_last_trailer: assert property (@(posedge clk) disable iff (rst)
+      m_map_tvalid && m_map_tlast |-> m_map_tdata[`PK_REC_TYPE] == `PK_RT_TRAILER);
+
+  // RING
+  a_open_free: assert property (@(posedge clk) disable iff (rst) map_open |-> !queued[open_slot]);
+  a_queue_room: assert property (@(posedge clk) disable iff (rst) map_open |-> q_count < 3'd4);
+  a_no_write_held: assert property (@(posedge clk) disable iff (rst)
+      (rec_valid || burst_valid) && ser_state == T_BODY |-> wr_slot != ser_slot);
+  a_rec_room: assert property (@(posedge clk) disable iff (rst) rec_valid |-> wr_rec < 11'd1024);
+  a_burst_room: assert property (@(posedge clk) disable iff (rst)
+      burst_valid |-> wr_burst < 10'd512);
+
+  // Reads of a delivered slot stay within its bursts.
+  a_ring_index: assert property (@(posedge clk) disable iff (rst)
+      ring_rd_en && slot_state[2*ring_rd_slot+:2] == 2'd2 |->
+      10'(ring_rd_index) < slot_bursts[10*ring_rd_slot+:10]);
+  a_pf_room: assert property (@(posedge clk) disable iff (rst) pf_count <= 3'd4);
+  a_rd_body: assert property (@(posedge clk) disable iff (rst) rd_issue |-> ser_state == T_BODY);
+
+endmodule
+
+bind pk_map pk_map_chk u_pk_map_chk (
+    .clk(clk),
+    .rst(rst),
+    .sys_ready(sys_ready),
+    .m_map_tvalid(m_map_tvalid),
+    .m_map_tready(m_map_tready),
+    .m_map_tdata(m_map_tdata),
+    .m_map_tlast(m_map_tlast),
+    .map_open(map_open),
+    .open_slot(open_slot),
+    .queued(queued_reg),
+    .q_count(q_count_reg),
+    .rec_valid(rec_valid),
+    .burst_valid(burst_valid),
+    .wr_slot(wr_slot_reg),
+    .wr_rec(wr_rec_reg),
+    .wr_burst(wr_burst_reg),
+    .ser_state(ser_state_reg),
+    .ser_slot(ser_slot_reg),
+    .pf_count(pf_count_reg),
+    .rd_issue(rd_issue),
+    .done_valid(done_valid),
+    .ring_rd_en(ring_rd_en),
+    .ring_rd_index(ring_rd_index),
+    .slot_bursts(slot_bursts),
+    .slot_state(slot_state),
+    .ring_rd_slot(ring_rd_slot)
+);

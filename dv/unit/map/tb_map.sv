@@ -1,0 +1,503 @@
+// Unit testbench of pk_map with a time base, a plan model and a framer.
+`timescale 1ns / 1ps
+`include "pk_defs.vh"
+
+module tb_map;
+
+  localparam int FRAME = `PK_FRAME_WORDS;
+  localparam int CUTOFF = 50000;
+  localparam int DEADLINE = 60000;
+  localparam int FRAMES = 26;
+  localparam int READY_CYCLES = 53000;
+  localparam longint WATCHDOG = 66667 * (FRAMES + 4);
+
+  // DUT SIGNALS
+  logic        clk = 1'b0;
+  logic        rst = 1'b1;
+  logic        sys_ready = 1'b0;
+  logic [31:0] tb_frame = '0;
+  logic [16:0] tb_fcyc = '0;
+  logic [ 2:0] tb_l0_tag = '0;
+  logic [16:0] tb_l0_word = '0;
+  logic        tb_deadline = 1'b0;
+  logic        tb_slip = 1'b0;
+  logic [17:0] cfg_abort_lead = 18'd12000;
+  logic        map_open = 1'b0;
+  logic [ 2:0] map_tag = '0;
+  logic [31:0] map_frame = '0;
+  logic        map_close = 1'b0;
+  logic        rec_valid = 1'b0;
+  logic [63:0] rec_data = '0;
+  logic        burst_valid = 1'b0;
+  logic [63:0] burst_data = '0;
+  logic        m_map_tvalid;
+  logic        m_map_tready = 1'b0;
+  logic [63:0] m_map_tdata;
+  logic        m_map_tlast;
+  logic        ring_rd_en = 1'b0;
+  logic [ 1:0] ring_rd_slot = '0;
+  logic [ 8:0] ring_rd_index = '0;
+  logic [63:0] ring_rd_data;
+  logic [ 7:0] slot_state;
+  logic [11:0] slot_tag;
+  logic [39:0] slot_bursts;
+  logic        done_valid;
+  logic [ 2:0] done_tag;
+  logic        done_aborted;
+  logic        map_init_done;
+  logic        ev_sent;
+  logic        ev_abort;
+  logic        ev_deadline;
+
+  always #1 clk = ~clk;
+
+  pk_map dut (
+      .clk(clk),
+      .rst(rst),
+      .sys_ready(sys_ready),
+      .tb_frame(tb_frame),
+      .tb_fcyc(tb_fcyc),
+      .tb_l0_tag(tb_l0_tag),
+      .tb_l0_word(tb_l0_word),
+      .tb_deadline(tb_deadline),
+      .tb_slip(tb_slip),
+      .cfg_abort_lead(cfg_abort_lead),
+      .map_open(map_open),
+      .map_tag(map_tag),
+      .map_frame(map_frame),
+      .map_close(map_close),
+      .rec_valid(rec_valid),
+      .rec_data(rec_data),
+      .burst_valid(burst_valid),
+      .burst_data(burst_data),
+      .m_map_tvalid(m_map_tvalid),
+      .m_map_tready(m_map_tready),
+      .m_map_tdata(m_map_tdata),
+      .m_map_tlast(m_map_tlast),
+      .ring_rd_en(ring_rd_en),
+      .ring_rd_slot(ring_rd_slot),
+      .ring_rd_index(ring_rd_index),
+      .ring_rd_data(ring_rd_data),
+      .slot_state(slot_state),
+      .slot_tag(slot_tag),
+      .slot_bursts(slot_bursts),
+      .done_valid(done_valid),
+      .done_tag(done_tag),
+      .done_aborted(done_aborted),
+      .map_init_done(map_init_done),
+      .ev_sent(ev_sent),
+      .ev_abort(ev_abort),
+      .ev_deadline(ev_deadline)
+  );
+
+  // CRC-32 OF THE SPECIFICATION, ONE BYTE AT A TIME
+  function automatic bit [31:0] crc_bytes(bit [7:0] bytes[$]);
+    bit [31:0] c = 32'hFFFF_FFFF;
+    foreach (bytes[i]) begin
+      c ^= {24'd0, bytes[i]};
+      for (int b = 0; b < 8; b++) c = c[0] ? ((c >> 1) ^ 32'hEDB8_8320) : (c >> 1);
+    end
+    return ~c;
+  endfunction
+
+  function automatic bit [31:0] crc_beats(bit [63:0] beats[$]);
+    bit [7:0] bytes[$];
+    foreach (beats[i]) for (int k = 0; k < 8; k++) bytes.push_back(beats[i][8*k+:8]);
+    return crc_bytes(bytes);
+  endfunction
+
+  // TIME BASE
+  // Lane-0 word counted from word 0 of frame 0, three words every two cycles.
+  longint abs_word = 0;
+  bit two_word = 1'b1;
+  longint cycle = 0;
+  int cur_frame = 0;
+  int fcyc = 0;
+
+  always @(posedge clk) begin
+    longint next_word;
+    longint last_word;
+    if (!rst) begin
+      next_word = abs_word + (two_word ? 2 : 1);
+      two_word <= !two_word;
+      abs_word <= next_word;
+      last_word = next_word + (two_word ? 0 : 1);
+      if (int'(last_word / FRAME) != cur_frame) begin
+        cur_frame <= int'(last_word / FRAME);
+        fcyc <= 0;
+      end else begin
+        fcyc <= fcyc + 1;
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  always @(*) begin
+    tb_frame = 32'(cur_frame);
+    tb_fcyc = 17'(fcyc);
+    tb_l0_tag = 3'(abs_word / FRAME);
+    tb_l0_word = 17'(abs_word % FRAME);
+    tb_deadline = !rst && (fcyc == DEADLINE);
+  end
+
+  // MAP BOOK-KEEPING, BY FRAME NUMBER
+  bit [63:0] recs[int][$];
+  bit [63:0] descs[int][$];
+  longint abort_word[int];
+  bit opened[int], closed[int], delivered[int], dead[int], done_seen[int], aborted[int];
+  bit slipped[int];
+  int errors = 0;
+  int n_sent = 0, n_abort = 0, n_deadline = 0, n_empty_abort = 0, n_reads = 0;
+  int stall_from = -1, stall_to = -1;
+  int ready_pct = 100;
+  int slow_close_frame = -1;
+  int expect_frame = 2;
+  int slip_frame = -1;
+
+  // PLAN MODEL
+  task automatic plan_run(int frame, bit big);
+    int n_rec = big ? 700 : ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(1, 700);
+    int n_desc = (n_rec > 512) ? $urandom_range(0, 512) : $urandom_range(0, n_rec);
+    int r = 0, d = 0;
+    repeat ($urandom_range(10, 600)) @(negedge clk);
+    recs[frame] = {};
+    descs[frame] = {};
+    abort_word[frame] = longint'(frame) * FRAME - cfg_abort_lead;
+    map_open = 1'b1;
+    map_tag = 3'(frame);
+    map_frame = 32'(frame);
+    opened[frame] = 1;
+    @(negedge clk);
+    map_open = 1'b0;
+    while (r < n_rec || d < n_desc) begin
+      rec_valid   = 1'b0;
+      burst_valid = 1'b0;
+      if (r < n_rec && $urandom_range(0, 3) != 0) begin
+        rec_valid = 1'b1;
+        rec_data  = {$urandom(), $urandom()};
+        recs[frame].push_back(rec_data);
+        r++;
+      end
+      if (d < n_desc && $urandom_range(0, 2) == 0) begin
+        burst_valid = 1'b1;
+        burst_data  = {$urandom(), $urandom()};
+        descs[frame].push_back(burst_data);
+        d++;
+      end
+      @(negedge clk);
+    end
+    rec_valid   = 1'b0;
+    burst_valid = 1'b0;
+    if (frame == slow_close_frame) begin
+      while (!(cur_frame == frame - 2 && fcyc > 64000)) @(negedge clk);
+    end
+    map_close = 1'b1;
+    closed[frame] = 1;
+    @(negedge clk);
+    map_close = 1'b0;
+  endtask
+
+  // FRAMER
+  always @(negedge clk) begin
+    m_map_tready = ($urandom_range(0, 99) < ready_pct) &&
+        !(cycle >= stall_from && cycle < stall_to);
+  end
+
+  // MAP CHECKER
+  bit in_map = 0;
+  int cur_map;
+  bit [63:0] got[$];
+  bit trailer_seen_valid = 0;
+  longint trailer_first_word;
+
+  always @(posedge clk) begin
+    if (!rst && m_map_tvalid && m_map_tlast && !trailer_seen_valid) begin
+      trailer_seen_valid = 1;
+      trailer_first_word = abs_word;
+      if (m_map_tdata[`PK_REC_ABORT] && abs_word < abort_word[cur_map] && !dead[cur_map]) begin
+        $display("ERROR map %0d: abort trailer before the abort point", cur_map);
+        errors++;
+      end
+    end
+    if (!rst && m_map_tvalid && m_map_tready) begin
+      if (!in_map) begin
+        in_map <= 1;
+        cur_map = int'(m_map_tdata[31:0]);
+        got.delete();
+        got.push_back(m_map_tdata);
+        if (m_map_tdata[63:60] != `PK_RT_HEADER || m_map_tdata[59:32] != 0) begin
+          $display("ERROR header %h", m_map_tdata);
+          errors++;
+        end
+        if (cur_map != expect_frame) begin
+          $display("ERROR map of frame %0d, expected %0d", cur_map, expect_frame);
+          errors++;
+        end
+        expect_frame = cur_map + 1;
+      end else if (!m_map_tlast) begin
+        int i;
+        i = got.size() - 1;
+        if (i >= recs[cur_map].size() || recs[cur_map][i] != m_map_tdata) begin
+          $display("ERROR map %0d record %0d: %h", cur_map, i, m_map_tdata);
+          errors++;
+        end
+        got.push_back(m_map_tdata);
+      end else begin
+        check_trailer(m_map_tdata);
+        in_map <= 0;
+        trailer_seen_valid = 0;
+      end
+    end
+    if (!rst && !sys_ready && m_map_tvalid) begin
+      $display("ERROR tvalid before sys_ready");
+      errors++;
+    end
+  end
+
+  function automatic void check_trailer(bit [63:0] t);
+    bit ab = t[`PK_REC_ABORT];
+    int count = got.size() - 1;
+    if (t[63:60] != `PK_RT_TRAILER || t[58:48] != 0) begin
+      $display("ERROR map %0d trailer %h", cur_map, t);
+      errors++;
+    end
+    if (t[47:32] != 16'(count)) begin
+      $display("ERROR map %0d count %0d, sent %0d", cur_map, t[47:32], count);
+      errors++;
+    end
+    if (t[31:0] != crc_beats(got)) begin
+      $display("ERROR map %0d crc %h, expected %h", cur_map, t[31:0], crc_beats(got));
+      errors++;
+    end
+    if (!ab && count != recs[cur_map].size()) begin
+      $display("ERROR map %0d delivered with %0d of %0d records", cur_map, count,
+               recs[cur_map].size());
+      errors++;
+    end
+    // A trailer already presented at the abort point is held and may still go.
+    if (!ab && !dead[cur_map] && trailer_first_word > abort_word[cur_map] + 4) begin
+      $display("ERROR map %0d delivered after its abort point", cur_map);
+      errors++;
+    end
+    $display("map %0d: %0d of %0d records, abort %0d, dead %0d, trailer word %0d, abort point %0d",
+        cur_map, count, recs[cur_map].size(), ab, dead[cur_map], trailer_first_word,
+        abort_word[cur_map]);
+    if (ab) begin
+      n_abort++;
+      aborted[cur_map] = 1;
+      if (count == 0) n_empty_abort++;
+    end else begin
+      n_sent++;
+      delivered[cur_map] = 1;
+    end
+  endfunction
+
+  // DONE, EVENTS AND SLOT STATES
+  int done_frame = 2;
+  int done_check_frame = -1;
+  always @(posedge clk) begin
+    if (!rst && done_valid) begin
+      bit exp_ab;
+      exp_ab = aborted[done_frame] || dead[done_frame];
+      if (done_tag != 3'(done_frame) || done_aborted != exp_ab || ev_sent == exp_ab ||
+          ev_abort != exp_ab) begin
+        $display("ERROR done of frame %0d: tag %0d aborted %0d sent %0d abort %0d", done_frame,
+                 done_tag, done_aborted, ev_sent, ev_abort);
+        errors++;
+      end
+      done_seen[done_frame] = 1;
+      done_check_frame <= done_frame;
+      done_frame++;
+    end else if (!rst && (ev_sent || ev_abort)) begin
+      $display("ERROR event without done");
+      errors++;
+    end
+    if (!rst && done_check_frame >= 0) begin
+      bit [1:0] st;
+      bit [1:0] want;
+      st   = slot_state[2*(done_check_frame%4)+:2];
+      want = (aborted[done_check_frame] || dead[done_check_frame]) ? 2'd3 : 2'd2;
+      if (st != want || slot_tag[3*(done_check_frame%4)+:3] != 3'(done_check_frame)) begin
+        $display("ERROR slot of frame %0d state %0d, expected %0d", done_check_frame, st, want);
+        errors++;
+      end
+      if (want == 2 && slot_bursts[10*(done_check_frame%4)+:10] !=
+          10'(descs[done_check_frame].size())) begin
+        $display("ERROR slot of frame %0d bursts %0d", done_check_frame,
+                 slot_bursts[10*(done_check_frame%4)+:10]);
+        errors++;
+      end
+      done_check_frame <= -1;
+    end
+    // A slot is free from the start of the frame two after its own.
+    if (!rst && fcyc == 5 && cur_frame >= 2 && opened.exists(cur_frame - 2)) begin
+      if (slot_state[2*((cur_frame-2)%4)+:2] != 0) begin
+        $display("ERROR slot of frame %0d not freed", cur_frame - 2);
+        errors++;
+      end
+    end
+  end
+
+  // DEADLINE
+  bit dl_expect = 0;
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (ev_deadline != dl_expect) begin
+        $display("ERROR ev_deadline %0d in frame %0d, expected %0d", ev_deadline, cur_frame,
+                 dl_expect);
+        errors++;
+      end
+      if (ev_deadline) n_deadline++;
+      dl_expect <= tb_deadline && opened.exists(cur_frame + 2) && !delivered[cur_frame+2] &&
+          !dead[cur_frame+2] && !aborted[cur_frame+2];
+    end
+  end
+
+  // RING READS
+  bit [1:0] rd_pipe = 0;
+  bit [63:0] rd_want[3];
+  always @(negedge clk) begin
+    ring_rd_en = 1'b0;
+    if (!rst && $urandom_range(0, 3) == 0) begin
+      int s;
+      int f;
+      int c;
+      s = $urandom_range(0, 3);
+      f = -1;
+      for (int k = 0; k < 8; k++) begin
+        c = cur_frame - 5 + k;
+        if (c >= 0 && c % 4 == s && slot_tag[3*s+:3] == 3'(c) && descs.exists(c)) f = c;
+      end
+      if (f >= 0 && slot_state[2*s+:2] == 2 && descs[f].size() != 0) begin
+        int idx;
+        idx = $urandom_range(0, descs[f].size() - 1);
+        ring_rd_en = 1'b1;
+        ring_rd_slot = 2'(s);
+        ring_rd_index = 9'(idx);
+        rd_want[0] = descs[f][idx];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_pipe <= {rd_pipe[0], ring_rd_en};
+    rd_want[1] <= rd_want[0];
+    rd_want[2] <= rd_want[1];
+    if (rd_pipe[1]) begin
+      n_reads++;
+      if (ring_rd_data != rd_want[2]) begin
+        $display("ERROR ring read %h, expected %h", ring_rd_data, rd_want[2]);
+        errors++;
+      end
+    end
+  end
+
+  // SLIP
+  task automatic slip_now();
+    @(negedge clk);
+    tb_slip = 1'b1;
+    foreach (opened[f]) if (!done_seen[f] || f >= cur_frame - 1) dead[f] = 1;
+    @(negedge clk);
+    tb_slip = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    for (int s = 0; s < 4; s++) begin
+      if (slot_state[2*s+:2] == 1 || slot_state[2*s+:2] == 2) begin
+        $display("ERROR slot %0d state %0d after the slip", s, slot_state[2*s+:2]);
+        errors++;
+      end
+    end
+  endtask
+
+  // SCENARIO
+  // Frame n plans frame n+2. Per frame: framer readiness, stalls, a slow
+  // plan, a larger abort lead and a slip.
+  task automatic frame_setup(int n);
+    ready_pct = (n % 3 == 0) ? 100 : $urandom_range(20, 95);
+    cfg_abort_lead = 18'd12000;
+    case (n)
+      4: begin
+        // Stall in the middle of the map through its abort point.
+        ready_pct  = 10;
+        stall_from = int'(cycle) + 3000;
+        stall_to   = int'(cycle) + 66667 + 15000;
+      end
+      9: begin
+        // Abort point in frame n, before the plan closes the map.
+        cfg_abort_lead   = 18'd105000;
+        slow_close_frame = n + 2;
+      end
+      13: begin
+        ready_pct  = 30;
+        stall_from = int'(cycle) + 2600;
+        stall_to   = int'(cycle) + 5000;
+      end
+      17: begin
+        // Long backpressure, delivered late but before the abort point.
+        stall_from = int'(cycle) + 400;
+        stall_to   = int'(cycle) + 30000;
+      end
+      default: ;
+    endcase
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (crc_bytes(
+            '{8'h31, 8'h32, 8'h33, 8'h34, 8'h35, 8'h36, 8'h37, 8'h38, 8'h39}
+        ) != 32'hCBF4_3926) begin
+      $display("FAIL unit_map: testbench CRC function");
+      $finish;
+    end
+    repeat (5) @(negedge clk);
+    rst = 1'b0;
+    repeat (5) @(negedge clk);
+    if (!map_init_done) begin
+      $display("ERROR map_init_done low after reset");
+      errors++;
+    end
+    fork
+      begin
+        repeat (READY_CYCLES) @(negedge clk);
+        sys_ready = 1'b1;
+      end
+      for (int n = 0; n < FRAMES; n++) begin
+        while (!(cur_frame == n && fcyc == CUTOFF)) @(negedge clk);
+        frame_setup(n);
+        fork
+          plan_run(n + 2, n == 4 || n == 13);
+          if (n == 13) begin
+            repeat (3200) @(negedge clk);
+            slip_frame = n + 2;
+            slip_now();
+          end
+        join
+      end
+    join
+    while (cur_frame < FRAMES + 2) @(negedge clk);
+    $display(
+        "maps sent %0d, aborted %0d (%0d before any record), deadline events %0d, ring reads %0d",
+        n_sent, n_abort, n_empty_abort, n_deadline, n_reads);
+    if (done_frame != FRAMES + 2) begin
+      $display("ERROR %0d maps done, expected %0d", done_frame - 2, FRAMES);
+      errors++;
+    end
+    if (n_abort < 3 || n_empty_abort < 1 || n_abort - n_empty_abort < 2 || n_deadline < 2 ||
+        n_reads == 0) begin
+      $display("ERROR scenario did not reach aborts, deadlines and ring reads");
+      errors++;
+    end
+    if (errors == 0) $display("PASS unit_map");
+    else $display("FAIL unit_map: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    $display("FAIL unit_map: watchdog");
+    $finish;
+  end
+
+endmodule

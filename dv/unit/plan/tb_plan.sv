@@ -1,0 +1,656 @@
+// Unit testbench of pk_plan with a placement model of its own.
+`timescale 1ns / 1ps
+`include "pk_defs.vh"
+
+module tb_plan;
+
+  localparam int FRAME = `PK_FRAME_WORDS;
+  localparam int RUNS = 60;
+  localparam int WATCHDOG = 4_000_000;
+
+  // DUT SIGNALS
+  logic         clk = 1'b0;
+  logic         rst = 1'b1;
+  logic [ 31:0] tb_frame = '0;
+  logic         tb_cutoff = 1'b0;
+  logic         tb_slip = 1'b0;
+  logic         run_start = 1'b0;
+  logic [255:0] cfg_profiles = '0;
+  logic [  9:0] cfg_ovh_max = '0;
+  logic         pin_valid = 1'b0;
+  logic         pin_ready;
+  logic [ 16:0] pin_offset = '0;
+  logic [ 16:0] pin_words = '0;
+  logic [  9:0] pin_alloc = '0;
+  logic [  7:0] pin_onu = '0;
+  logic [  1:0] pin_prof = '0;
+  logic         pin_last = 1'b0;
+  logic         qw_valid = 1'b0;
+  logic         qw_ready;
+  logic [ 16:0] qw_start = '0;
+  logic [ 16:0] qw_words = '0;
+  logic         qw_last = 1'b0;
+  logic         eqd_valid = 1'b0;
+  logic         eqd_ready;
+  logic [  7:0] eqd_onu = '0;
+  logic [ 21:0] eqd_value = '0;
+  logic         cap_valid;
+  logic [ 16:0] cap_free_words;
+  logic [  5:0] cap_obstacles;
+  logic [  5:0] cap_pinned;
+  logic         gnt_valid = 1'b0;
+  logic [  7:0] gnt_onu = '0;
+  logic [  9:0] gnt_alloc = '0;
+  logic [ 16:0] gnt_words = '0;
+  logic [  1:0] gnt_prof = '0;
+  logic         gnt_first = 1'b0;
+  logic         gnt_last = 1'b0;
+  logic         dba_done = 1'b0;
+  logic         rec_valid;
+  logic [ 63:0] rec_data;
+  logic         burst_valid;
+  logic [ 63:0] burst_data;
+  logic         map_open;
+  logic [  2:0] map_tag;
+  logic [ 31:0] map_frame;
+  logic         map_close;
+  logic         ev_pin_drop;
+
+  always #1 clk = ~clk;
+
+  pk_plan dut (
+      .clk(clk),
+      .rst(rst),
+      .tb_frame(tb_frame),
+      .tb_cutoff(tb_cutoff),
+      .tb_slip(tb_slip),
+      .run_start(run_start),
+      .cfg_profiles(cfg_profiles),
+      .cfg_ovh_max(cfg_ovh_max),
+      .pin_valid(pin_valid),
+      .pin_ready(pin_ready),
+      .pin_offset(pin_offset),
+      .pin_words(pin_words),
+      .pin_alloc(pin_alloc),
+      .pin_onu(pin_onu),
+      .pin_prof(pin_prof),
+      .pin_last(pin_last),
+      .qw_valid(qw_valid),
+      .qw_ready(qw_ready),
+      .qw_start(qw_start),
+      .qw_words(qw_words),
+      .qw_last(qw_last),
+      .eqd_valid(eqd_valid),
+      .eqd_ready(eqd_ready),
+      .eqd_onu(eqd_onu),
+      .eqd_value(eqd_value),
+      .cap_valid(cap_valid),
+      .cap_free_words(cap_free_words),
+      .cap_obstacles(cap_obstacles),
+      .cap_pinned(cap_pinned),
+      .gnt_valid(gnt_valid),
+      .gnt_onu(gnt_onu),
+      .gnt_alloc(gnt_alloc),
+      .gnt_words(gnt_words),
+      .gnt_prof(gnt_prof),
+      .gnt_first(gnt_first),
+      .gnt_last(gnt_last),
+      .dba_done(dba_done),
+      .rec_valid(rec_valid),
+      .rec_data(rec_data),
+      .burst_valid(burst_valid),
+      .burst_data(burst_data),
+      .map_open(map_open),
+      .map_tag(map_tag),
+      .map_frame(map_frame),
+      .map_close(map_close),
+      .ev_pin_drop(ev_pin_drop)
+  );
+
+  // STIMULUS AND MODEL STATE
+  typedef struct {
+    int start;
+    int words;
+  } qw_t;
+
+  typedef struct {
+    int offset;
+    int words;
+    int alloc;
+    int onu;
+    int prof;
+  } pin_t;
+
+  typedef struct {
+    bit pin;
+    int start;
+    int stop;
+    int words;
+    int alloc;
+    int onu;
+    int prof;
+  } obs_t;
+
+  typedef struct {
+    int alloc;
+    int words;
+  } gnt_t;
+
+  int guard[4], pre[4], delim[4], reset_lead[4], open_lead[4], close_lag[4];
+  qw_t qws[$];
+  pin_t pins[$];
+  obs_t obs[$];
+  bit [63:0] eqds[$];
+  int grp_onu[$], grp_prof[$], grp_first[$];
+  gnt_t grp_gnt[$][$];
+  bit [63:0] exp_rec[$], got_rec[$];
+  bit [63:0] exp_desc[$], got_desc[$];
+  int exp_drops, got_drops;
+  int exp_free, exp_k, exp_pinned;
+  bit cap_seen, open_seen, close_seen;
+  int errors;
+  int n_splits, n_cuts, n_skips, max_recs;
+  int cycles;
+  bit discard;
+
+  function automatic int ovh(int p);
+    return guard[p] + pre[p] + delim[p];
+  endfunction
+
+  function automatic int ovh_max();
+    int m = 0;
+    for (int p = 0; p < 4; p++) if (ovh(p) > m) m = ovh(p);
+    return m;
+  endfunction
+
+  function automatic bit [63:0] burst_rec(int onu, int prof, int start, int len);
+    bit [63:0] r = '0;
+    r[63:60] = `PK_RT_BURST;
+    r[59:52] = onu[7:0];
+    r[51:50] = prof[1:0];
+    r[33:17] = start[16:0];
+    r[16:0]  = len[16:0];
+    return r;
+  endfunction
+
+  function automatic bit [63:0] grant_rec(bit [3:0] kind, int onu, int alloc, int start, int len);
+    bit [63:0] r = '0;
+    r[63:60] = kind;
+    r[59:52] = onu[7:0];
+    r[49:40] = alloc[9:0];
+    r[33:17] = start[16:0];
+    r[16:0]  = len[16:0];
+    return r;
+  endfunction
+
+  function automatic bit [63:0] desc(int onu, int prof, int start);
+    bit [63:0] d = '0;
+    int dw = start + guard[prof] + pre[prof];
+    int rs = dw - reset_lead[prof];
+    int op = dw - open_lead[prof];
+    int cl = dw + close_lag[prof];
+    d[17:0]  = rs[17:0];
+    d[35:18] = op[17:0];
+    d[53:36] = cl[17:0];
+    d[55:54] = prof[1:0];
+    d[63:56] = onu[7:0];
+    return d;
+  endfunction
+
+  // MODEL: OBSTACLES
+  task automatic model_obstacles();
+    obs_t o;
+    int   qi = 0;
+    int   used = 0;
+    exp_drops = 0;
+    exp_k = 0;
+    exp_pinned = 0;
+    obs.delete();
+    foreach (qws[i]) used += qws[i].words;
+    foreach (pins[i]) begin
+      int pstop = pins[i].offset + ovh(pins[i].prof) + pins[i].words;
+      bit hit = 0;
+      foreach (qws[j]) begin
+        if (pins[i].offset < qws[j].start + qws[j].words && qws[j].start < pstop) hit = 1;
+      end
+      while (qi < qws.size() && qws[qi].start <= pins[i].offset) begin
+        o = '{0, qws[qi].start, qws[qi].start + qws[qi].words, 0, 0, 0, 0};
+        obs.push_back(o);
+        qi++;
+      end
+      if (hit) begin
+        exp_drops++;
+      end else begin
+        o = '{1, pins[i].offset, pstop, pins[i].words, pins[i].alloc, pins[i].onu, pins[i].prof};
+        obs.push_back(o);
+        used += pstop - pins[i].offset;
+        exp_pinned++;
+      end
+    end
+    while (qi < qws.size()) begin
+      o = '{0, qws[qi].start, qws[qi].start + qws[qi].words, 0, 0, 0, 0};
+      obs.push_back(o);
+      qi++;
+    end
+    exp_k = obs.size();
+    exp_free = FRAME - used;
+  endtask
+
+  // MODEL: PLACEMENT
+  // A burst starts only where its overhead and at least one payload word fit
+  // before the next obstacle; closer obstacles are passed first.
+  task automatic model_place();
+    int pos = 0;
+    int oi = 0;
+    exp_rec.delete();
+    exp_desc.delete();
+    foreach (eqds[i]) if (i < `PK_MAX_EQD_UPD) exp_rec.push_back(eqds[i]);
+    foreach (grp_onu[g]) begin
+      gnt_t rem[$];
+      int onu = grp_onu[g];
+      int prof = grp_prof[g];
+      foreach (grp_gnt[g][k]) if (grp_gnt[g][k].words != 0) rem.push_back(grp_gnt[g][k]);
+      while (rem.size() != 0) begin
+        int pay = 0;
+        int len;
+        foreach (rem[k]) pay += rem[k].words;
+        len = ovh(prof) + pay;
+        if (oi < obs.size() && obs[oi].start <= pos + ovh(prof)) begin
+          n_skips++;
+          emit_obstacle(oi, pos);
+        end else if (oi >= obs.size() || pos + len <= obs[oi].start) begin
+          int gp = pos + ovh(prof);
+          exp_rec.push_back(burst_rec(onu, prof, pos, len));
+          exp_desc.push_back(desc(onu, prof, pos));
+          foreach (rem[k]) begin
+            exp_rec.push_back(grant_rec(`PK_RT_GRANT, onu, rem[k].alloc, gp, rem[k].words));
+            gp += rem[k].words;
+          end
+          rem.delete();
+          pos = gp;
+        end else begin
+          int gp = pos + ovh(prof);
+          int lim = obs[oi].start;
+          exp_rec.push_back(burst_rec(onu, prof, pos, lim - pos));
+          n_splits++;
+          exp_desc.push_back(desc(onu, prof, pos));
+          while (gp < lim) begin
+            if (gp + rem[0].words <= lim) begin
+              exp_rec.push_back(grant_rec(`PK_RT_GRANT, onu, rem[0].alloc, gp, rem[0].words));
+              gp += rem[0].words;
+              void'(rem.pop_front());
+            end else begin
+              exp_rec.push_back(grant_rec(`PK_RT_GRANT, onu, rem[0].alloc, gp, lim - gp));
+              n_cuts++;
+              rem[0].words -= lim - gp;
+              gp = lim;
+            end
+          end
+          emit_obstacle(oi, pos);
+        end
+      end
+    end
+    while (oi < obs.size()) emit_obstacle(oi, pos);
+  endtask
+
+  task automatic emit_obstacle(inout int oi, inout int pos);
+    obs_t o = obs[oi];
+    if (o.pin) begin
+      exp_rec.push_back(burst_rec(o.onu, o.prof, o.start, o.stop - o.start));
+      exp_desc.push_back(desc(o.onu, o.prof, o.start));
+      exp_rec.push_back(grant_rec(`PK_RT_PINNED, o.onu, o.alloc, o.stop - o.words, o.words));
+    end
+    pos = o.stop;
+    oi++;
+  endtask
+
+  // STIMULUS GENERATION
+  task automatic gen_profiles(bit big);
+    for (int p = 0; p < 4; p++) begin
+      guard[p] = big ? 255 - $urandom_range(0, 3) : $urandom_range(0, 40);
+      pre[p] = big ? 255 - $urandom_range(0, 3) : $urandom_range(1, 100);
+      delim[p] = big ? 255 - $urandom_range(0, 3) : $urandom_range(4, 40);
+      reset_lead[p] = $urandom_range(0, 255);
+      open_lead[p] = $urandom_range(0, 255);
+      close_lag[p] = $urandom_range(0, 255);
+      cfg_profiles[p*64+:64] = {
+        16'd0,
+        close_lag[p][7:0],
+        open_lead[p][7:0],
+        reset_lead[p][7:0],
+        delim[p][7:0],
+        pre[p][7:0],
+        guard[p][7:0]
+      };
+    end
+    cfg_ovh_max = 10'(ovh_max());
+  endtask
+
+  task automatic gen_obstacles(int mode);
+    int cur;
+    int n;
+    qws.delete();
+    pins.delete();
+    if (mode == 0) return;
+    n   = $urandom_range(0, 4);
+    cur = $urandom_range(0, 30000);
+    for (int i = 0; i < n; i++) begin
+      qw_t q;
+      q.start = cur;
+      q.words = $urandom_range(1, 4000);
+      if (q.start + q.words > FRAME) break;
+      qws.push_back(q);
+      cur = q.start + q.words + $urandom_range(0, 25000);
+    end
+    n   = $urandom_range(0, (mode == 2) ? 32 : 10);
+    cur = $urandom_range(0, 5000);
+    for (int i = 0; i < n; i++) begin
+      pin_t pn;
+      pn.prof = $urandom_range(0, 3);
+      pn.words = $urandom_range(1, (mode == 2) ? 600 : 3000);
+      pn.offset = cur;
+      pn.alloc = $urandom_range(0, 1023);
+      pn.onu = $urandom_range(0, 255);
+      if (pn.offset + ovh(pn.prof) + pn.words > FRAME) break;
+      pins.push_back(pn);
+      cur = pn.offset + ovh(pn.prof) + pn.words + $urandom_range(0, (mode == 2) ? 2000 : 12000);
+    end
+    // Put one pinned burst right on a quiet window.
+    if (mode == 3 && qws.size() != 0) begin
+      pin_t pn;
+      pn.prof = 0;
+      pn.words = 10;
+      pn.offset = qws[0].start;
+      pn.alloc = 5;
+      pn.onu = 6;
+      pins.delete();
+      pins.push_back(pn);
+    end
+  endtask
+
+  task automatic gen_grants(int budget, int rec_budget, int fill_pct, bit dense);
+    int onu = $urandom_range(0, 255);
+    int left = budget * fill_pct / 100;
+    int recs = rec_budget;
+    int first_alloc = 0;
+    grp_onu.delete();
+    grp_prof.delete();
+    grp_first.delete();
+    grp_gnt.delete();
+    for (int g = 0; g < 256; g++) begin
+      gnt_t gl[$];
+      int n = $urandom_range(1, 16);
+      int prof = $urandom_range(0, 3);
+      bit zero_grp = ($urandom_range(0, 5) == 0);
+      int need = ovh(prof);
+      for (int k = 0; k < n; k++) begin
+        gnt_t e;
+        e.alloc = (first_alloc + k) % 1024;
+        e.words = 0;
+        if (!zero_grp && $urandom_range(0, 3) != 0 && recs > 0) begin
+          int w = dense ? $urandom_range(
+              1, 60
+          ) : $urandom_range(
+              1, ($urandom_range(0, 9) == 0) ? 6000 : 400
+          );
+          if (need + w <= left) begin
+            e.words = w;
+            need += w;
+            recs--;
+          end
+        end
+        gl.push_back(e);
+      end
+      if (need > ovh(prof)) left -= need;
+      grp_onu.push_back((onu + g) % 256);
+      grp_prof.push_back(prof);
+      grp_gnt.push_back(gl);
+      first_alloc += n;
+      if (left < 50 || recs == 0 || (!dense && $urandom_range(0, 99) == 0)) break;
+    end
+  endtask
+
+  // DRIVERS
+  // Stimulus changes at the falling edge and is taken at the rising edge.
+  task automatic drive_lists();
+    foreach (qws[i]) begin
+      qw_valid = 1'b1;
+      qw_start = 17'(qws[i].start);
+      qw_words = 17'(qws[i].words);
+      qw_last  = (i == qws.size() - 1);
+      while (!qw_ready) @(negedge clk);
+      @(negedge clk);
+      qw_valid = 1'b0;
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+    end
+    foreach (pins[i]) begin
+      pin_valid = 1'b1;
+      pin_offset = 17'(pins[i].offset);
+      pin_words = 17'(pins[i].words);
+      pin_alloc = 10'(pins[i].alloc);
+      pin_onu = 8'(pins[i].onu);
+      pin_prof = 2'(pins[i].prof);
+      pin_last = (i == pins.size() - 1);
+      while (!pin_ready) @(negedge clk);
+      @(negedge clk);
+      pin_valid = 1'b0;
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+    end
+  endtask
+
+  task automatic drive_eqd();
+    while (!cap_valid) @(negedge clk);
+    @(negedge clk);
+    if (!map_open) return;
+    repeat ($urandom_range(0, 2)) @(negedge clk);
+    foreach (eqds[i]) begin
+      eqd_valid = 1'b1;
+      eqd_onu   = eqds[i][59:52];
+      eqd_value = eqds[i][21:0];
+      // Past eight updates the window must stay shut.
+      if (i >= `PK_MAX_EQD_UPD) begin
+        repeat (10) begin
+          if (eqd_ready) begin
+            $display("ERROR eqd_ready after %0d updates", i);
+            errors++;
+          end
+          @(negedge clk);
+        end
+        break;
+      end
+      while (!eqd_ready) @(negedge clk);
+      @(negedge clk);
+    end
+    eqd_valid = 1'b0;
+  endtask
+
+  task automatic drive_grants();
+    repeat ($urandom_range(0, 20)) @(negedge clk);
+    foreach (grp_gnt[g]) begin
+      foreach (grp_gnt[g][k]) begin
+        gnt_valid = 1'b1;
+        gnt_onu   = 8'(grp_onu[g]);
+        gnt_alloc = 10'(grp_gnt[g][k].alloc);
+        gnt_words = 17'(grp_gnt[g][k].words);
+        gnt_prof  = 2'(grp_prof[g]);
+        gnt_first = (k == 0);
+        gnt_last  = (k == grp_gnt[g].size() - 1);
+        @(negedge clk);
+        gnt_valid = 1'b0;
+        if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3)) @(negedge clk);
+      end
+    end
+    repeat ($urandom_range(1, 5)) @(negedge clk);
+    dba_done = 1'b1;
+    @(negedge clk);
+    dba_done = 1'b0;
+  endtask
+
+  // MONITOR
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (rec_valid) got_rec.push_back(rec_data);
+      if (burst_valid) got_desc.push_back(burst_data);
+      if (ev_pin_drop) got_drops++;
+      if (map_open) open_seen = 1;
+      if (map_close) close_seen = 1;
+      if (cap_valid) begin
+        cap_seen = 1;
+        if (cap_free_words != 17'(exp_free) || cap_obstacles != 6'(exp_k) ||
+            cap_pinned != 6'(exp_pinned)) begin
+          $display("ERROR cap free %0d k %0d pinned %0d, expected %0d %0d %0d", cap_free_words,
+                   cap_obstacles, cap_pinned, exp_free, exp_k, exp_pinned);
+          errors++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG) begin
+      $display("FAIL unit_plan: watchdog at cycle %0d", cycles);
+      $finish;
+    end
+  end
+
+  function automatic void compare(int run);
+    if (got_rec.size() != exp_rec.size()) begin
+      $display("ERROR run %0d: %0d records, expected %0d", run, got_rec.size(), exp_rec.size());
+      errors++;
+    end
+    for (int i = 0; i < got_rec.size() && i < exp_rec.size(); i++) begin
+      if (got_rec[i] != exp_rec[i]) begin
+        $display("ERROR run %0d record %0d: %h, expected %h", run, i, got_rec[i], exp_rec[i]);
+        errors++;
+        break;
+      end
+    end
+    if (got_desc.size() != exp_desc.size()) begin
+      $display("ERROR run %0d: %0d descriptors, expected %0d", run, got_desc.size(),
+               exp_desc.size());
+      errors++;
+    end
+    for (int i = 0; i < got_desc.size() && i < exp_desc.size(); i++) begin
+      if (got_desc[i] != exp_desc[i]) begin
+        $display("ERROR run %0d descriptor %0d: %h, expected %h", run, i, got_desc[i], exp_desc[i]);
+        errors++;
+        break;
+      end
+    end
+    if (got_drops != exp_drops) begin
+      $display("ERROR run %0d: %0d pinned drops, expected %0d", run, got_drops, exp_drops);
+      errors++;
+    end
+  endfunction
+
+  // ONE RUN
+  task automatic do_run(int run, int mode, bit slip);
+    int budget, rec_budget;
+    int n_eqd;
+    int cut_frame = $urandom();
+    bit [31:0] want_frame;
+    gen_profiles(run % 7 == 3);
+    gen_obstacles(mode);
+    model_obstacles();
+    eqds.delete();
+    n_eqd = $urandom_range(0, 10);
+    for (int i = 0; i < n_eqd; i++) begin
+      bit [63:0] r = '0;
+      r[63:60] = `PK_RT_EQD;
+      r[59:52] = 8'($urandom());
+      r[21:0]  = 22'($urandom());
+      eqds.push_back(r);
+    end
+    budget = exp_free - exp_k * ovh_max();
+    rec_budget = `PK_MAX_RECORDS - exp_pinned - exp_k;
+    gen_grants(budget, rec_budget, (run % 3 == 0) ? 100 : $urandom_range(5, 100), run % 5 == 4);
+    model_place();
+    got_rec.delete();
+    got_desc.delete();
+    got_drops = 0;
+    cap_seen = 0;
+    open_seen = 0;
+    close_seen = 0;
+    discard = slip;
+    if (slip) exp_rec.delete();
+    if (slip) exp_desc.delete();
+
+    @(negedge clk);
+    tb_frame  = 32'(cut_frame);
+    tb_cutoff = 1'b1;
+    @(negedge clk);
+    tb_cutoff = 1'b0;
+    tb_frame  = 32'(cut_frame + 1);
+    repeat ($urandom_range(1, 30)) @(negedge clk);
+    if (slip) begin
+      tb_slip = 1'b1;
+      @(negedge clk);
+      tb_slip = 1'b0;
+    end
+    run_start = 1'b1;
+    fork
+      drive_lists();
+      begin
+        @(negedge clk);
+        run_start = 1'b0;
+      end
+      drive_eqd();
+      begin
+        while (!cap_valid) @(negedge clk);
+        @(negedge clk);
+        drive_grants();
+      end
+    join
+    want_frame = 32'(cut_frame + 2);
+    if (slip) begin
+      repeat (10) @(posedge clk);
+      while (dut.state_reg != 4'd0) @(posedge clk);
+    end else begin
+      while (!close_seen) @(posedge clk);
+      @(posedge clk);
+    end
+    if (!cap_seen) begin
+      $display("ERROR run %0d: no cap_valid", run);
+      errors++;
+    end
+    if (open_seen == slip || close_seen == slip) begin
+      $display("ERROR run %0d: map_open %0d map_close %0d with slip %0d", run, open_seen,
+               close_seen, slip);
+      errors++;
+    end
+    if (!slip && (map_frame != want_frame || map_tag != want_frame[2:0])) begin
+      $display("ERROR run %0d: map frame %0d tag %0d, expected %0d", run, map_frame, map_tag,
+               want_frame);
+      errors++;
+    end
+    compare(run);
+    if (got_rec.size() > max_recs) max_recs = got_rec.size();
+    $display("run %0d mode %0d slip %0d: %0d records, %0d bursts, %0d obstacles, %0d drops", run,
+             mode, slip, got_rec.size(), got_desc.size(), exp_k, got_drops);
+    repeat ($urandom_range(1, 50)) @(posedge clk);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    repeat (5) @(negedge clk);
+    rst = 1'b0;
+    repeat (5) @(negedge clk);
+    for (int run = 0; run < RUNS; run++) begin
+      do_run(run, (run < 10) ? 0 : (run % 4), run == 20 || run == 41);
+    end
+    $display("splits %0d, cut grants %0d, obstacles stepped over %0d, most records %0d", n_splits,
+             n_cuts, n_skips, max_recs);
+    if (n_splits == 0 || n_cuts == 0) begin
+      $display("ERROR no burst was split at an obstacle");
+      errors++;
+    end
+    if (errors == 0) $display("PASS unit_plan");
+    else $display("FAIL unit_plan: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+// Burst descriptor with the strobe words resolved from the burst start.
+`include "pk_defs.vh"
+
+module pk_plan_desc (
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire [          35:0] prof_gp,
+    input  wire [          31:0] prof_reset_lead,
+    input  wire [          31:0] prof_open_lead,
+    input  wire [          31:0] prof_close_lag,
+    input  wire                  in_valid,
+    input  wire [`PK_WORD_W-1:0] in_start,
+    input  wire [`PK_PROF_W-1:0] in_prof,
+    input  wire [ `PK_ONU_W-1:0] in_onu,
+    output reg                   out_valid,
+    output reg  [          63:0] out_data
+);
+
+  reg                   d_valid_reg;
+  reg  [          17:0] d_word_reg;
+  reg  [`PK_PROF_W-1:0] d_prof_reg;
+  reg  [ `PK_ONU_W-1:0] d_onu_reg;
+  reg  [           7:0] d_reset_lead_reg;
+  reg  [           7:0] d_open_lead_reg;
+  reg  [           7:0] d_close_lag_reg;
+
+  wire [           7:0] reset_lead_sel = prof_reset_lead[in_prof*8+:8];
+  wire [           7:0] open_lead_sel = prof_open_lead[in_prof*8+:8];
+  wire [           7:0] close_lag_sel = prof_close_lag[in_prof*8+:8];
+  wire [           8:0] gp_sel = prof_gp[in_prof*9+:9];
+
+  // DELIMITER WORD
+  always @(posedge clk) begin
+    if (rst) begin
+      d_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      d_word_reg <= {1'b0, in_start} + {9'd0, gp_sel};
+      d_prof_reg <= in_prof;
+      d_onu_reg <= in_onu;
+      d_reset_lead_reg <= reset_lead_sel;
+      d_open_lead_reg <= open_lead_sel;
+      d_close_lag_reg <= close_lag_sel;
+    end
+  end
+
+  // STROBE WORDS
+  always @(posedge clk) begin
+    if (rst) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= d_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (d_valid_reg) begin
+      out_data <= {
+        d_onu_reg,
+        d_prof_reg,
+        d_word_reg + {10'd0, d_close_lag_reg},
+        d_word_reg - {10'd0, d_open_lead_reg},
+        d_word_reg - {10'd0, d_reset_lead_reg}
+      };
+    end
+  end
+
+endmodule

@@ -1,0 +1,258 @@
+// Obstacle list of a frame from the pinned slots and the quiet windows.
+`include "pk_defs.vh"
+
+module pk_plan_obs #(
+    parameter QW_MAX = 4
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire                   start,
+    input  wire [           39:0] prof_ovh,
+    input  wire                   pin_valid,
+    output wire                   pin_ready,
+    input  wire [ `PK_WORD_W-1:0] pin_offset,
+    input  wire [`PK_GRANT_W-1:0] pin_words,
+    input  wire [`PK_ALLOC_W-1:0] pin_alloc,
+    input  wire [  `PK_ONU_W-1:0] pin_onu,
+    input  wire [ `PK_PROF_W-1:0] pin_prof,
+    input  wire                   pin_last,
+    input  wire                   qw_valid,
+    output wire                   qw_ready,
+    input  wire [ `PK_WORD_W-1:0] qw_start,
+    input  wire [`PK_GRANT_W-1:0] qw_words,
+    input  wire                   qw_last,
+    output reg                    obs_push,
+    output reg  [           71:0] obs_data,
+    output reg                    done,
+    output reg  [ `PK_WORD_W-1:0] free_words,
+    output reg  [            5:0] obstacles,
+    output reg  [            5:0] pinned,
+    output reg                    ev_pin_drop
+);
+
+  // STATES
+  localparam [3:0] S_IDLE = 4'd0;
+  localparam [3:0] S_QW = 4'd1;
+  localparam [3:0] S_PIN_WAIT = 4'd2;
+  localparam [3:0] S_PIN_LEN = 4'd3;
+  localparam [3:0] S_PIN_END = 4'd4;
+  localparam [3:0] S_PIN_CHK = 4'd5;
+  localparam [3:0] S_MERGE = 4'd6;
+  localparam [3:0] S_TAIL = 4'd7;
+  localparam [3:0] S_FREE = 4'd8;
+  localparam [3:0] S_DONE = 4'd9;
+
+  localparam [2:0] GRACE = 3'd4;  // cycles to wait for the first beat of a list
+  localparam integer QI_W = $clog2(QW_MAX + 1);
+
+  reg  [            3:0] state_reg;
+  reg  [            2:0] wait_reg;
+  reg                    first_reg;
+
+  // QUIET WINDOWS
+  reg  [ `PK_WORD_W-1:0] qw_s_reg                                          [0:QW_MAX-1];
+  reg  [ `PK_WORD_W-1:0] qw_e_reg                                          [0:QW_MAX-1];
+  reg  [       QI_W-1:0] qw_count_reg;
+  reg  [       QI_W-1:0] qw_ptr_reg;
+
+  // PINNED SLOT UNDER TEST
+  reg  [ `PK_WORD_W-1:0] p_off_reg;
+  reg  [`PK_GRANT_W-1:0] p_words_reg;
+  reg  [`PK_ALLOC_W-1:0] p_alloc_reg;
+  reg  [  `PK_ONU_W-1:0] p_onu_reg;
+  reg  [ `PK_PROF_W-1:0] p_prof_reg;
+  reg                    p_last_reg;
+  reg  [ `PK_WORD_W-1:0] p_len_reg;
+  reg  [ `PK_WORD_W-1:0] p_end_reg;
+  reg                    p_drop_reg;
+
+  reg  [ `PK_WORD_W-1:0] used_reg;
+
+  wire                   take_qw = (state_reg == S_QW) && qw_valid;
+  wire                   take_pin = (state_reg == S_PIN_WAIT) && pin_valid;
+  wire                   qw_room = (qw_count_reg != QW_MAX[QI_W-1:0]);
+
+  assign qw_ready  = (state_reg == S_QW);
+  assign pin_ready = (state_reg == S_PIN_WAIT);
+
+  wire [9:0] p_ovh = prof_ovh[p_prof_reg*10+:10];
+  wire qw_pending = (qw_ptr_reg != qw_count_reg);
+  wire [`PK_WORD_W-1:0] qw_head_s = qw_s_reg[qw_ptr_reg[$clog2(QW_MAX)-1:0]];
+  wire [`PK_WORD_W-1:0] qw_head_e = qw_e_reg[qw_ptr_reg[$clog2(QW_MAX)-1:0]];
+
+  // OVERLAP WITH ANY QUIET WINDOW
+  reg overlap;
+  integer i;
+  always @(*) begin
+    overlap = 1'b0;
+    for (i = 0; i < QW_MAX; i = i + 1) begin
+      if ((i < qw_count_reg) && (p_off_reg < qw_e_reg[i]) && (qw_s_reg[i] < p_end_reg)) begin
+        overlap = 1'b1;
+      end
+    end
+  end
+
+  // CONTROL
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= S_IDLE;
+      wait_reg <= 3'd0;
+      first_reg <= 1'b0;
+      qw_count_reg <= {QI_W{1'b0}};
+      qw_ptr_reg <= {QI_W{1'b0}};
+      used_reg <= {`PK_WORD_W{1'b0}};
+      obstacles <= 6'd0;
+      pinned <= 6'd0;
+      free_words <= {`PK_WORD_W{1'b0}};
+      done <= 1'b0;
+      obs_push <= 1'b0;
+      ev_pin_drop <= 1'b0;
+      p_last_reg <= 1'b0;
+      p_drop_reg <= 1'b0;
+    end else begin
+      done <= 1'b0;
+      obs_push <= 1'b0;
+      ev_pin_drop <= 1'b0;
+      case (state_reg)
+        S_IDLE: begin
+          if (start) begin
+            state_reg <= S_QW;
+            wait_reg <= 3'd0;
+            first_reg <= 1'b1;
+            qw_count_reg <= {QI_W{1'b0}};
+            qw_ptr_reg <= {QI_W{1'b0}};
+            used_reg <= {`PK_WORD_W{1'b0}};
+            obstacles <= 6'd0;
+            pinned <= 6'd0;
+          end
+        end
+
+        // A list that shows no beat within the grace period is empty.
+        S_QW: begin
+          if (take_qw) begin
+            if (qw_room) begin
+              qw_count_reg <= qw_count_reg + 1'b1;
+              used_reg <= used_reg + qw_words;
+            end
+            first_reg <= 1'b0;
+            if (qw_last) begin
+              state_reg <= S_PIN_WAIT;
+              first_reg <= 1'b1;
+              wait_reg  <= 3'd0;
+            end
+          end else if (first_reg) begin
+            wait_reg <= wait_reg + 1'b1;
+            if (wait_reg == GRACE) begin
+              state_reg <= S_PIN_WAIT;
+              wait_reg  <= 3'd0;
+            end
+          end
+        end
+
+        S_PIN_WAIT: begin
+          if (take_pin) begin
+            first_reg  <= 1'b0;
+            p_last_reg <= pin_last;
+            state_reg  <= S_PIN_LEN;
+          end else if (first_reg) begin
+            wait_reg <= wait_reg + 1'b1;
+            if (wait_reg == GRACE) begin
+              state_reg <= S_TAIL;
+            end
+          end
+        end
+
+        S_PIN_LEN: state_reg <= S_PIN_END;
+
+        S_PIN_END: state_reg <= S_PIN_CHK;
+
+        S_PIN_CHK: begin
+          p_drop_reg <= overlap;
+          state_reg  <= S_MERGE;
+        end
+
+        // Quiet windows that start first go ahead of the pinned burst.
+        S_MERGE: begin
+          if (qw_pending && (qw_head_s <= p_off_reg)) begin
+            obs_push   <= 1'b1;
+            qw_ptr_reg <= qw_ptr_reg + 1'b1;
+            obstacles  <= obstacles + 1'b1;
+          end else begin
+            if (p_drop_reg) begin
+              ev_pin_drop <= 1'b1;
+            end else begin
+              obs_push <= 1'b1;
+              obstacles <= obstacles + 1'b1;
+              pinned <= pinned + 1'b1;
+              used_reg <= used_reg + p_len_reg;
+            end
+            state_reg <= p_last_reg ? S_TAIL : S_PIN_WAIT;
+          end
+        end
+
+        S_TAIL: begin
+          if (qw_pending) begin
+            obs_push   <= 1'b1;
+            qw_ptr_reg <= qw_ptr_reg + 1'b1;
+            obstacles  <= obstacles + 1'b1;
+          end else begin
+            state_reg <= S_FREE;
+          end
+        end
+
+        S_FREE: begin
+          free_words <= `PK_FRAME_WORDS - used_reg;
+          state_reg  <= S_DONE;
+        end
+
+        S_DONE: begin
+          done <= 1'b1;
+          state_reg <= S_IDLE;
+        end
+
+        default: state_reg <= S_IDLE;
+      endcase
+    end
+  end
+
+  // DATA
+  always @(posedge clk) begin
+    if (take_qw && qw_room) begin
+      qw_s_reg[qw_count_reg[$clog2(QW_MAX)-1:0]] <= qw_start;
+      qw_e_reg[qw_count_reg[$clog2(QW_MAX)-1:0]] <= qw_start + qw_words;
+    end
+
+    if (take_pin) begin
+      p_off_reg   <= pin_offset;
+      p_words_reg <= pin_words;
+      p_alloc_reg <= pin_alloc;
+      p_onu_reg   <= pin_onu;
+      p_prof_reg  <= pin_prof;
+    end
+
+    if (state_reg == S_PIN_LEN) begin
+      p_len_reg <= {7'd0, p_ovh} + p_words_reg;
+    end
+
+    if (state_reg == S_PIN_END) begin
+      p_end_reg <= p_off_reg + p_len_reg;
+    end
+
+    // Entry: kind, start, end, payload words, allocation, ONU, profile.
+    if (qw_pending && (state_reg == S_TAIL || (state_reg == S_MERGE && qw_head_s <= p_off_reg)))
+    begin
+      obs_data <= {
+        1'b0,
+        qw_head_s,
+        qw_head_e,
+        {`PK_GRANT_W{1'b0}},
+        {`PK_ALLOC_W{1'b0}},
+        {`PK_ONU_W{1'b0}},
+        {`PK_PROF_W{1'b0}}
+      };
+    end else if (state_reg == S_MERGE) begin
+      obs_data <= {1'b1, p_off_reg, p_end_reg, p_words_reg, p_alloc_reg, p_onu_reg, p_prof_reg};
+    end
+  end
+
+endmodule
