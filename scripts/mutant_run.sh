@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Applies each mutant of the table to a copy of the tree and runs its test.
+# Usage: scripts/mutant_run.sh BUILDDIR [ID ...]
+# A mutant is killed when its test fails in simulation (a check, an assertion
+# or the cycle watchdog). A build error or a wall-clock time-out is no kill.
+set -uo pipefail
+builddir=$(realpath -m "$1")
+shift
+table=dv/mutants.tsv
+root=$(pwd)
+mkdir -p "$builddir"
+
+run_mutant() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy="$builddir/$id/tree"
+  rm -rf "$builddir/$id"
+  mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  local current
+  current=$(sed -n "${line}p" "$copy/$file")
+  if [ "$current" != "$old" ]; then
+    echo "$id GONE (line $line of $file changed)"
+    return 0
+  fi
+  python3 - "$copy/$file" "$line" "$new" <<'PY'
+import sys
+path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+lines[line - 1] = new
+open(path, "w").write("\n".join(lines))
+PY
+  local log="$builddir/$id/test.log"
+  (cd "$copy" && timeout 1800 make test TEST="$test" SEED=1 BUILDDIR="$builddir/$id/build") >"$log" 2>&1
+  local rc=$?
+  local sim_log
+  sim_log=$(ls "$builddir/$id/build/logs/"*.log 2>/dev/null | head -n 1)
+  if [ $rc -eq 124 ]; then
+    echo "$id TIMEOUT (no kill)"
+  elif [ -n "$sim_log" ] && grep -q "Exiting due to" "$sim_log"; then
+    echo "$id BUILD-ERROR (no kill)"
+  elif [ $rc -ne 0 ]; then
+    echo "$id KILLED by $test"
+  else
+    echo "$id SURVIVED $test"
+  fi
+}
+export -f run_mutant
+export builddir root
+
+grep '^M[0-9]' "$table" | while IFS=$'\t' read -r id file line class old new test; do
+  if [ $# -gt 0 ] && [[ ! " $* " == *" $id "* ]]; then
+    continue
+  fi
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "${JOBS:-$(nproc)}" bash -c 'run_mutant "$@"' _ | sort >"$builddir/results.txt"
+
+cat "$builddir/results.txt"
+killed=$(grep -c KILLED "$builddir/results.txt" || true)
+open=0
+while read -r id verdict _; do
+  case "$verdict" in
+    KILLED | GONE) ;;
+    *)
+      if grep -qE "^$id\b" dv/mutants_waived.list 2>/dev/null; then
+        echo "$id waived: $(grep -E "^$id\b" dv/mutants_waived.list)"
+      else
+        open=$((open + 1))
+      fi
+      ;;
+  esac
+done <"$builddir/results.txt"
+echo "mutants: $killed killed, $open not killed and not waived"
+[ "$open" -eq 0 ]

@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+build=$(mkdir -p "$1" && cd "$1" && pwd)
+repo=$(cd "$(dirname "$0")/.." && pwd)
+config=$repo/syn/config.mk
+cores=$(nproc)
+if [ "$cores" -gt 4 ]; then
+  cores=4
+fi
+
+fail() {
+  echo "FAIL synth: $1"
+  exit 1
+}
+
+[ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || fail "FLOW_HOME does not point at OpenROAD-flow-scripts"
+for tool in yosys openroad sta; do
+  command -v "$tool" >/dev/null || fail "$tool not found"
+done
+
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$build/flow" NUM_CORES="$cores")
+results=$build/flow/results/asap7/pk_top/base
+reports=$build/flow/reports/asap7/pk_top/base
+
+# SYNTHESIS
+# The flow skips a step whose outputs are newer than its inputs, so the
+# results are cleared to synthesize the tree as it is now.
+rm -rf "$build/flow/results" "$build/flow/reports" "$build/flow/logs" "$build/flow/objects"
+echo "Synthesis of pk_top on asap7 with $cores cores, log in $build/synth.log"
+if ! "${flow[@]}" synth >"$build/synth.log" 2>&1; then
+  tail -n 40 "$build/synth.log"
+  grep -h -A12 "Rows | Width" "$build/synth.log" | head -n 40 || true
+  fail "flow synthesis step failed"
+fi
+[ -s "$results/1_2_yosys.v" ] || fail "no netlist from synthesis"
+
+# STATIC TIMING
+libs=$("${flow[@]}" print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: //p')
+[ -n "$libs" ] || fail "no liberty files from the flow configuration"
+mkdir -p "$build/sta"
+if ! STA_LIBS="$libs" STA_NETLIST="$results/1_2_yosys.v" STA_TOP=pk_top \
+  STA_SDC="$repo/syn/constraint.sdc" STA_REPORT_DIR="$build/sta" \
+  sta -no_init -no_splash -exit "$repo/syn/sta.tcl" >"$build/sta.log" 2>&1; then
+  tail -n 40 "$build/sta.log"
+  fail "timing analysis failed"
+fi
+if grep -q "^Error" "$build/sta.log"; then
+  grep "^Error" "$build/sta.log"
+  fail "timing analysis reported errors"
+fi
+sed -n '/^Design pk_top/,$p' "$build/sta.log"
+echo
+echo "Yosys statistics in $reports/synth_stat.txt, timing reports in $build/sta"
+
+# SUMMARY
+wns=$(awk '$1 == "clk" && $2 ~ /^-?[0-9.]+$/ { print $2 }' "$build/sta.log")
+[ -n "$wns" ] || fail "no setup slack found for clk"
+negative=$(awk '($1 == "clk" || $1 == "s_axil_aclk") && $2 ~ /^-/ { n++ } END { print n + 0 }' "$build/sta.log")
+if [ "$negative" -gt 0 ]; then
+  echo "FAIL synth: negative setup slack (clk worst $wns ps)"
+  exit 1
+fi
+echo "PASS synth: clk worst setup slack $wns ps"

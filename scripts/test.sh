@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# Runs one test, or every test of a list, and prints the tally.
+set -uo pipefail
+build=$1
+builddir=$2
+test=$3
+seed=$4
+list=$5
+
+command -v verilator >/dev/null || { echo "FAIL test: verilator not found"; exit 1; }
+
+run_one() {
+  local name=$1 seed=$2 log
+  log="$builddir/logs/$build-$name-$seed.log"
+  mkdir -p "$builddir/logs"
+  case "$name" in
+    unit_*)
+      local dir="dv/unit/${name#unit_}"
+      [ -x "$dir/run.sh" ] || { echo "FAIL $name: $dir/run.sh missing"; return 1; }
+      timeout 3000 "$dir/run.sh" "$builddir/$name" "$seed" >"$log" 2>&1
+      ;;
+    model)
+      timeout 3000 dv/model/test_model/run.sh "$builddir/model" "$seed" >"$log" 2>&1
+      ;;
+    *)
+      timeout 3000 dv/tb/run_top.sh "$builddir/top-$build" "$build" "$name" "$seed" >"$log" 2>&1
+      ;;
+  esac
+  local rc=$?
+  local last
+  last=$(grep -E '^(PASS|FAIL)' "$log" | tail -n 1)
+  if [ $rc -eq 0 ] && [ -n "$last" ] && ! grep -q '^FAIL' "$log"; then
+    echo "PASS $name seed=$seed ($build)"
+    return 0
+  fi
+  tail -n 30 "$log"
+  echo "FAIL $name seed=$seed ($build): exit $rc, see $log"
+  return 1
+}
+
+# A listed known failure is run and reported but does not fail the tally.
+known() {
+  grep -qE "^$1( |$)" dv/known_failures.list 2>/dev/null
+}
+
+if [ -n "$test" ]; then
+  run_one "$test" "$seed"
+  exit $?
+fi
+
+passed=0
+failed=0
+xfail=()
+while read -r name tseed kinds builds; do
+  case "$name" in ''|\#*) continue ;; esac
+  [[ ",$kinds," == *",$list,"* ]] || continue
+  [[ ",$builds," == *",$build,"* ]] || continue
+  if run_one "$name" "$tseed"; then
+    passed=$((passed + 1))
+  elif known "$name"; then
+    xfail+=("$name")
+  else
+    failed=$((failed + 1))
+  fi
+done < dv/ci.list
+
+if [ ${#xfail[@]} -gt 0 ]; then
+  echo "known failures (dv/known_failures.list): ${xfail[*]}"
+fi
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]
