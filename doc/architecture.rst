@@ -89,6 +89,10 @@ Memories
      - 512 x 64
      - pk_fifo
      - pk_rpt
+   * - grant and group FIFOs
+     - 512 x 27 and 256 x 32
+     - pk_fifo
+     - pk_plan
    * - frame ring records and bursts
      - 4 x 1,024 x 64 and 4 x 512 x 64
      - pk_ram_1r1w
@@ -159,7 +163,9 @@ Debug reads
 
 pk_csr raises ``dbg_req`` with ``dbg_sel`` (0 allocation context, 1 ONU
 context) and ``dbg_addr`` and holds them until pk_ctx answers with a one-cycle
-``dbg_ack`` and the entry on ``dbg_rdata``.
+``dbg_ack`` and the entry on ``dbg_rdata``. pk_csr drops ``dbg_req`` in the
+cycle after the acknowledge, because pk_ctx takes a new debug request two
+cycles after it. Debug reads go ahead of report and pk_range ops.
 
 Run start
 ~~~~~~~~~
@@ -212,4 +218,15 @@ ONU state
 pk_range keeps ``onu_active`` (in service now, used by report validation) and
 ``grant_en`` (``onu_active`` sampled at ``tb_cutoff``, stable for the run). At
 ``cfg_swap`` it reads the ONU table entries whose bit in ``cfg_onu_changed`` is
-set and updates their state.
+set and updates their state. pk_csr sets that bit only when the swap changes
+the ONU's MODE, or its PRESET while MODE is preset. A change of PROFILE, FIRST
+or COUNT alone leaves the bit clear, so an ONU in service is never put back
+through its preset by an unrelated commit.
+
+Configuration buses
+~~~~~~~~~~~~~~~~~~~
+
+``cfg_profiles`` holds profile p in bits ``64p+63:64p`` with the ``PK_PRF_``
+fields, and ``cfg_pinned`` slot s in bits ``64s+63:64s`` with the ``PK_PIN_``
+fields. ``cfg_pin_order`` lists the enabled slots in increasing OFFSET, 5 bits
+each, and ``cfg_pin_count`` their number.

@@ -191,7 +191,9 @@ tag and word, compared modulo 8.
 
 A slip discards every frame planned before it: maps not yet fully sent are
 closed with an abort mark, no strobes fire for those frames, and the next DBA
-run after the slip plans normally. Before the first strobe the time base runs
+run after the slip plans normally. A slip between a cutoff and the start of its
+run's map output gives no map for that frame at all. The DEADLINE flag is not
+raised for a discarded frame. Before the first strobe the time base runs
 free from frame 0 in phase A, and maps are planned against it.
 
 Reading TIME_FRAME returns the current frame number and stores the lane-0 word
@@ -235,7 +237,13 @@ A map is **delivered** when the framer has accepted its trailer. The **abort
 point** of the map for frame T lies ABORT_LEAD = T_EQ + TX_LATENCY words before
 word 0 of frame T. A map not delivered by the abort point is aborted: its
 remaining records are not sent, the next beat is its trailer with the abort bit
-set and TLAST, and frame T is marked *not sent*. No strobe fires for a not-sent
+set and TLAST, and frame T is marked *not sent*. A beat already presented when
+the abort point passes stays on the port until it is accepted, so a trailer
+presented before the abort point completes the map as delivered. A map that
+reaches the head of the queue already past its abort point, or discarded by a
+slip, is sent as its header and an aborted trailer with a record count of 0.
+If the framer is still accepting that trailer when a slip comes, the frame is
+not sent even though bit 59 of the trailer is 0. No strobe fires for a not-sent
 frame, and its EqD updates are queued again. ABORT_LEAD must lie after the
 deadline, so the commit check refuses T_EQ + TX_LATENCY above
 200,000 - 1.5 x DEADLINE - 1 words, and below 1,280 words (the longest strobe
@@ -741,7 +749,9 @@ before the next obstacle is split there: the grants that fit stay, the grant
 that crosses is cut at the obstacle, and the rest continues in a new burst of
 the same ONU (with its own overhead) after the obstacle. A pinned burst starts
 exactly at its slot OFFSET. A pinned grant that overlaps a quiet window is
-dropped and counted in NOTICE_MISS.
+dropped and counted in NOTICE_MISS. A burst is split only when at least one
+payload word fits before the obstacle; otherwise it starts after the obstacle.
+At most 4 quiet windows are taken per frame.
 
 Register access
 ---------------

@@ -1,0 +1,166 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second review of the plan later added five cases
+(S1 to S5). The table keeps each finding, its severity, what the design does
+about it and the test or run that covers it. A finding whose cover is not yet
+in place says so.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 8 32 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Admission compared fixed plus assured with the whole frame only, so a
+       pinned slot, split reserves or a quiet window left pass 2 short every
+       frame.
+     - serious
+     - The admission sum also counts pinned slots with their overhead, one
+       split reserve per obstacle, QW_ALLOW and the polling budget.
+     - COVER_R1
+   * - R2
+     - Grant records were never counted, so 1,024 assured allocations lost
+       half their assured words for good and the rotation starved the rest.
+     - serious
+     - The check bounds the record count to 512, the rotation restarts at the
+       first ONU cut in any pass, and a cut leaves its whole words in the
+       assured credit.
+     - COVER_R2
+   * - R3
+     - Surplus that a capped allocation could not use passed to its neighbour,
+       which got 65% over its weight every frame.
+     - serious
+     - No pass-on. Pass 2 classifies allocations as limited or open and the
+       share divides what is left over the open weight.
+     - COVER_R3
+   * - R4
+     - The pass-3 loop was three carry chains in series, about 3.3 ns against
+       1.875 ns.
+     - serious
+     - The loop is precompute and select: one subtract whose sign picks the
+       result.
+     - COVER_R4
+   * - R5
+     - A 6-bit share lost up to W/64 words, so 1,024 saturated allocations
+       reached only 87.8% payload.
+     - serious
+     - The share has 18 fractional bits and the deficit 8.
+     - COVER_R5
+   * - R6
+     - Notice cells without owner and tag sent demand to the wrong allocation
+       after a commit, a cutoff or a slip.
+     - serious
+     - Cells hold the allocation and a 5-bit frame tag, and the read-out runs
+       behind earlier notices.
+     - not covered: the notice queue is not built
+   * - R7
+     - Pinned grants went to suspended and unranged ONUs.
+     - serious
+     - The read-out drops a pinned grant whose ONU is clear in the
+       grant-enable vector.
+     - not covered: the notice queue is not built
+   * - R8
+     - Nothing polled an allocation with a zero or stale estimate, so it could
+       never report again.
+     - serious
+     - Pass 1 gives POLL_WORDS to an allocation without a grant for
+       POLL_PERIOD frames, at most POLL_LIMIT per frame.
+     - COVER_R8
+   * - R9
+     - After an AXI-only reset a stale acknowledge completed a new access.
+     - serious
+     - The ``clk`` side exports a synchronized busy level, and the slave waits
+       for it low after a full round trip.
+     - COVER_R9
+   * - R10
+     - Every unit treated a planned map as delivered, so a slip or long
+       backpressure acted on maps the ONUs never got.
+     - serious
+     - Undelivered maps are aborted at the abort point and their frames
+       skipped. EqD updates retire only on delivery.
+     - COVER_R10
+   * - R11
+     - Unbounded cutoff and deadline let a run cross a swap.
+     - minor
+     - The check bounds both, and the run latches frame and bank at the
+       cutoff.
+     - COVER_R11
+   * - R12
+     - A report from a burst late in frame N, applied in N+1, subtracted only
+       one frame of grants.
+     - minor
+     - Reports carry the frame of their burst, and the history holds three
+       planned frames.
+     - COVER_R12
+   * - R13
+     - Pinned grants never reduced the estimate.
+     - minor
+     - Pinned grants are applied to the estimate before pass 1.
+     - not covered: the notice queue is not built
+   * - R14
+     - The ranging grant was chosen first, so a maximum-EqD window started in
+       a frame whose map had left.
+     - minor
+     - The window opens in the frame being planned and the grant is EQD_MAX
+       later.
+     - not covered: ranging windows are not built
+   * - S1
+     - When the overhead of the ONUs waiting for surplus exceeds the capacity
+       left after pass 2 (100 ONUs at 700 assured words and 156 surplus-only
+       ONUs, 128 words of overhead), the share is zero for good and 17% of
+       every frame stays idle.
+     - serious
+     - The overhead charged in the share is capped at half of the capacity
+       left, so the share is positive. Pass 3 then serves ONUs in sweep order
+       until the capacity is gone, and the first ONU left out is cut and
+       starts the next run.
+     - COVER_S1
+   * - S2
+     - With every allocation limited the open weight is zero, the divider
+       result is undefined, and the first ONU can take all surplus for good.
+     - serious
+     - A zero divisor gives a zero share, which makes every allocation open in
+       the next run. When the limited room plus overhead exceeds the capacity
+       left, every classified allocation is open and the share divides by
+       their total weight.
+     - COVER_S2
+   * - S3
+     - Ranging an ONU that still applies an old EqD gives an EqD near zero and
+       its bursts land on other ONUs.
+     - serious
+     - A ranging grant is always answered with EqD 0, and the testbench's ONU
+       model must do the same.
+     - not covered: ranging windows are not built; the rule is in the
+       specification and the case in the test plan
+   * - S4
+     - A later commit of an unrelated change re-sent a preset ONU's table EqD
+       and undid drift corrections.
+     - serious
+     - A preset EqD is loaded, and the ONU re-enters service through it, only
+       when a swap changes the ONU's MODE or PRESET.
+     - COVER_S4
+   * - S5
+     - A map delivered after the ONUs could still obey it counted as sent,
+       so healthy ONUs were counted missing and suspended.
+     - serious
+     - The abort point lies T_EQ + TX_LATENCY before the frame, and the
+       commit check keeps it after the deadline.
+     - COVER_S5
+
+Budgets checked by the review
+-----------------------------
+
+The review recomputed the cutoff-to-deadline budget (about 4,450 cycles, map
+complete near cycle 54,500), the 64-bit CRC and notice loops, the ONU context
+width, the SLA entry width, the frame ring depth and the report FIFO depth, and
+found them to hold. The measured run length is given in the README.
