@@ -1,0 +1,193 @@
+module pk_csr_chk (
+    input logic        clk,
+    input logic        rst,
+    input logic        aclk,
+    input logic        aresetn,
+    input logic        awready,
+    input logic        wready,
+    input logic        arready,
+    input logic        bvalid,
+    input logic        bready,
+    input logic [ 1:0] bresp,
+    input logic        rvalid,
+    input logic        rready,
+    input logic [ 1:0] rresp,
+    input logic [31:0] rdata,
+    input logic        hs_req,
+    input logic        req_write,
+    input logic [11:0] req_addr,
+    input logic [31:0] req_wdata,
+    input logic        sys_ready,
+    input logic        tb_sf_start,
+    input logic        cfg_swap,
+    input logic        dba_sla_rd_en,
+    input logic        rpt_sla_rd_en,
+    input logic        rpt_sla_rd_gnt,
+    input logic        sla_rd_valid_dba,
+    input logic        sla_rd_valid_rpt,
+    input logic        dba_onu_rd_en,
+    input logic        range_onu_rd_en,
+    input logic        range_onu_rd_gnt,
+    input logic        onu_rd_valid_dba,
+    input logic        onu_rd_valid_range,
+    input logic        dbg_req,
+    input logic        dbg_sel,
+    input logic [ 9:0] dbg_addr,
+    input logic        dbg_ack,
+    input logic [14:0] flags,
+    input logic [14:0] flag_events,
+    input logic        chk_busy,
+    input logic        chk_sla_rd_en,
+    input logic        chk_onu_rd_en,
+    input logic        sla_sh_gnt,
+    input logic        onu_sh_gnt,
+    input logic        commit_pending
+);
+
+  // AXI RESPONSES
+  a_bvalid_hold :
+  assert property (@(posedge aclk) disable iff (!aresetn) bvalid && !bready |=> bvalid && $stable(
+      bresp
+  ));
+
+  a_rvalid_hold :
+  assert property (@(posedge aclk) disable iff (!aresetn) rvalid && !rready |=> rvalid && $stable(
+      rresp
+  ) && $stable(
+      rdata
+  ));
+
+  a_one_response :
+  assert property (@(posedge aclk) disable iff (!aresetn) !(bvalid && rvalid));
+
+  a_no_accept_in_response :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+                   (bvalid || rvalid) |-> !awready && !wready && !arready);
+
+  // CROSSING PAYLOAD
+  a_payload_stable :
+  assert property (@(posedge aclk) disable iff (!aresetn) hs_req && $past(
+      hs_req
+  ) |-> $stable(
+      req_write
+  ) && $stable(
+      req_addr
+  ) && $stable(
+      req_wdata
+  ));
+
+  // SWAP
+  a_swap_at_sf :
+  assert property (@(posedge clk) disable iff (rst) cfg_swap |-> $past(tb_sf_start));
+
+  a_swap_pulse :
+  assert property (@(posedge clk) disable iff (rst) cfg_swap |=> !cfg_swap);
+
+  // TABLE READ PORTS
+  a_sla_dba_latency :
+  assert property (@(posedge clk) disable iff (rst) dba_sla_rd_en |-> ##3 sla_rd_valid_dba);
+
+  a_sla_dba_valid :
+  assert property (@(posedge clk) disable iff (rst) sla_rd_valid_dba |-> $past(dba_sla_rd_en, 3));
+
+  a_onu_dba_latency :
+  assert property (@(posedge clk) disable iff (rst) dba_onu_rd_en |-> ##3 onu_rd_valid_dba);
+
+  a_rpt_gnt :
+  assert property (@(posedge clk) disable iff (rst)
+                   rpt_sla_rd_gnt |-> rpt_sla_rd_en && !dba_sla_rd_en);
+
+  a_rpt_latency :
+  assert property (@(posedge clk) disable iff (rst) rpt_sla_rd_gnt |-> ##3 sla_rd_valid_rpt);
+
+  a_rpt_valid :
+  assert property (@(posedge clk) disable iff (rst) sla_rd_valid_rpt |-> $past(rpt_sla_rd_gnt, 3));
+
+  a_range_gnt :
+  assert property (@(posedge clk) disable iff (rst)
+                   range_onu_rd_gnt |-> range_onu_rd_en && !dba_onu_rd_en);
+
+  a_range_latency :
+  assert property (@(posedge clk) disable iff (rst) range_onu_rd_gnt |-> ##3 onu_rd_valid_range);
+
+  // DEBUG READS
+  a_dbg_hold :
+  assert property (@(posedge clk) disable iff (rst) dbg_req && !dbg_ack |=> dbg_req && $stable(
+      dbg_sel
+  ) && $stable(
+      dbg_addr
+  ));
+
+  a_dbg_drop :
+  assert property (@(posedge clk) disable iff (rst) dbg_req && dbg_ack |=> !dbg_req);
+
+  // FLAGS
+  // An event sets its flag whatever the clearing write of the same cycle does.
+  generate
+    for (genvar f = 0; f < 15; f++) begin : g_flag
+      a_event_wins :
+      assert property (@(posedge clk) disable iff (rst) flag_events[f] |=> flags[f]);
+    end
+  endgenerate
+
+  // COMMIT CHECK
+  // The check owns the shadow ports: every read it issues is granted in that cycle.
+  a_check_sla_gnt :
+  assert property (@(posedge clk) disable iff (rst) chk_sla_rd_en |-> chk_busy && sla_sh_gnt);
+
+  a_check_onu_gnt :
+  assert property (@(posedge clk) disable iff (rst) chk_onu_rd_en |-> chk_busy && onu_sh_gnt);
+
+  a_check_pending :
+  assert property (@(posedge clk) disable iff (rst) chk_busy |-> commit_pending);
+
+  a_ready_before_access :
+  assert property (@(posedge clk) disable iff (rst) cfg_swap |-> sys_ready);
+
+endmodule
+
+bind pk_csr pk_csr_chk u_pk_csr_chk (
+    .clk               (clk),
+    .rst               (rst),
+    .aclk              (s_axil_aclk),
+    .aresetn           (s_axil_aresetn),
+    .awready           (s_axil_awready),
+    .wready            (s_axil_wready),
+    .arready           (s_axil_arready),
+    .bvalid            (s_axil_bvalid),
+    .bready            (s_axil_bready),
+    .bresp             (s_axil_bresp),
+    .rvalid            (s_axil_rvalid),
+    .rready            (s_axil_rready),
+    .rresp             (s_axil_rresp),
+    .rdata             (s_axil_rdata),
+    .hs_req            (hs_req),
+    .req_write         (req_write),
+    .req_addr          (req_addr),
+    .req_wdata         (req_wdata),
+    .sys_ready         (sys_ready),
+    .tb_sf_start       (tb_sf_start),
+    .cfg_swap          (cfg_swap),
+    .dba_sla_rd_en     (dba_sla_rd_en),
+    .rpt_sla_rd_en     (rpt_sla_rd_en),
+    .rpt_sla_rd_gnt    (rpt_sla_rd_gnt),
+    .sla_rd_valid_dba  (sla_rd_valid_dba),
+    .sla_rd_valid_rpt  (sla_rd_valid_rpt),
+    .dba_onu_rd_en     (dba_onu_rd_en),
+    .range_onu_rd_en   (range_onu_rd_en),
+    .range_onu_rd_gnt  (range_onu_rd_gnt),
+    .onu_rd_valid_dba  (onu_rd_valid_dba),
+    .onu_rd_valid_range(onu_rd_valid_range),
+    .dbg_req           (dbg_req),
+    .dbg_sel           (dbg_sel),
+    .dbg_addr          (dbg_addr),
+    .dbg_ack           (dbg_ack),
+    .flags             (flags_reg),
+    .flag_events       (flag_ev_reg),
+    .chk_busy          (chk_busy),
+    .chk_sla_rd_en     (chk_sla_rd_en),
+    .chk_onu_rd_en     (chk_onu_rd_en),
+    .sla_sh_gnt        (sla_sh_gnt),
+    .onu_sh_gnt        (onu_sh_gnt),
+    .commit_pending    (commit_pending)
+);

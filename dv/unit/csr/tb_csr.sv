@@ -1,0 +1,1361 @@
+`timescale 1ns / 1ps
+`include "pk_defs.vh"
+
+module tb_csr;
+
+  // CLOCKS AND RESETS
+  logic clk = 1'b0;
+  logic aclk = 1'b0;
+  logic rst = 1'b1;
+  logic aresetn = 1'b0;
+
+  always #0.9375 clk = ~clk;
+  always #2.5 aclk = ~aclk;
+
+  // AXI
+  logic [  11:0] awaddr = '0;
+  logic          awvalid = 1'b0;
+  logic          awready;
+  logic [  31:0] wdata = '0;
+  logic [   3:0] wstrb = 4'hF;
+  logic          wvalid = 1'b0;
+  logic          wready;
+  logic [   1:0] bresp;
+  logic          bvalid;
+  logic          bready = 1'b0;
+  logic [  11:0] araddr = '0;
+  logic          arvalid = 1'b0;
+  logic          arready;
+  logic [  31:0] rdata;
+  logic [   1:0] rresp;
+  logic          rvalid;
+  logic          rready = 1'b0;
+  logic          irq;
+
+  // CLK-SIDE STIMULUS
+  logic [   4:0] unit_init_done = 5'h1F;
+  logic          sys_ready;
+  logic [  31:0] tb_frame = '0;
+  logic [  16:0] tb_fcyc = '0;
+  logic          tb_sf_start = 1'b0;
+  logic          tb_locked = 1'b0;
+  logic [  16:0] tb_snap_word = '0;
+  logic [  16:0] tb_snap_fcyc = '0;
+  logic          snap_req;
+  logic          dba_busy = 1'b0;
+  logic [  16:0] cfg_cutoff;
+  logic [  16:0] cfg_deadline;
+  logic [   7:0] cfg_poll_period;
+  logic [  15:0] cfg_poll_words;
+  logic [   7:0] cfg_poll_limit;
+  logic [   7:0] cfg_stale_frames;
+  logic [  16:0] cfg_qw_allow;
+  logic [  17:0] cfg_abort_lead;
+  logic [  21:0] cfg_eqd_max;
+  logic [  15:0] cfg_resp_time;
+  logic [ 255:0] cfg_profiles;
+  logic [   9:0] cfg_ovh_max;
+  logic [2047:0] cfg_pinned;
+  logic [ 159:0] cfg_pin_order;
+  logic [   5:0] cfg_pin_count;
+  logic          cfg_swap;
+  logic [ 255:0] cfg_onu_changed;
+  logic          dba_sla_rd_en = 1'b0;
+  logic [   9:0] dba_sla_rd_addr = '0;
+  logic          rpt_sla_rd_en = 1'b0;
+  logic [   9:0] rpt_sla_rd_addr = '0;
+  logic          rpt_sla_rd_gnt;
+  logic          sla_rd_valid_dba;
+  logic          sla_rd_valid_rpt;
+  logic [ 127:0] sla_rd_data;
+  logic          dba_onu_rd_en = 1'b0;
+  logic [   7:0] dba_onu_rd_addr = '0;
+  logic          range_onu_rd_en = 1'b0;
+  logic [   7:0] range_onu_rd_addr = '0;
+  logic          range_onu_rd_gnt;
+  logic          onu_rd_valid_dba;
+  logic          onu_rd_valid_range;
+  logic [  63:0] onu_rd_data;
+  logic          dbg_req;
+  logic          dbg_sel;
+  logic [   9:0] dbg_addr;
+  logic          dbg_ack = 1'b0;
+  logic [ 127:0] dbg_rdata = '0;
+  logic          ev_deadline = 1'b0;
+  logic          ev_pin_drop = 1'b0;
+  logic          tb_missing = 1'b0;
+  logic          tb_slip = 1'b0;
+  logic          ev_rpt_accepted = 1'b0;
+  logic [   5:0] ev_rpt_drop = '0;
+  logic          ev_stale = 1'b0;
+  logic          ev_map_sent = 1'b0;
+  logic          ev_map_abort = 1'b0;
+  logic          ev_cut = 1'b0;
+  logic          ev_brx_late = 1'b0;
+
+  pk_csr #(
+      .NOTICE_EN(1),
+      .STAT_EN  (1),
+      .ROGUE_EN (1)
+  ) dut (
+      .s_axil_aclk       (aclk),
+      .s_axil_aresetn    (aresetn),
+      .s_axil_awaddr     (awaddr),
+      .s_axil_awvalid    (awvalid),
+      .s_axil_awready    (awready),
+      .s_axil_wdata      (wdata),
+      .s_axil_wstrb      (wstrb),
+      .s_axil_wvalid     (wvalid),
+      .s_axil_wready     (wready),
+      .s_axil_bresp      (bresp),
+      .s_axil_bvalid     (bvalid),
+      .s_axil_bready     (bready),
+      .s_axil_araddr     (araddr),
+      .s_axil_arvalid    (arvalid),
+      .s_axil_arready    (arready),
+      .s_axil_rdata      (rdata),
+      .s_axil_rresp      (rresp),
+      .s_axil_rvalid     (rvalid),
+      .s_axil_rready     (rready),
+      .irq               (irq),
+      .clk               (clk),
+      .rst               (rst),
+      .unit_init_done    (unit_init_done),
+      .sys_ready         (sys_ready),
+      .tb_frame          (tb_frame),
+      .tb_fcyc           (tb_fcyc),
+      .tb_sf_start       (tb_sf_start),
+      .tb_locked         (tb_locked),
+      .tb_snap_word      (tb_snap_word),
+      .tb_snap_fcyc      (tb_snap_fcyc),
+      .snap_req          (snap_req),
+      .dba_busy          (dba_busy),
+      .cfg_cutoff        (cfg_cutoff),
+      .cfg_deadline      (cfg_deadline),
+      .cfg_poll_period   (cfg_poll_period),
+      .cfg_poll_words    (cfg_poll_words),
+      .cfg_poll_limit    (cfg_poll_limit),
+      .cfg_stale_frames  (cfg_stale_frames),
+      .cfg_qw_allow      (cfg_qw_allow),
+      .cfg_abort_lead    (cfg_abort_lead),
+      .cfg_eqd_max       (cfg_eqd_max),
+      .cfg_resp_time     (cfg_resp_time),
+      .cfg_profiles      (cfg_profiles),
+      .cfg_ovh_max       (cfg_ovh_max),
+      .cfg_pinned        (cfg_pinned),
+      .cfg_pin_order     (cfg_pin_order),
+      .cfg_pin_count     (cfg_pin_count),
+      .cfg_swap          (cfg_swap),
+      .cfg_onu_changed   (cfg_onu_changed),
+      .dba_sla_rd_en     (dba_sla_rd_en),
+      .dba_sla_rd_addr   (dba_sla_rd_addr),
+      .rpt_sla_rd_en     (rpt_sla_rd_en),
+      .rpt_sla_rd_addr   (rpt_sla_rd_addr),
+      .rpt_sla_rd_gnt    (rpt_sla_rd_gnt),
+      .sla_rd_valid_dba  (sla_rd_valid_dba),
+      .sla_rd_valid_rpt  (sla_rd_valid_rpt),
+      .sla_rd_data       (sla_rd_data),
+      .dba_onu_rd_en     (dba_onu_rd_en),
+      .dba_onu_rd_addr   (dba_onu_rd_addr),
+      .range_onu_rd_en   (range_onu_rd_en),
+      .range_onu_rd_addr (range_onu_rd_addr),
+      .range_onu_rd_gnt  (range_onu_rd_gnt),
+      .onu_rd_valid_dba  (onu_rd_valid_dba),
+      .onu_rd_valid_range(onu_rd_valid_range),
+      .onu_rd_data       (onu_rd_data),
+      .dbg_req           (dbg_req),
+      .dbg_sel           (dbg_sel),
+      .dbg_addr          (dbg_addr),
+      .dbg_ack           (dbg_ack),
+      .dbg_rdata         (dbg_rdata),
+      .ev_deadline       (ev_deadline),
+      .ev_pin_drop       (ev_pin_drop),
+      .tb_missing        (tb_missing),
+      .tb_slip           (tb_slip),
+      .ev_rpt_accepted   (ev_rpt_accepted),
+      .ev_rpt_drop       (ev_rpt_drop),
+      .ev_stale          (ev_stale),
+      .ev_map_sent       (ev_map_sent),
+      .ev_map_abort      (ev_map_abort),
+      .ev_cut            (ev_cut),
+      .ev_brx_late       (ev_brx_late)
+  );
+
+  // REGISTER MAP
+  localparam logic [11:0] R_ID = 12'h000;
+  localparam logic [11:0] R_VERSION = 12'h004;
+  localparam logic [11:0] R_CAP = 12'h008;
+  localparam logic [11:0] R_CTRL = 12'h010;
+  localparam logic [11:0] R_STATUS = 12'h014;
+  localparam logic [11:0] R_REFUSE = 12'h018;
+  localparam logic [11:0] R_FLAGS = 12'h020;
+  localparam logic [11:0] R_IRQ_EN = 12'h024;
+  localparam logic [11:0] R_TIME_FRAME = 12'h030;
+  localparam logic [11:0] R_TIME_WORD = 12'h034;
+  localparam logic [11:0] R_TIME_CYCLE = 12'h038;
+  localparam logic [11:0] R_CNT = 12'h040;
+  localparam logic [11:0] R_CUTOFF = 12'h080;
+  localparam logic [11:0] R_DEADLINE = 12'h084;
+  localparam logic [11:0] R_POLL = 12'h088;
+  localparam logic [11:0] R_STALE = 12'h08C;
+  localparam logic [11:0] R_QW_ALLOW = 12'h090;
+  localparam logic [11:0] R_T_EQ = 12'h094;
+  localparam logic [11:0] R_TX_LATENCY = 12'h098;
+  localparam logic [11:0] R_EQD_MAX = 12'h09C;
+  localparam logic [11:0] R_RESP_TIME = 12'h0A0;
+  localparam logic [11:0] R_PROF = 12'h100;
+  localparam logic [11:0] R_PIN = 12'h200;
+  localparam logic [11:0] R_TBL_CMD = 12'h300;
+  localparam logic [11:0] R_TBL_DATA = 12'h310;
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam int AXI_TIMEOUT = 20000;  // aclk cycles per access
+
+  int errors = 0;
+  int checks = 0;
+  string phase = "start";
+
+  task automatic check(input bit cond, input string what);
+    checks++;
+    if (!cond) begin
+      errors++;
+      $display("ERROR [%s] %s at %0t", phase, what, $time);
+    end
+  endtask
+
+  task automatic check_eq(input logic [127:0] got, input logic [127:0] exp, input string what);
+    checks++;
+    if (got !== exp) begin
+      errors++;
+      $display("ERROR [%s] %s: got 0x%0h, expected 0x%0h at %0t", phase, what, got, exp, $time);
+    end
+  endtask
+
+  // AXI MASTER
+  // Signals change on the falling edge; a handshake seen there completes on the next rising edge.
+  task automatic axi_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           input int order, output logic [1:0] resp);
+    int t;
+    bit aw_hs;
+    bit w_hs;
+    t = 0;
+    @(negedge aclk);
+    if (order != 2) begin
+      awaddr  = addr;
+      awvalid = 1'b1;
+    end
+    if (order != 1) begin
+      wdata  = data;
+      wstrb  = strb;
+      wvalid = 1'b1;
+    end
+    while (1) begin
+      aw_hs = awvalid && awready;
+      w_hs  = wvalid && wready;
+      @(negedge aclk);
+      if (aw_hs) awvalid = 1'b0;
+      if (w_hs) wvalid = 1'b0;
+      if (order == 1 && t > 3) begin
+        wdata  = data;
+        wstrb  = strb;
+        wvalid = 1'b1;
+        order  = 0;
+      end
+      if (order == 2 && t > 3) begin
+        awaddr  = addr;
+        awvalid = 1'b1;
+        order   = 0;
+      end
+      if (!awvalid && !wvalid && order == 0) break;
+      t++;
+      if (t > AXI_TIMEOUT) begin
+        $display("FAIL tb_csr: write 0x%0h address or data never accepted", addr);
+        $finish;
+      end
+    end
+    bready = 1'b1;
+    while (!bvalid) begin
+      @(negedge aclk);
+      t++;
+      if (t > AXI_TIMEOUT) begin
+        $display("FAIL tb_csr: write 0x%0h got no response", addr);
+        $finish;
+      end
+    end
+    resp = bresp;
+    @(negedge aclk);
+    bready = 1'b0;
+  endtask
+
+  task automatic axi_read(input logic [11:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
+    int t;
+    bit ar_hs;
+    t = 0;
+    @(negedge aclk);
+    araddr  = addr;
+    arvalid = 1'b1;
+    while (1) begin
+      ar_hs = arready;
+      @(negedge aclk);
+      if (ar_hs) break;
+      t++;
+      if (t > AXI_TIMEOUT) begin
+        $display("FAIL tb_csr: read 0x%0h address never accepted", addr);
+        $finish;
+      end
+    end
+    arvalid = 1'b0;
+    rready  = 1'b1;
+    while (!rvalid) begin
+      @(negedge aclk);
+      t++;
+      if (t > AXI_TIMEOUT) begin
+        $display("FAIL tb_csr: read 0x%0h got no response", addr);
+        $finish;
+      end
+    end
+    data = rdata;
+    resp = rresp;
+    @(negedge aclk);
+    rready = 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    axi_write(addr, data, 4'hF, $urandom_range(0, 2), resp);
+    check_eq(resp, OKAY, $sformatf("BRESP of write 0x%03h", addr));
+  endtask
+
+  task automatic wr_resp(input logic [11:0] addr, input logic [31:0] data, input logic [1:0] exp);
+    logic [1:0] resp;
+    axi_write(addr, data, 4'hF, 0, resp);
+    check_eq(resp, exp, $sformatf("BRESP of write 0x%03h", addr));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axi_read(addr, data, resp);
+    check_eq(resp, OKAY, $sformatf("RRESP of read 0x%03h", addr));
+  endtask
+
+  task automatic rd_check(input logic [11:0] addr, input logic [31:0] exp);
+    logic [31:0] data;
+    rd(addr, data);
+    check_eq(data, exp, $sformatf("read 0x%03h", addr));
+  endtask
+
+  // TABLE WINDOW
+  task automatic tbl_write(input int table_no, input int index, input logic [127:0] entry,
+                           input logic [1:0] exp);
+    for (int w = 0; w < 4; w++) wr(R_TBL_DATA + 12'(4 * w), entry[w*32+:32]);
+    wr_resp(R_TBL_CMD, {1'b1, 12'd0, 3'(table_no), 6'd0, 10'(index)}, exp);
+  endtask
+
+  task automatic tbl_read(input int table_no, input int index, output logic [127:0] entry);
+    logic [31:0] word;
+    wr(R_TBL_CMD, {1'b0, 12'd0, 3'(table_no), 6'd0, 10'(index)});
+    for (int w = 0; w < 4; w++) begin
+      rd(R_TBL_DATA + 12'(4 * w), word);
+      entry[w*32+:32] = word;
+    end
+  endtask
+
+  function automatic logic [127:0] onu_entry(input int mode, input int prof, input int first,
+                                             input int count, input int preset);
+    logic [127:0] e;
+    e = '0;
+    e[`PK_ONU_PRESET] = 22'(preset);
+    e[`PK_ONU_MODE] = 2'(mode);
+    e[`PK_ONU_PROF] = 2'(prof);
+    e[`PK_ONU_FIRST] = 10'(first);
+    e[`PK_ONU_COUNT] = 5'(count);
+    return e;
+  endfunction
+
+  function automatic logic [127:0] sla_entry(input int fixed, input int assured, input int maxr,
+                                             input int weight, input int onu, input bit en);
+    logic [127:0] e;
+    e = '0;
+    e[`PK_SLA_FIXED] = 23'(fixed);
+    e[`PK_SLA_ASSURED] = 23'(assured);
+    e[`PK_SLA_MAXR] = 17'(maxr);
+    e[`PK_SLA_WEIGHT] = 8'(weight);
+    e[`PK_SLA_ONU] = 8'(onu);
+    e[`PK_SLA_EN] = en;
+    return e;
+  endfunction
+
+  // CLK-SIDE MODELS
+  longint cyc = 0;
+  logic [16:0] word_now;
+  assign word_now = 17'((tb_frame * 7) & 32'h1FFFF);
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    tb_frame <= tb_frame + 1;
+    tb_fcyc <= 17'((tb_frame * 3) & 32'h1FFFF);
+    if (snap_req) begin
+      tb_snap_word <= word_now;
+      tb_snap_fcyc <= tb_fcyc;
+    end
+  end
+
+  // Context debug port: answers after a random delay, or holds while dbg_hold is set.
+  bit dbg_hold = 1'b0;
+  int dbg_reqs = 0;
+
+  function automatic logic [127:0] ctx_value(input logic sel, input logic [9:0] addr);
+    return sel ? {64'd0, 32'hC0DE_0000 | 32'(addr), 32'h5A5A_0000 ^ 32'(addr)}
+               : {32'hA110_0000 | 32'(addr), 32'h1234_5678, ~32'(addr), 32'h0BAD_F00D};
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (dbg_req && !dbg_ack) begin
+        int delay;
+        delay = $urandom_range(3, 40);
+        repeat (delay) @(posedge clk);
+        while (dbg_hold) @(posedge clk);
+        if (dbg_req) begin
+          dbg_reqs++;
+          dbg_rdata <= ctx_value(dbg_sel, dbg_addr);
+          dbg_ack   <= 1'b1;
+          @(posedge clk);
+          dbg_ack   <= 1'b0;
+          dbg_rdata <= '0;
+        end
+      end
+    end
+  end
+
+  // Random DBA reads on both table ports; the bound checker holds their latency.
+  bit dba_noise = 1'b0;
+
+  always @(negedge clk) begin
+    if (dba_noise) begin
+      dba_sla_rd_en   = ($urandom_range(0, 3) != 0);
+      dba_sla_rd_addr = 10'($urandom);
+      dba_onu_rd_en   = ($urandom_range(0, 1) != 0);
+      dba_onu_rd_addr = 8'($urandom);
+    end
+  end
+
+  // Superframe starts on request, and the swap monitor.
+  int   swaps = 0;
+  logic sf_prev = 1'b0;
+
+  always @(posedge clk) begin
+    sf_prev <= tb_sf_start;
+    if (!rst && cfg_swap) begin
+      swaps++;
+      check(sf_prev, "cfg_swap in the cycle after tb_sf_start");
+    end
+  end
+
+  task automatic sf_pulse();
+    @(negedge clk);
+    tb_sf_start = 1'b1;
+    @(negedge clk);
+    tb_sf_start = 1'b0;
+  endtask
+
+  task automatic clk_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_ready();
+    int t;
+    t = 0;
+    while (!sys_ready) begin
+      @(posedge clk);
+      t++;
+      if (t > 5000) begin
+        $display("FAIL tb_csr: sys_ready never rose");
+        $finish;
+      end
+    end
+  endtask
+
+  // WATCHDOG
+  initial begin
+    #20ms;
+    $display("FAIL tb_csr: watchdog expired in phase %s", phase);
+    $finish;
+  end
+
+  // TESTS
+  logic [ 31:0] value;
+  logic [  1:0] resp;
+  logic [127:0] entry;
+
+  task automatic test_reset_values();
+    phase = "reset values";
+    rd_check(R_ID, 32'h504B_4442);
+    rd_check(R_VERSION, 32'h0001_0000);
+    rd_check(R_CAP, 32'h0A08_0000);
+    rd_check(R_CTRL, 32'd0);
+    rd_check(R_STATUS, 32'h0000_0002);
+    rd_check(R_REFUSE, 32'd0);
+    rd_check(R_FLAGS, 32'd0);
+    rd_check(R_IRQ_EN, 32'd0);
+    rd_check(R_TIME_WORD, 32'd0);
+    rd_check(R_TIME_CYCLE, 32'd0);
+    for (int c = 0; c < 16; c++) rd_check(R_CNT + 12'(4 * c), 32'd0);
+    rd_check(R_CUTOFF, 32'd50000);
+    rd_check(R_DEADLINE, 32'd60000);
+    rd_check(R_POLL, 32'h0008_1008);
+    rd_check(R_STALE, 32'd64);
+    rd_check(R_QW_ALLOW, 32'd0);
+    rd_check(R_T_EQ, 32'd10000);
+    rd_check(R_TX_LATENCY, 32'd2000);
+    rd_check(R_EQD_MAX, 32'd1600000);
+    rd_check(R_RESP_TIME, 32'd0);
+    for (int p = 0; p < 4; p++) begin
+      rd_check(R_PROF + 12'(8 * p), {8'd80, 8'd32, 8'd64, 8'd32});
+      rd_check(R_PROF + 12'(8 * p + 4), {16'd0, 8'd40, 8'd8});
+    end
+    for (int s = 0; s < 64; s++) rd_check(R_PIN + 12'(4 * s), 32'd0);
+    rd_check(R_TBL_CMD, 32'd0);
+    for (int w = 0; w < 4; w++) rd_check(R_TBL_DATA + 12'(4 * w), 32'd0);
+    check_eq(cfg_cutoff, 50000, "cfg_cutoff");
+    check_eq(cfg_deadline, 60000, "cfg_deadline");
+    check_eq(cfg_abort_lead, 12000, "cfg_abort_lead");
+    check_eq(cfg_ovh_max, 128, "cfg_ovh_max");
+    check_eq(cfg_pin_count, 0, "cfg_pin_count");
+    check_eq(cfg_poll_limit, 16, "cfg_poll_limit");
+    check_eq(cfg_poll_words, 8, "cfg_poll_words");
+    check_eq(cfg_poll_period, 8, "cfg_poll_period");
+    check_eq(cfg_stale_frames, 64, "cfg_stale_frames");
+    check_eq(cfg_eqd_max, 1600000, "cfg_eqd_max");
+    check_eq(irq, 0, "irq after reset");
+    // Tables read as zero after the sweep
+    for (int t = 0; t < 4; t++) begin
+      tbl_read(t, (t[0] ? 255 : 1023), entry);
+      check_eq(entry, 0, $sformatf("table %0d last entry after the sweep", t));
+      tbl_read(t, 0, entry);
+      check_eq(entry, 0, $sformatf("table %0d entry 0 after the sweep", t));
+    end
+  endtask
+
+  task automatic test_unmapped_and_strobe();
+    phase = "unmapped and WSTRB";
+    rd_check(12'h0FC, 32'd0);
+    rd_check(12'h3F0, 32'd0);
+    wr_resp(12'h0FC, 32'hFFFF_FFFF, OKAY);
+    rd_check(12'h0FC, 32'd0);
+    for (int s = 0; s < 4; s++) begin
+      logic [3:0] strb;
+      strb = (s == 0) ? 4'h0 : (s == 1) ? 4'h1 : (s == 2) ? 4'h7 : 4'hE;
+      axi_write(R_IRQ_EN, 32'h0000_7FFF, strb, s % 3, resp);
+      check_eq(resp, SLVERR, "BRESP of a partial-strobe write");
+    end
+    rd_check(R_IRQ_EN, 32'd0);
+    axi_write(R_CUTOFF, 32'd40000, 4'h3, 0, resp);
+    check_eq(resp, SLVERR, "BRESP of a partial-strobe shadow write");
+    rd_check(R_CUTOFF, 32'd50000);
+    rd_check(R_FLAGS, 32'd0);
+  endtask
+
+  // Pulses one event input for one clk cycle.
+  task automatic pulse_event(input int which);
+    @(negedge clk);
+    case (which)
+      0: tb_missing = 1'b1;
+      1: tb_slip = 1'b1;
+      2: ev_deadline = 1'b1;
+      3: ev_map_abort = 1'b1;
+      6: ev_rpt_drop = 6'b000001;
+      7: ev_stale = 1'b1;
+      12: ev_pin_drop = 1'b1;
+      14: ev_brx_late = 1'b1;
+      default: ;
+    endcase
+    @(negedge clk);
+    tb_missing = 1'b0;
+    tb_slip = 1'b0;
+    ev_deadline = 1'b0;
+    ev_map_abort = 1'b0;
+    ev_rpt_drop = '0;
+    ev_stale = 1'b0;
+    ev_pin_drop = 1'b0;
+    ev_brx_late = 1'b0;
+  endtask
+
+  task automatic test_flags_counters();
+    int flag_list[8] = '{0, 1, 2, 3, 6, 7, 12, 14};
+    int cnt_of[8] = '{11, 12, 10, 9, 1, 7, 15, 14};  // counter index of each event above
+    phase = "flags and counters";
+    foreach (flag_list[k]) begin
+      pulse_event(flag_list[k]);
+      clk_cycles(10);
+      rd_check(R_FLAGS, 32'(1) << flag_list[k]);
+      rd_check(R_CNT + 12'(4 * cnt_of[k]), 32'd1);
+      wr(R_FLAGS, 32'(1) << flag_list[k]);
+      rd_check(R_FLAGS, 32'd0);
+      wr(R_CNT + 12'(4 * cnt_of[k]), 32'hDEAD_BEEF);
+      rd_check(R_CNT + 12'(4 * cnt_of[k]), 32'd0);
+    end
+
+    // Every drop cause and the other counters
+    for (int d = 0; d < 6; d++) begin
+      @(negedge clk);
+      ev_rpt_drop = 6'(1 << d);
+      @(negedge clk);
+      ev_rpt_drop = '0;
+    end
+    repeat (3) begin
+      @(negedge clk);
+      ev_rpt_accepted = 1'b1;
+      ev_map_sent = 1'b1;
+      ev_cut = 1'b1;
+      @(negedge clk);
+      ev_rpt_accepted = 1'b0;
+      ev_map_sent = 1'b0;
+      ev_cut = 1'b0;
+    end
+    clk_cycles(10);
+    rd_check(R_CNT + 12'h00, 32'd3);
+    for (int d = 0; d < 6; d++) rd_check(R_CNT + 12'(4 + 4 * d), 32'd1);
+    rd_check(R_CNT + 12'h20, 32'd3);
+    rd_check(R_CNT + 12'h34, 32'd3);
+    rd_check(R_FLAGS, 32'(1) << `PK_FL_RPT_DROP);
+    wr(R_FLAGS, 32'hFFFF_FFFF);
+    for (int c = 0; c < 16; c++) wr(R_CNT + 12'(4 * c), 32'd0);
+
+    // LOCK on the rising edge of tb_locked only
+    @(negedge clk);
+    tb_locked = 1'b1;
+    clk_cycles(10);
+    rd_check(R_FLAGS, 32'(1) << `PK_FL_LOCK);
+    rd_check(R_STATUS, 32'h0000_0003);
+    wr(R_FLAGS, 32'(1) << `PK_FL_LOCK);
+    clk_cycles(10);
+    rd_check(R_FLAGS, 32'd0);
+    @(negedge clk);
+    tb_locked = 1'b0;
+    dba_busy  = 1'b1;
+    clk_cycles(10);
+    rd_check(R_STATUS, 32'h0000_0012);
+    @(negedge clk);
+    dba_busy = 1'b0;
+
+    // Interrupt follows FLAGS and IRQ_EN
+    pulse_event(14);
+    clk_cycles(20);
+    check_eq(irq, 0, "irq with IRQ_EN clear");
+    wr(R_IRQ_EN, 32'(1) << 14);
+    clk_cycles(20);
+    check_eq(irq, 1, "irq with the flag enabled");
+    wr(R_FLAGS, 32'(1) << 14);
+    clk_cycles(20);
+    check_eq(irq, 0, "irq after the flag was cleared");
+    wr(R_IRQ_EN, 32'd0);
+  endtask
+
+  // An event meeting the clearing write, aligned on the clk-side take of that write. Offset 0 puts
+  // the event input in the take cycle, offset 1 in the cycle after.
+  task automatic test_clear_meets_event();
+    phase = "clear meets event";
+    for (int k = 0; k < 4; k++) begin
+      wr(R_FLAGS, 32'hFFFF);
+      wr(R_CNT + 12'h1C, 32'd0);
+      pulse_event(7);
+      clk_cycles(10);
+      fork
+        wr((k < 2) ? R_FLAGS : (R_CNT + 12'h1C), (k < 2) ? (32'(1) << `PK_FL_STALE) : 32'd0);
+        begin
+          @(negedge clk iff dut.hs_take);
+          if (k % 2) @(negedge clk);
+          ev_stale = 1'b1;
+          @(negedge clk);
+          ev_stale = 1'b0;
+        end
+      join
+      clk_cycles(10);
+      rd_check(R_FLAGS, 32'(1) << `PK_FL_STALE);
+      rd_check(R_CNT + 12'h1C, (k < 2) ? 32'd2 : 32'd1);
+    end
+    wr(R_FLAGS, 32'hFFFF);
+    wr(R_CNT + 12'h1C, 32'd0);
+  endtask
+
+  task automatic test_snapshot();
+    logic [31:0] frame;
+    phase = "time snapshot";
+    for (int k = 0; k < 3; k++) begin
+      rd(R_TIME_FRAME, frame);
+      rd_check(R_TIME_WORD, (frame * 7) & 32'h1FFFF);
+      rd_check(R_TIME_CYCLE, ((frame - 1) * 3) & 32'h1FFFF);
+      clk_cycles($urandom_range(1, 50));
+      rd_check(R_TIME_WORD, (frame * 7) & 32'h1FFFF);
+    end
+  endtask
+
+  task automatic test_window();
+    logic [127:0] e;
+    phase = "table window";
+    for (int k = 0; k < 6; k++) begin
+      int a;
+      a = (k == 0) ? 0 : (k == 1) ? 1023 : $urandom_range(0, 1023);
+      e = {$urandom, $urandom, $urandom, $urandom};
+      tbl_write(0, a, e, OKAY);
+      tbl_read(0, a, entry);
+      check_eq(entry, e, $sformatf("SLA shadow %0d read back", a));
+      tbl_read(2, a, entry);
+      check_eq(entry, 0, $sformatf("SLA active %0d before a commit", a));
+      tbl_write(0, a, 0, OKAY);
+    end
+    for (int k = 0; k < 6; k++) begin
+      int o;
+      o = (k == 0) ? 0 : (k == 1) ? 255 : $urandom_range(0, 255);
+      e = {64'd0, $urandom, $urandom};
+      tbl_write(1, o, {64'hFFFF_FFFF_FFFF_FFFF, e[63:0]}, OKAY);
+      tbl_read(1, o, entry);
+      check_eq(entry, e, $sformatf("ONU shadow %0d read back, DATA2 and DATA3 cleared", o));
+      tbl_write(1, o, 0, OKAY);
+    end
+    // Bad commands
+    tbl_write(2, 5, 1, SLVERR);
+    tbl_write(3, 5, 1, SLVERR);
+    tbl_write(4, 5, 1, SLVERR);
+    tbl_write(6, 5, 1, SLVERR);
+    tbl_write(1, 256, 1, SLVERR);
+    wr_resp(R_TBL_CMD, {1'b0, 12'd0, 3'd7, 6'd0, 10'd0}, SLVERR);
+    wr_resp(R_TBL_CMD, {1'b0, 12'd0, 3'd3, 6'd0, 10'd300}, SLVERR);
+    tbl_read(1, 5, entry);
+    check_eq(entry, 0, "ONU shadow untouched by the refused write");
+    tbl_read(0, 5, entry);
+    check_eq(entry, 0, "SLA shadow untouched");
+    // Contexts through the debug port
+    for (int k = 0; k < 4; k++) begin
+      int idx;
+      idx = $urandom_range(0, 255);
+      tbl_read(4 + (k % 2), idx, entry);
+      check_eq(entry, ctx_value(1'(k % 2), 10'(idx)), $sformatf(
+               "context table %0d entry %0d", 4 + k % 2, idx));
+    end
+  endtask
+
+  // Commit that must be refused with the given reason and index.
+  task automatic commit_refused(input int reason, input int index);
+    int t;
+    wr(R_FLAGS, 32'hFFFF);
+    wr(R_CTRL, 32'd1);
+    t = 0;
+    do begin
+      rd(R_CTRL, value);
+      t++;
+    end while (value[0] && t < 400);
+    check_eq(value, 0, "CTRL.COMMIT clears after a refusal");
+    rd_check(R_REFUSE, {4'd0, 12'(index), 12'd0, 4'(reason)});
+    rd(R_FLAGS, value);
+    check(value[`PK_FL_REFUSED], "REFUSED flag");
+    check(!value[`PK_FL_SWAPPED], "no SWAPPED flag after a refusal");
+  endtask
+
+  // Commit that must pass: swap exactly at a superframe start, then copy-back.
+  task automatic commit_pass();
+    commit_pass_meeting(-1);
+  endtask
+
+  // With offset 0 or 1 the superframe start comes in the take cycle of a write clearing SWAPPED, or
+  // in the cycle after it, and SWAPPED must stay set.
+  task automatic commit_pass_meeting(input int offset);
+    int t;
+    int swaps_before;
+    bit saw_pending;
+    swaps_before = swaps;
+    wr(R_FLAGS, 32'hFFFF);
+    wr(R_CTRL, 32'd1);
+    rd_check(R_CTRL, 32'd1);
+    clk_cycles(12000);
+    check_eq(swaps, swaps_before, "no swap before a superframe start");
+    rd_check(R_CTRL, 32'd1);
+    rd(R_FLAGS, value);
+    check(!value[`PK_FL_REFUSED], "no REFUSED flag on a passing commit");
+    // A second COMMIT write while pending is ignored
+    wr(R_CTRL, 32'd1);
+    if (offset < 0) sf_pulse();
+    else begin
+      fork
+        wr(R_FLAGS, 32'(1) << `PK_FL_SWAPPED);
+        begin
+          @(negedge clk iff dut.hs_take);
+          if (offset > 0) @(negedge clk);
+          tb_sf_start = 1'b1;
+          @(negedge clk);
+          tb_sf_start = 1'b0;
+        end
+      join
+    end
+    clk_cycles(2);
+    check_eq(swaps, swaps_before + 1, "one swap at the superframe start");
+    t = 0;
+    saw_pending = 0;
+    do begin
+      rd(R_CTRL, value);
+      if (value[0]) saw_pending = 1;
+      t++;
+    end while (value[0] && t < 400);
+    check(saw_pending, "COMMIT reads 1 during copy-back");
+    check_eq(value, 0, "COMMIT reads 0 after copy-back");
+    rd(R_FLAGS, value);
+    check(value[`PK_FL_SWAPPED], "SWAPPED flag");
+    sf_pulse();
+    clk_cycles(4);
+    check_eq(swaps, swaps_before + 1, "no second swap");
+  endtask
+
+  // Baseline: ONU 0 (preset, profile 0) owns 0 to 3, ONU 1 (ranging, profile 1) owns 4 and 5.
+  task automatic load_baseline();
+    tbl_write(1, 0, onu_entry(2, 0, 0, 4, 12345), OKAY);
+    tbl_write(1, 1, onu_entry(1, 1, 4, 2, 0), OKAY);
+    for (int a = 0; a < 4; a++) tbl_write(0, a, sla_entry(64 * 10, 64 * 20, 100, 10, 0, 1), OKAY);
+    tbl_write(0, 4, sla_entry(64 * 5, 0, 10, 0, 1, 1), OKAY);
+    tbl_write(0, 5, sla_entry(0, 0, 50, 3, 1, 1), OKAY);
+  endtask
+
+  task automatic test_commit_pass();
+    logic [127:0] e;
+    phase = "commit pass";
+    load_baseline();
+    wr(R_CUTOFF, 32'd40000);
+    wr(R_DEADLINE, 32'd52000);
+    wr(R_T_EQ, 32'd20000);
+    wr(R_TX_LATENCY, 32'd1000);
+    wr(R_POLL, 32'h0010_0404);
+    wr(R_PROF + 12'h8, {8'd70, 8'd16, 8'd48, 8'd24});
+    wr(R_PROF + 12'hC, {16'd0, 8'd30, 8'd6});
+    commit_pass();
+    rd(R_STATUS, value);
+    check_eq(value[3], 1, "STATUS.BANK after the first swap");
+    check_eq(cfg_cutoff, 40000, "active cutoff");
+    check_eq(cfg_deadline, 52000, "active deadline");
+    check_eq(cfg_abort_lead, 21000, "active abort lead");
+    check_eq(cfg_poll_period, 4, "active poll period");
+    check_eq(cfg_poll_limit, 4, "active poll limit");
+    check_eq(cfg_poll_words, 16, "active poll words");
+    check_eq(cfg_profiles[64+:48], {8'd30, 8'd6, 8'd70, 8'd16, 8'd48, 8'd24}, "active profile 1");
+    check_eq(cfg_ovh_max, 128, "active largest overhead");
+    check_eq(cfg_onu_changed[0], 1, "ONU 0 changed to preset");
+    check_eq(cfg_onu_changed[1], 1, "ONU 1 changed to ranging");
+    check_eq(cfg_onu_changed[255:2], 0, "other ONUs unchanged");
+    // Active equals shadow after copy-back
+    for (int a = 0; a < 7; a++) begin
+      tbl_read(2, a, e);
+      tbl_read(0, a, entry);
+      check_eq(e, entry, $sformatf("SLA active %0d equals shadow", a));
+    end
+    check_eq(e, 0, "SLA entry 6 stays zero");
+    tbl_read(2, 3, e);
+    check_eq(e, sla_entry(64 * 10, 64 * 20, 100, 10, 0, 1), "SLA active 3");
+    tbl_read(3, 0, e);
+    check_eq(e, onu_entry(2, 0, 0, 4, 12345), "ONU active 0");
+    tbl_read(1, 1, e);
+    check_eq(e, onu_entry(1, 1, 4, 2, 0), "ONU shadow 1 after copy-back");
+
+    // Second commit: only ONU 0's PRESET changes, ONU 1's entry is rewritten unchanged
+    phase = "commit changed vector";
+    tbl_write(1, 0, onu_entry(2, 0, 0, 4, 999), OKAY);
+    tbl_write(1, 1, onu_entry(1, 1, 4, 2, 0), OKAY);
+    commit_pass_meeting(0);
+    rd(R_STATUS, value);
+    check_eq(value[3], 0, "STATUS.BANK after the second swap");
+    check_eq(cfg_onu_changed[0], 1, "ONU 0 PRESET change in preset mode");
+    check_eq(cfg_onu_changed[255:1], 0, "only ONU 0 changed");
+    tbl_read(2, 2, e);
+    check_eq(e, sla_entry(64 * 10, 64 * 20, 100, 10, 0, 1), "SLA active 2 after the second swap");
+    tbl_read(0, 2, e);
+    check_eq(e, sla_entry(64 * 10, 64 * 20, 100, 10, 0, 1), "SLA shadow 2 after the second swap");
+  endtask
+
+  task automatic test_table_ports();
+    int lat;
+    phase = "table ports";
+    // DBA port: fixed latency 3
+    for (int k = 0; k < 8; k++) begin
+      @(negedge clk);
+      dba_sla_rd_en   = 1'b1;
+      dba_sla_rd_addr = 10'(k % 6);
+      dba_onu_rd_en   = 1'b1;
+      dba_onu_rd_addr = 8'(k % 2);
+      @(negedge clk);
+      dba_sla_rd_en = 1'b0;
+      dba_onu_rd_en = 1'b0;
+      @(negedge clk);
+      check_eq(sla_rd_valid_dba, 0, "SLA DBA valid not at 2 cycles");
+      @(negedge clk);
+      check_eq(sla_rd_valid_dba, 1, "SLA DBA valid at 3 cycles");
+      check_eq(onu_rd_valid_dba, 1, "ONU DBA valid at 3 cycles");
+      check_eq(sla_rd_data, (k % 6 < 4) ? sla_entry(640, 1280, 100, 10, 0, 1
+               ) : (k % 6 == 4) ? sla_entry(320, 0, 10, 0, 1, 1) : sla_entry(0, 0, 50, 3, 1, 1),
+               "SLA DBA data");
+      check_eq(onu_rd_data, (k % 2) ? onu_entry(1, 1, 4, 2, 0) : onu_entry(2, 0, 0, 4, 999),
+               "ONU DBA data");
+    end
+    // Report port: waits while the DBA reads, data 3 cycles after its grant
+    @(negedge clk);
+    dba_sla_rd_en = 1'b1;
+    dba_sla_rd_addr = 10'd0;
+    rpt_sla_rd_en = 1'b1;
+    rpt_sla_rd_addr = 10'd4;
+    range_onu_rd_en = 1'b1;
+    range_onu_rd_addr = 8'd1;
+    dba_onu_rd_en = 1'b1;
+    dba_onu_rd_addr = 8'd0;
+    repeat (5) begin
+      @(negedge clk);
+      check_eq(rpt_sla_rd_gnt, 0, "no report grant while the DBA reads");
+      check_eq(range_onu_rd_gnt, 0, "no range grant while the DBA reads");
+    end
+    dba_sla_rd_en = 1'b0;
+    dba_onu_rd_en = 1'b0;
+    #0.1;
+    check_eq(rpt_sla_rd_gnt, 1, "report grant when the DBA is idle");
+    check_eq(range_onu_rd_gnt, 1, "range grant when the DBA is idle");
+    @(negedge clk);
+    rpt_sla_rd_en = 1'b0;
+    range_onu_rd_en = 1'b0;
+    lat = 1;
+    while (!sla_rd_valid_rpt && lat < 10) begin
+      @(negedge clk);
+      lat++;
+    end
+    check_eq(lat, 3, "report data 3 cycles after the grant");
+    check_eq(onu_rd_valid_range, 1, "range data with the report data");
+    check_eq(sla_rd_data, sla_entry(320, 0, 10, 0, 1, 1), "report data");
+    check_eq(onu_rd_data, onu_entry(1, 1, 4, 2, 0), "range data");
+  endtask
+
+  task automatic test_shadow_pending();
+    phase = "shadow write while pending";
+    wr(R_FLAGS, 32'hFFFF);
+    wr(R_CTRL, 32'd1);
+    wr_resp(R_CUTOFF, 32'd45000, SLVERR);
+    wr_resp(R_PROF, 32'h1111_1111, SLVERR);
+    wr_resp(R_PIN + 12'h4, 32'h1, SLVERR);
+    tbl_write(0, 9, 128'h77, SLVERR);
+    tbl_write(1, 9, 128'h77, SLVERR);
+    wr_resp(R_IRQ_EN, 32'd0, OKAY);
+    rd(R_FLAGS, value);
+    check(value[`PK_FL_SHADOW_WR], "SHADOW_WR flag");
+    rd_check(R_CUTOFF, 32'd40000);
+    tbl_read(0, 9, entry);
+    check_eq(entry, 0, "SLA shadow not written while pending");
+    clk_cycles(12000);
+    sf_pulse();
+    begin
+      int t;
+      t = 0;
+      do begin
+        rd(R_CTRL, value);
+        t++;
+      end while (value[0] && t < 400);
+    end
+    wr_resp(R_CUTOFF, 32'd40000, OKAY);
+  endtask
+
+  task automatic restore_baseline_globals();
+    wr(R_CUTOFF, 32'd40000);
+    wr(R_DEADLINE, 32'd52000);
+    wr(R_T_EQ, 32'd20000);
+    wr(R_TX_LATENCY, 32'd1000);
+    wr(R_POLL, 32'h0010_0404);
+  endtask
+
+  task automatic test_refusals();
+    phase = "refusal MODE";
+    tbl_write(1, 7, onu_entry(3, 0, 0, 0, 0), OKAY);
+    commit_refused(10, 7);
+    phase = "refusal MODE before ALLOC_RANGE";
+    tbl_write(1, 9, onu_entry(2, 0, 1020, 5, 0), OKAY);
+    commit_refused(10, 7);
+    tbl_write(1, 7, 0, OKAY);
+
+    phase = "refusal ALLOC_RANGE end";
+    commit_refused(1, 9);
+    tbl_write(1, 9, onu_entry(2, 0, 100, 17, 0), OKAY);
+    phase = "refusal ALLOC_RANGE count";
+    commit_refused(1, 9);
+    tbl_write(1, 9, 0, OKAY);
+    phase = "refusal ALLOC_RANGE overlap";
+    tbl_write(1, 2, onu_entry(2, 0, 2, 3, 0), OKAY);
+    commit_refused(1, 0);
+    phase = "refusal ALLOC_RANGE same FIRST";
+    tbl_write(1, 2, onu_entry(2, 0, 0, 1, 0), OKAY);
+    commit_refused(1, 0);
+    tbl_write(1, 2, 0, OKAY);
+    // ONU 6 holds 40 to 55 with ONU 8 inside it at 42 and ONU 3 at 50, so ONU 3 is the lowest failing.
+    phase = "refusal ALLOC_RANGE nested blocks";
+    tbl_write(1, 6, onu_entry(2, 0, 40, 16, 0), OKAY);
+    tbl_write(1, 8, onu_entry(1, 0, 42, 2, 0), OKAY);
+    tbl_write(1, 3, onu_entry(2, 0, 50, 2, 0), OKAY);
+    commit_refused(1, 3);
+    phase = "refusal ALLOC_RANGE same FIRST, higher ONUs";
+    tbl_write(1, 3, 0, OKAY);
+    tbl_write(1, 8, onu_entry(1, 0, 40, 2, 0), OKAY);
+    commit_refused(1, 6);
+    tbl_write(1, 6, 0, OKAY);
+    tbl_write(1, 8, 0, OKAY);
+
+    phase = "refusal ALLOC_ONU";
+    tbl_write(0, 10, sla_entry(0, 64, 10, 1, 0, 1), OKAY);
+    commit_refused(2, 10);
+    tbl_write(0, 10, sla_entry(0, 64, 10, 1, 3, 1), OKAY);
+    commit_refused(2, 10);
+    tbl_write(0, 10, 0, OKAY);
+    tbl_write(1, 3, onu_entry(0, 0, 6, 2, 0), OKAY);
+    tbl_write(0, 6, sla_entry(0, 64, 10, 1, 3, 1), OKAY);
+    phase = "refusal ALLOC_ONU disabled ONU";
+    commit_refused(2, 6);
+    tbl_write(0, 6, 0, OKAY);
+    tbl_write(1, 3, 0, OKAY);
+
+    phase = "refusal RATE";
+    tbl_write(0, 2, sla_entry(64 * 50, 64 * 50 + 1, 100, 10, 0, 1), OKAY);
+    commit_refused(3, 2);
+    phase = "RATE boundary passes";
+    tbl_write(0, 2, sla_entry(64 * 50, 64 * 50, 100, 10, 0, 1), OKAY);
+    commit_pass_meeting(1);
+
+    phase = "refusal PROFILE overhead";
+    wr(R_PROF + 12'h10, {8'd70, 8'd1, 8'd1, 8'd1});
+    commit_refused(6, 2);
+    phase = "refusal PROFILE spread";
+    wr(R_PROF + 12'h10, {8'd80, 8'd32, 8'd64, 8'd32});
+    // M = 16 + 72 = 88 from profile 1 (G 24, P 48, D 16), and its leads are the smallest.
+    wr(R_PROF + 12'h18, {8'd158, 8'd32, 8'd64, 8'd32});
+    commit_refused(6, 3);
+    wr(R_PROF + 12'h18, {8'd157, 8'd32, 8'd64, 8'd32});
+    wr(R_PROF + 12'h1C, {16'd0, 8'd40, 8'd94});
+    commit_refused(6, 3);
+    wr(R_PROF + 12'h1C, {16'd0, 8'd118, 8'd8});
+    commit_refused(6, 3);
+    phase = "PROFILE spread of M - 1 passes";
+    wr(R_PROF + 12'h1C, {16'd0, 8'd117, 8'd93});
+    commit_pass();
+    wr(R_PROF + 12'h18, {8'd80, 8'd32, 8'd64, 8'd32});
+    wr(R_PROF + 12'h1C, {16'd0, 8'd40, 8'd8});
+
+    phase = "refusal PIN_FRAME";
+    wr(R_PIN + 12'(8 * 3), {1'b1, 14'd0, 17'd99900});
+    wr(R_PIN + 12'(8 * 3 + 4), {2'd0, 10'd1, 3'd0, 17'd100});
+    commit_refused(5, 3);
+    phase = "refusal PIN_FRAME disabled allocation";
+    wr(R_PIN + 12'(8 * 3), {1'b1, 14'd0, 17'd1000});
+    wr(R_PIN + 12'(8 * 3 + 4), {2'd0, 10'd40, 3'd0, 17'd100});
+    commit_refused(5, 3);
+    phase = "refusal PIN_OVERLAP";
+    wr(R_PIN + 12'(8 * 3 + 4), {2'd0, 10'd1, 3'd0, 17'd100});
+    wr(R_PIN + 12'(8 * 5), {1'b1, 14'd0, 17'd500});
+    wr(R_PIN + 12'(8 * 5 + 4), {2'd0, 10'd4, 3'd0, 17'd10});
+    wr(R_PIN + 12'(8 * 1), {1'b1, 14'd0, 17'd1227});
+    wr(R_PIN + 12'(8 * 1 + 4), {2'd0, 10'd0, 3'd0, 17'd10});
+    commit_refused(4, 1);
+    phase = "pinned slots touching pass";
+    wr(R_PIN + 12'(8 * 1), {1'b1, 14'd0, 17'd1228});
+    commit_pass();
+    check_eq(cfg_pin_count, 3, "pinned count");
+    check_eq(cfg_pin_order[14:0], {5'd1, 5'd3, 5'd5}, "pinned order by OFFSET");
+    check_eq(cfg_pinned[3*64+:64], {2'd0, 10'd1, 3'd0, 17'd100, 1'b1, 14'd0, 17'd1000},
+             "active pinned slot 3");
+    for (int s = 0; s < 12; s++) wr(R_PIN + 12'(4 * s), 32'd0);
+
+    phase = "refusal TIMELINE span";
+    wr(R_DEADLINE, 32'd45999);
+    commit_refused(7, 0);
+    phase = "refusal TIMELINE deadline";
+    wr(R_CUTOFF, 32'd50000);
+    wr(R_DEADLINE, 32'd64001);
+    commit_refused(7, 0);
+    phase = "refusal TIMELINE abort lead low";
+    wr(R_DEADLINE, 32'd60000);
+    wr(R_T_EQ, 32'd1000);
+    wr(R_TX_LATENCY, 32'd279);
+    commit_refused(7, 0);
+    phase = "refusal TIMELINE abort lead high";
+    // 200,000 - 1.5 x 60,000 - 1 = 109,999
+    wr(R_T_EQ, 32'd100000);
+    wr(R_TX_LATENCY, 32'd10000);
+    commit_refused(7, 0);
+    phase = "TIMELINE bounds pass";
+    wr(R_TX_LATENCY, 32'd9999);
+    commit_pass();
+    check_eq(cfg_abort_lead, 109999, "active abort lead at its bound");
+    restore_baseline_globals();
+
+    phase = "refusal ADMISSION";
+    // 4 x 26,000 words of rate alone exceed the frame
+    for (int a = 0; a < 4; a++)
+      tbl_write(0, a, sla_entry(64 * 13000, 64 * 13000, 30000, 1, 0, 1), OKAY);
+    commit_refused(8, 0);
+    phase = "ADMISSION boundary";
+    // 4 x 24,768 + 5 + 128 + 88 (overheads of ONUs 0 and 1) + 128 (one split reserve)
+    //   + 4 x (16 + 128) = 99,997 before QW_ALLOW
+    for (int a = 0; a < 4; a++) begin
+      tbl_write(0, a, sla_entry(64 * 12384, 64 * 12384, 30000, 1, 0, 1), OKAY);
+    end
+    wr(R_QW_ALLOW, 32'd4);
+    commit_refused(8, 0);
+    wr(R_QW_ALLOW, 32'd3);
+    commit_pass();
+    wr(R_QW_ALLOW, 32'd0);
+    for (int a = 0; a < 4; a++) tbl_write(0, a, sla_entry(64 * 10, 64 * 20, 100, 10, 0, 1), OKAY);
+
+    phase = "refusal RECORDS";
+    // 5 rated entries + 252 more + 1 + POLL_LIMIT of 255 give 513
+    wr(R_POLL, 32'h0000_FF04);
+    for (int o = 0; o < 16; o++) begin
+      tbl_write(1, 16 + o, onu_entry(1, 0, 64 + 16 * o, 16, 0), OKAY);
+      for (int a = 0; a < 16; a++) begin
+        if (16 * o + a < 252) tbl_write(0, 64 + 16 * o + a, sla_entry(1, 0, 1, 0, 16 + o, 1), OKAY);
+      end
+    end
+    commit_refused(9, 0);
+    phase = "RECORDS boundary passes, DBA reads during copy-back";
+    wr(R_POLL, 32'h0000_FE04);
+    dba_noise = 1'b1;
+    commit_pass();
+    dba_noise = 1'b0;
+    @(negedge clk);
+    dba_sla_rd_en = 1'b0;
+    dba_onu_rd_en = 1'b0;
+    for (int k = 0; k < 12; k++) begin
+      int a;
+      logic [127:0] e;
+      a = (k == 0) ? 64 : (k == 1) ? 315 : $urandom_range(60, 320);
+      tbl_read(2, a, e);
+      tbl_read(0, a, entry);
+      check_eq(entry, e, $sformatf("SLA shadow %0d equals active after copy-back", a));
+      check_eq(e, (a >= 64 && a - 64 < 252) ? sla_entry(1, 0, 1, 0, 16 + (a - 64) / 16, 1) : 128'd0,
+               $sformatf("SLA active %0d", a));
+    end
+    for (int o = 14; o < 34; o += 3) begin
+      logic [127:0] e;
+      tbl_read(3, o, e);
+      tbl_read(1, o, entry);
+      check_eq(entry, e, $sformatf("ONU shadow %0d equals active after copy-back", o));
+      check_eq(e, (o >= 16 && o < 32) ? onu_entry(1, 0, 64 + 16 * (o - 16), 16, 0) : 128'd0,
+               $sformatf("ONU active %0d", o));
+    end
+  endtask
+
+  task automatic clk_reset_pulse(input int cycles);
+    @(negedge clk);
+    rst = 1'b1;
+    clk_cycles(cycles);
+    @(negedge clk);
+    rst = 1'b0;
+    wait_ready();
+  endtask
+
+  // Reset of the clk side during the check and during copy-back leaves no commit behind.
+  task automatic test_reset_mid_commit();
+    phase = "clk reset during the check";
+    wr(R_CTRL, 32'd1);
+    clk_cycles(300);
+    clk_reset_pulse(10);
+    rd_check(R_CTRL, 32'd0);
+    rd_check(R_STATUS, 32'h0000_0002);
+    sf_pulse();
+    clk_cycles(4);
+    rd_check(R_CTRL, 32'd0);
+    rd_check(R_FLAGS, 32'd0);
+
+    phase = "clk reset during copy-back";
+    tbl_write(1, 0, onu_entry(2, 0, 0, 4, 77), OKAY);
+    tbl_write(0, 1, sla_entry(64, 64, 10, 1, 0, 1), OKAY);
+    wr(R_CTRL, 32'd1);
+    clk_cycles(12000);
+    sf_pulse();
+    clk_cycles(200);
+    clk_reset_pulse(10);
+    rd_check(R_CTRL, 32'd0);
+    rd_check(R_STATUS, 32'h0000_0002);
+    check_eq(cfg_onu_changed, 0, "cfg_onu_changed cleared by reset");
+    tbl_read(3, 0, entry);
+    check_eq(entry, 0, "ONU active cleared by reset");
+    tbl_read(0, 1, entry);
+    check_eq(entry, 0, "SLA shadow cleared by reset");
+
+    phase = "commit after reset";
+    tbl_write(1, 0, onu_entry(2, 0, 0, 4, 77), OKAY);
+    tbl_write(0, 1, sla_entry(64, 64, 10, 1, 0, 1), OKAY);
+    commit_pass();
+    check_eq(cfg_onu_changed[0], 1, "ONU 0 changed after reset");
+    tbl_read(2, 1, entry);
+    check_eq(entry, sla_entry(64, 64, 10, 1, 0, 1), "SLA active 1 after reset and commit");
+    tbl_read(1, 0, entry);
+    check_eq(entry, onu_entry(2, 0, 0, 4, 77), "ONU shadow 0 after copy-back");
+  endtask
+
+  // Reset of the clk side alone with an access in flight.
+  task automatic test_clk_reset();
+    logic [31:0] data;
+    phase = "clk reset";
+    wr(R_IRQ_EN, 32'h55);
+    dbg_hold = 1'b1;
+    fork
+      begin
+        axi_write(R_TBL_CMD, {1'b0, 12'd0, 3'd4, 6'd0, 10'd3}, 4'hF, 0, resp);
+        check_eq(resp, SLVERR, "access in flight across a clk reset");
+      end
+      begin
+        clk_cycles(200);
+        @(negedge clk);
+        rst = 1'b1;
+        clk_cycles(30);
+        dbg_hold = 1'b0;
+        @(negedge clk);
+        rst = 1'b0;
+        check_eq(sys_ready, 0, "sys_ready low during the sweep");
+      end
+    join
+    // First access right after reset: waits for the sweep, then sees reset values
+    fork
+      begin
+        axi_read(R_IRQ_EN, data, resp);
+        check_eq(resp, OKAY, "first access after the sweep");
+        check_eq(data, 0, "IRQ_EN back to its reset value");
+      end
+      begin
+        while (!sys_ready) begin
+          @(negedge aclk);
+          check(!arready && !awready && !wready, "no AXI ready before the sweep ends");
+        end
+      end
+    join
+
+    // A read issued in the first cycle after reset ends, with a write still in flight
+    wr(R_IRQ_EN, 32'h66);
+    dbg_hold = 1'b1;
+    fork
+      begin
+        axi_write(R_TBL_CMD, {1'b0, 12'd0, 3'd4, 6'd0, 10'd5}, 4'hF, 0, resp);
+        check_eq(resp, SLVERR, "write in flight across a clk reset");
+      end
+      begin
+        clk_cycles(100);
+        @(negedge clk);
+        rst = 1'b1;
+        clk_cycles(8);
+        dbg_hold = 1'b0;
+        @(negedge clk);
+        rst = 1'b0;
+        axi_read(R_IRQ_EN, data, resp);
+        check_eq(resp, OKAY, "read issued as reset ends");
+        check_eq(data, 0, "read issued as reset ends sees the reset value");
+        check(sys_ready, "read answered only after the sweep");
+      end
+    join
+    rd_check(R_ID, 32'h504B_4442);
+    rd_check(R_STATUS, 32'h0000_0002);
+    tbl_read(2, 0, entry);
+    check_eq(entry, 0, "active SLA cleared by the sweep");
+    tbl_read(0, 3, entry);
+    check_eq(entry, 0, "shadow SLA cleared by the sweep");
+    rd_check(R_CUTOFF, 32'd50000);
+    check_eq(cfg_cutoff, 50000, "active cutoff back to reset");
+  endtask
+
+  // Reset of the AXI side alone with an access in flight: no stale acknowledge.
+  task automatic test_axi_reset();
+    logic [31:0] data;
+    int dbg_before;
+    phase = "AXI reset";
+    wr(R_IRQ_EN, 32'h0);
+    for (int k = 0; k < 3; k++) begin
+      dbg_hold   = 1'b1;
+      dbg_before = dbg_reqs;
+      @(negedge aclk);
+      araddr  = R_TBL_CMD;
+      awaddr  = R_TBL_CMD;
+      wdata   = {1'b0, 12'd0, 3'd5, 6'd0, 10'(7 + k)};
+      wstrb   = 4'hF;
+      awvalid = 1'b1;
+      wvalid  = 1'b1;
+      bready  = 1'b1;
+      while (awvalid || wvalid) begin
+        bit aw_hs;
+        bit w_hs;
+        aw_hs = awvalid && awready;
+        w_hs  = wvalid && wready;
+        @(negedge aclk);
+        if (aw_hs) awvalid = 1'b0;
+        if (w_hs) wvalid = 1'b0;
+      end
+      repeat (10 + 5 * k) @(negedge aclk);
+      aresetn = 1'b0;
+      repeat (2) @(negedge aclk);
+      aresetn = 1'b1;
+      bready  = 1'b0;
+      if (k == 1) dbg_hold = 1'b0;
+      // The first access after the reset must get its own answer
+      fork
+        begin
+          axi_read(R_IRQ_EN, data, resp);
+          check_eq(resp, OKAY, "read after an AXI reset");
+          check_eq(data, (k == 0) ? 0 : 32'(k + 2), "read after an AXI reset returns its own data");
+        end
+        begin
+          repeat (300) @(negedge aclk);
+          dbg_hold = 1'b0;
+        end
+      join
+      wr(R_IRQ_EN, 32'(3 + k));
+      rd_check(R_IRQ_EN, 32'(3 + k));
+      clk_cycles(200);
+      check_eq(dbg_reqs, dbg_before + 1, "the interrupted command ran once");
+      rd_check(R_TBL_DATA, 32'(ctx_value(1'b1, 10'(7 + k))));
+    end
+    wr(R_IRQ_EN, 32'd0);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_csr seed %0d", seed);
+
+    // Both resets, then the sweep
+    repeat (10) @(posedge aclk);
+    @(negedge clk);
+    rst = 1'b0;
+    @(negedge aclk);
+    aresetn = 1'b1;
+    phase   = "sweep";
+    begin
+      int t;
+      t = 0;
+      while (!sys_ready) begin
+        @(negedge aclk);
+        check(!awready && !arready && !wready, "no AXI ready before the sweep ends");
+        t++;
+      end
+      check(t > 200, "sweep lasts about 1,024 cycles");
+    end
+    wait_ready();
+
+    test_reset_values();
+    test_unmapped_and_strobe();
+    test_flags_counters();
+    test_clear_meets_event();
+    test_snapshot();
+    test_window();
+    test_commit_pass();
+    test_table_ports();
+    test_shadow_pending();
+    test_refusals();
+    test_reset_mid_commit();
+    test_clk_reset();
+    test_axi_reset();
+
+    if (errors == 0 && checks > 500) $display("PASS tb_csr (%0d checks)", checks);
+    else $display("FAIL tb_csr: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule
