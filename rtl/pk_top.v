@@ -6,57 +6,57 @@ module pk_top #(
     parameter STAT_EN   = 1,
     parameter ROGUE_EN  = 1
 ) (
-    input  wire  clk,
-    input  wire  rst,
-    input  wire  s_axil_aclk,
-    input  wire  s_axil_aresetn,
-    input  wire [`PK_AXIL_AW-1:0] s_axil_awaddr,
-    input  wire  s_axil_awvalid,
-    output wire  s_axil_awready,
-    input  wire [`PK_AXIL_DW-1:0] s_axil_wdata,
-    input  wire [3:0] s_axil_wstrb,
-    input  wire  s_axil_wvalid,
-    output wire  s_axil_wready,
+    input wire clk,
+    input wire rst,
+    input wire s_axil_aclk,
+    input wire s_axil_aresetn,
+    input wire [`PK_AXIL_AW-1:0] s_axil_awaddr,
+    input wire s_axil_awvalid,
+    output wire s_axil_awready,
+    input wire [`PK_AXIL_DW-1:0] s_axil_wdata,
+    input wire [3:0] s_axil_wstrb,
+    input wire s_axil_wvalid,
+    output wire s_axil_wready,
     output wire [1:0] s_axil_bresp,
-    output wire  s_axil_bvalid,
-    input  wire  s_axil_bready,
-    input  wire [`PK_AXIL_AW-1:0] s_axil_araddr,
-    input  wire  s_axil_arvalid,
-    output wire  s_axil_arready,
+    output wire s_axil_bvalid,
+    input wire s_axil_bready,
+    input wire [`PK_AXIL_AW-1:0] s_axil_araddr,
+    input wire s_axil_arvalid,
+    output wire s_axil_arready,
     output wire [`PK_AXIL_DW-1:0] s_axil_rdata,
     output wire [1:0] s_axil_rresp,
-    output wire  s_axil_rvalid,
-    input  wire  s_axil_rready,
-    output wire  irq,
-    input  wire  s_rpt_tvalid,
-    output wire  s_rpt_tready,
-    input  wire [`PK_STREAM_W-1:0] s_rpt_tdata,
-    input  wire  s_ntc_tvalid,
-    output wire  s_ntc_tready,
-    input  wire [`PK_STREAM_W-1:0] s_ntc_tdata,
-    output wire  m_map_tvalid,
-    input  wire  m_map_tready,
+    output wire s_axil_rvalid,
+    input wire s_axil_rready,
+    output wire irq,
+    input wire s_rpt_tvalid,
+    output wire s_rpt_tready,
+    input wire [`PK_STREAM_W-1:0] s_rpt_tdata,
+    input wire s_ntc_tvalid,
+    output wire s_ntc_tready,
+    input wire [`PK_STREAM_W-1:0] s_ntc_tdata,
+    output wire m_map_tvalid,
+    input wire m_map_tready,
     output wire [`PK_STREAM_W-1:0] m_map_tdata,
-    output wire  m_map_tlast,
-    input  wire  frame_strobe,
-    input  wire  frame_strobe_lane,
-    input  wire  phy_meas_valid,
-    input  wire [`PK_WORD_W-1:0] phy_meas_word,
-    input  wire [4:0] phy_meas_bit,
-    input  wire  phy_meas_lane,
-    input  wire [1:0] phy_energy,
-    output wire  brx_reset,
-    output wire  brx_reset_lane,
+    output wire m_map_tlast,
+    input wire frame_strobe,
+    input wire frame_strobe_lane,
+    input wire phy_meas_valid,
+    input wire [`PK_WORD_W-1:0] phy_meas_word,
+    input wire [4:0] phy_meas_bit,
+    input wire phy_meas_lane,
+    input wire [1:0] phy_energy,
+    output wire brx_reset,
+    output wire brx_reset_lane,
     output wire [`PK_PROF_W-1:0] brx_profile,
-    output wire  brx_lock_open,
-    output wire  brx_lock_open_lane,
-    output wire  brx_lock_close,
-    output wire  brx_lock_close_lane
+    output wire brx_lock_open,
+    output wire brx_lock_open_lane,
+    output wire brx_lock_close,
+    output wire brx_lock_close_lane
 );
 
   // INTERNAL NETS
-  wire  sys_ready;
-  wire  snap_req;
+  wire sys_ready;
+  wire snap_req;
   wire [`PK_FCYC_W-1:0] cfg_cutoff;
   wire [`PK_FCYC_W-1:0] cfg_deadline;
   wire [7:0] cfg_poll_period;
@@ -72,118 +72,118 @@ module pk_top #(
   wire [2047:0] cfg_pinned;
   wire [159:0] cfg_pin_order;
   wire [5:0] cfg_pin_count;
-  wire  cfg_swap;
+  wire cfg_swap;
   wire [`PK_NUM_ONU-1:0] cfg_onu_changed;
-  wire  rpt_sla_rd_gnt;
-  wire  sla_rd_valid_dba;
-  wire  sla_rd_valid_rpt;
+  wire rpt_sla_rd_gnt;
+  wire sla_rd_valid_dba;
+  wire sla_rd_valid_rpt;
   wire [127:0] sla_rd_data;
-  wire  range_onu_rd_gnt;
-  wire  onu_rd_valid_dba;
-  wire  onu_rd_valid_range;
+  wire range_onu_rd_gnt;
+  wire onu_rd_valid_dba;
+  wire onu_rd_valid_range;
   wire [63:0] onu_rd_data;
-  wire  dbg_req;
-  wire  dbg_sel;
+  wire dbg_req;
+  wire dbg_sel;
   wire [`PK_ALLOC_W-1:0] dbg_addr;
   wire [`PK_FRAME_W-1:0] tb_frame;
   wire [`PK_FCYC_W-1:0] tb_fcyc;
   wire [1:0] tb_mod3;
   wire [`PK_TAG_W-1:0] tb_l0_tag;
   wire [`PK_WORD_W-1:0] tb_l0_word;
-  wire  tb_l1_valid;
+  wire tb_l1_valid;
   wire [`PK_TAG_W-1:0] tb_l1_tag;
   wire [`PK_WORD_W-1:0] tb_l1_word;
-  wire  tb_frame_start;
-  wire  tb_sf_start;
-  wire  tb_cutoff;
-  wire  tb_deadline;
-  wire  tb_locked;
-  wire  tb_slip;
-  wire  tb_missing;
+  wire tb_frame_start;
+  wire tb_sf_start;
+  wire tb_cutoff;
+  wire tb_deadline;
+  wire tb_locked;
+  wire tb_slip;
+  wire tb_missing;
   wire [`PK_WORD_W-1:0] tb_snap_word;
   wire [`PK_FCYC_W-1:0] tb_snap_fcyc;
-  wire  rpt_sla_rd_en;
+  wire rpt_sla_rd_en;
   wire [`PK_ALLOC_W-1:0] rpt_sla_rd_addr;
-  wire  rpt_op_valid;
+  wire rpt_op_valid;
   wire [`PK_ALLOC_W-1:0] rpt_op_addr;
   wire [`PK_OP_W-1:0] rpt_op_code;
   wire [63:0] rpt_op_arg;
-  wire  rpt_drained;
-  wire  rpt_init_done;
-  wire  ev_rpt_accepted;
+  wire rpt_drained;
+  wire rpt_init_done;
+  wire ev_rpt_accepted;
   wire [`PK_DROP_N-1:0] ev_rpt_drop;
-  wire  ctx_init_done;
-  wire  rpt_op_ready;
+  wire ctx_init_done;
+  wire rpt_op_ready;
   wire [127:0] ctx_dba_rd_data;
-  wire  range_ctx_ready;
-  wire  range_ctx_rvalid;
+  wire range_ctx_ready;
+  wire range_ctx_rvalid;
   wire [63:0] range_ctx_rdata;
-  wire  dbg_ack;
+  wire dbg_ack;
   wire [127:0] dbg_rdata;
-  wire  dba_init_done;
-  wire  dba_sla_rd_en;
+  wire dba_init_done;
+  wire dba_sla_rd_en;
   wire [`PK_ALLOC_W-1:0] dba_sla_rd_addr;
-  wire  dba_onu_rd_en;
+  wire dba_onu_rd_en;
   wire [`PK_ONU_W-1:0] dba_onu_rd_addr;
-  wire  dba_ctx_active;
-  wire  dba_ctx_gap;
-  wire  dba_ctx_rd_en;
+  wire dba_ctx_active;
+  wire dba_ctx_gap;
+  wire dba_ctx_rd_en;
   wire [`PK_ALLOC_W-1:0] dba_ctx_rd_addr;
-  wire  dba_ctx_wr_en;
+  wire dba_ctx_wr_en;
   wire [`PK_ALLOC_W-1:0] dba_ctx_wr_addr;
   wire [127:0] dba_ctx_wr_data;
-  wire  gnt_valid;
+  wire gnt_valid;
   wire [`PK_ONU_W-1:0] gnt_onu;
   wire [`PK_ALLOC_W-1:0] gnt_alloc;
   wire [`PK_GRANT_W-1:0] gnt_words;
   wire [`PK_PROF_W-1:0] gnt_prof;
-  wire  gnt_first;
-  wire  gnt_last;
-  wire  dba_busy;
-  wire  dba_done;
-  wire  ev_stale;
-  wire  ev_cut;
-  wire  plan_pin_ready;
-  wire  plan_qw_ready;
-  wire  plan_eqd_ready;
-  wire  cap_valid;
+  wire gnt_first;
+  wire gnt_last;
+  wire dba_busy;
+  wire dba_done;
+  wire ev_stale;
+  wire ev_cut;
+  wire plan_pin_ready;
+  wire plan_qw_ready;
+  wire plan_eqd_ready;
+  wire cap_valid;
   wire [`PK_WORD_W-1:0] cap_free_words;
   wire [5:0] cap_obstacles;
   wire [5:0] cap_pinned;
-  wire  rec_valid;
+  wire rec_valid;
   wire [`PK_STREAM_W-1:0] rec_data;
-  wire  burst_valid;
+  wire burst_valid;
   wire [63:0] burst_data;
-  wire  map_open;
+  wire map_open;
   wire [`PK_TAG_W-1:0] map_tag;
   wire [`PK_FRAME_W-1:0] map_frame;
-  wire  map_close;
-  wire  ev_pin_drop;
+  wire map_close;
+  wire ev_pin_drop;
   wire [63:0] ring_rd_data;
   wire [7:0] slot_state;
   wire [11:0] slot_tag;
   wire [39:0] slot_bursts;
-  wire  done_valid;
+  wire done_valid;
   wire [`PK_TAG_W-1:0] done_tag;
-  wire  done_aborted;
-  wire  map_init_done;
-  wire  ev_map_sent;
-  wire  ev_map_abort;
-  wire  ev_deadline;
-  wire  ring_rd_en;
+  wire done_aborted;
+  wire map_init_done;
+  wire ev_map_sent;
+  wire ev_map_abort;
+  wire ev_deadline;
+  wire ring_rd_en;
   wire [1:0] ring_rd_slot;
   wire [8:0] ring_rd_index;
-  wire  ev_brx_late;
-  wire  range_init_done;
-  wire  range_onu_rd_en;
+  wire ev_brx_late;
+  wire range_init_done;
+  wire range_onu_rd_en;
   wire [`PK_ONU_W-1:0] range_onu_rd_addr;
-  wire  range_ctx_valid;
+  wire range_ctx_valid;
   wire [`PK_ONU_W-1:0] range_ctx_addr;
   wire [`PK_OP_W-1:0] range_ctx_code;
   wire [63:0] range_ctx_arg;
   wire [`PK_NUM_ONU-1:0] onu_active;
   wire [`PK_NUM_ONU-1:0] grant_en;
-  wire  range_eqd_valid;
+  wire range_eqd_valid;
   wire [`PK_ONU_W-1:0] range_eqd_onu;
   wire [`PK_EQD_W-1:0] range_eqd_value;
 
@@ -201,8 +201,8 @@ module pk_top #(
   // CSR
   pk_csr #(
       .NOTICE_EN(NOTICE_EN),
-      .STAT_EN(STAT_EN),
-      .ROGUE_EN(ROGUE_EN)
+      .STAT_EN  (STAT_EN),
+      .ROGUE_EN (ROGUE_EN)
   ) u_csr (
       .s_axil_aclk(s_axil_aclk),
       .s_axil_aresetn(s_axil_aresetn),
@@ -226,7 +226,9 @@ module pk_top #(
       .irq(irq),
       .clk(clk),
       .rst(rst),
-      .unit_init_done({rpt_init_done, ctx_init_done, dba_init_done, map_init_done, range_init_done}),
+      .unit_init_done({
+        rpt_init_done, ctx_init_done, dba_init_done, map_init_done, range_init_done
+      }),
       .sys_ready(sys_ready),
       .tb_frame(tb_frame),
       .tb_fcyc(tb_fcyc),

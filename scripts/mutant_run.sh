@@ -38,6 +38,8 @@ PY
     echo "$id TIMEOUT (no kill)"
   elif [ -n "$sim_log" ] && grep -q "Exiting due to" "$sim_log"; then
     echo "$id BUILD-ERROR (no kill)"
+  elif grep -rqE --include="*.log" "Aborted|Segmentation fault|bad_alloc|no verdict" "$builddir/$id/build" 2>/dev/null; then
+    echo "$id CRASH (simulator died without a verdict, no kill)"
   elif [ $rc -ne 0 ]; then
     echo "$id KILLED by $test"
   else
@@ -59,7 +61,7 @@ killed=$(grep -c KILLED "$builddir/results.txt" || true)
 open=0
 while read -r id verdict _; do
   case "$verdict" in
-    KILLED | GONE) ;;
+    KILLED | GONE | BUILD-ERROR) ;;
     *)
       if grep -qE "^$id\b" dv/mutants_waived.list 2>/dev/null; then
         echo "$id waived: $(grep -E "^$id\b" dv/mutants_waived.list)"

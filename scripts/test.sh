@@ -48,21 +48,37 @@ if [ -n "$test" ]; then
   exit $?
 fi
 
-passed=0
-failed=0
-xfail=()
+export -f run_one
+export build builddir
+
+# The list runs in parallel, one test a job, and the tally is read back.
+results="$builddir/results-$build-$list.txt"
+mkdir -p "$builddir"
+: >"$results"
 while read -r name tseed kinds builds; do
   case "$name" in ''|\#*) continue ;; esac
   [[ ",$kinds," == *",$list,"* ]] || continue
   [[ ",$builds," == *",$build,"* ]] || continue
-  if run_one "$name" "$tseed"; then
-    passed=$((passed + 1))
-  elif known "$name"; then
-    xfail+=("$name")
-  else
-    failed=$((failed + 1))
-  fi
-done < dv/ci.list
+  printf '%s %s\n' "$name" "$tseed"
+done < dv/ci.list |
+  xargs -P "${JOBS:-4}" -L 1 bash -c 'if run_one "$0" "$1"; then echo "ok $0"; else echo "bad $0"; fi' |
+  tee "$results"
+
+passed=0
+failed=0
+xfail=()
+while read -r verdict name; do
+  case "$verdict" in
+    ok) passed=$((passed + 1)) ;;
+    bad)
+      if known "$name"; then
+        xfail+=("$name")
+      else
+        failed=$((failed + 1))
+      fi
+      ;;
+  esac
+done < <(grep -E '^(ok|bad) ' "$results")
 
 if [ ${#xfail[@]} -gt 0 ]; then
   echo "known failures (dv/known_failures.list): ${xfail[*]}"

@@ -2,11 +2,11 @@
 `include "pk_defs.vh"
 
 module pk_notice_off (
-    input  wire                  clk,
-    input  wire                  rst,
-    input  wire                  sys_ready,
-    input  wire                  s_ntc_tvalid,
-    output wire                  s_ntc_tready,
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire                    sys_ready,
+    input  wire                    s_ntc_tvalid,
+    output wire                    s_ntc_tready,
     input  wire [`PK_STREAM_W-1:0] s_ntc_tdata
 );
 

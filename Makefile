@@ -1,0 +1,37 @@
+BUILD    ?= full
+TEST     ?=
+SEED     ?= 1
+JOBS     ?= 4
+BUILDDIR ?= build
+
+ifeq ($(filter $(BUILD),full min),)
+$(error BUILD must be full or min)
+endif
+
+FLIST := rtl/pk_$(BUILD).f
+
+.PHONY: all lint elab test test-long mutants synth clean
+
+all: lint test elab
+
+# LINT
+lint:
+	scripts/lint.sh $(BUILD) $(BUILDDIR)/lint-$(BUILD)
+
+# ELABORATION
+elab:
+	scripts/elab.sh $(BUILD) $(BUILDDIR)/elab-$(BUILD)
+
+# SIMULATION
+test:
+	JOBS=$(JOBS) scripts/test.sh $(BUILD) $(BUILDDIR) "$(TEST)" $(SEED) ci
+
+test-long:
+	JOBS=$(JOBS) scripts/test.sh $(BUILD) $(BUILDDIR) "$(TEST)" $(SEED) long
+
+# MUTANTS
+mutants:
+	JOBS=$(JOBS) scripts/mutant_run.sh $(BUILDDIR)/mutants
+
+clean:
+	rm -rf $(BUILDDIR)
