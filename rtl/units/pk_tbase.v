@@ -1,49 +1,228 @@
-// Port skeleton, body to be written.
+// Word and frame time base with flywheel, lock and time snapshot.
 `include "pk_defs.vh"
 
 module pk_tbase (
-    input  wire  clk,
-    input  wire  rst,
-    input  wire  frame_strobe,
-    input  wire  frame_strobe_lane,
-    input  wire [`PK_FCYC_W-1:0] cfg_cutoff,
-    input  wire [`PK_FCYC_W-1:0] cfg_deadline,
-    input  wire  snap_req,
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire                   frame_strobe,
+    input  wire                   frame_strobe_lane,
+    input  wire [ `PK_FCYC_W-1:0] cfg_cutoff,
+    input  wire [ `PK_FCYC_W-1:0] cfg_deadline,
+    input  wire                   snap_req,
     output wire [`PK_FRAME_W-1:0] tb_frame,
-    output wire [`PK_FCYC_W-1:0] tb_fcyc,
-    output wire [1:0] tb_mod3,
-    output wire [`PK_TAG_W-1:0] tb_l0_tag,
-    output wire [`PK_WORD_W-1:0] tb_l0_word,
-    output wire  tb_l1_valid,
-    output wire [`PK_TAG_W-1:0] tb_l1_tag,
-    output wire [`PK_WORD_W-1:0] tb_l1_word,
-    output wire  tb_frame_start,
-    output wire  tb_sf_start,
-    output wire  tb_cutoff,
-    output wire  tb_deadline,
-    output wire  tb_locked,
-    output wire  tb_slip,
-    output wire  tb_missing,
-    output wire [`PK_WORD_W-1:0] tb_snap_word,
-    output wire [`PK_FCYC_W-1:0] tb_snap_fcyc
+    output wire [ `PK_FCYC_W-1:0] tb_fcyc,
+    output wire [            1:0] tb_mod3,
+    output wire [  `PK_TAG_W-1:0] tb_l0_tag,
+    output wire [ `PK_WORD_W-1:0] tb_l0_word,
+    output wire                   tb_l1_valid,
+    output wire [  `PK_TAG_W-1:0] tb_l1_tag,
+    output wire [ `PK_WORD_W-1:0] tb_l1_word,
+    output wire                   tb_frame_start,
+    output wire                   tb_sf_start,
+    output wire                   tb_cutoff,
+    output wire                   tb_deadline,
+    output wire                   tb_locked,
+    output wire                   tb_slip,
+    output wire                   tb_missing,
+    output wire [ `PK_WORD_W-1:0] tb_snap_word,
+    output wire [ `PK_FCYC_W-1:0] tb_snap_fcyc
 );
 
-  assign tb_frame = 0;
-  assign tb_fcyc = 0;
-  assign tb_mod3 = 0;
-  assign tb_l0_tag = 0;
-  assign tb_l0_word = 0;
-  assign tb_l1_valid = 0;
-  assign tb_l1_tag = 0;
-  assign tb_l1_word = 0;
-  assign tb_frame_start = 0;
-  assign tb_sf_start = 0;
-  assign tb_cutoff = 0;
-  assign tb_deadline = 0;
-  assign tb_locked = 0;
-  assign tb_slip = 0;
-  assign tb_missing = 0;
-  assign tb_snap_word = 0;
-  assign tb_snap_fcyc = 0;
+  localparam [`PK_WORD_W-1:0] WORD_LAST = `PK_FRAME_WORDS - 1;
+  localparam [`PK_WORD_W-1:0] WORD_PENULT = `PK_FRAME_WORDS - 2;
+  localparam [`PK_WORD_W-1:0] WORD_ONE = 1;
+  localparam [`PK_WORD_W-1:0] WORD_TWO = 2;
+  localparam [`PK_WORD_W-1:0] WORD_THREE = 3;
+  localparam [`PK_FCYC_W-1:0] FCYC_ONE = 1;
+
+  // FLYWHEEL STATE
+  reg                    two_word_reg;  // cycle holds two word starts
+  reg  [ `PK_WORD_W-1:0] l0_word_reg;
+  reg  [  `PK_TAG_W-1:0] l0_tag_reg;
+  reg  [ `PK_WORD_W-1:0] l1_word_reg;
+  reg  [  `PK_TAG_W-1:0] l1_tag_reg;
+  reg                    zero_l0_reg;  // word 0 in lane 0 of this cycle
+  reg                    zero_l1_reg;  // word 0 in lane 1 of this cycle
+  reg  [ `PK_FCYC_W-1:0] fcyc_reg;
+  reg  [`PK_FRAME_W-1:0] frame_reg;
+  reg  [`PK_FRAME_W-1:0] frame_inc_reg;  // always frame_reg + 1
+  reg  [            1:0] mod3_reg;
+
+  reg                    aligned_reg;
+  reg                    good_reg;  // one strobe in place since alignment
+  reg                    locked_reg;
+
+  reg  [ `PK_WORD_W-1:0] snap_word_reg;
+  reg  [ `PK_FCYC_W-1:0] snap_fcyc_reg;
+
+  reg                    two_word_next;
+  reg  [ `PK_WORD_W-1:0] l0_word_next;
+  reg  [  `PK_TAG_W-1:0] l0_tag_next;
+  reg  [ `PK_WORD_W-1:0] l1_word_next;
+  reg  [  `PK_TAG_W-1:0] l1_tag_next;
+  reg                    zero_l0_next;
+  reg                    zero_l1_next;
+  reg  [ `PK_FCYC_W-1:0] fcyc_next;
+  reg  [`PK_FRAME_W-1:0] frame_next;
+  reg  [`PK_FRAME_W-1:0] frame_inc_next;
+  reg  [            1:0] mod3_next;
+
+  // STROBE CHECK
+  wire                   zero_now = zero_l0_reg | zero_l1_reg;
+  wire                   strobe_expected = frame_strobe_lane ? zero_l1_reg : zero_l0_reg;
+  wire                   in_place = frame_strobe & aligned_reg & strobe_expected;
+  wire                   realign = frame_strobe & ~in_place;
+
+  // Frame number after a realign: the strobe cycle steps the number once,
+  // also when the flywheel has already stepped it in the same cycle.
+  wire [`PK_FRAME_W-1:0] frame_plus2 = frame_reg + 32'd2;
+  wire [`PK_FRAME_W-1:0] align_frame = zero_now ? frame_reg : frame_inc_reg;
+  wire [`PK_FRAME_W-1:0] align_frame_inc = zero_now ? frame_inc_reg : frame_plus2;
+  wire [            1:0] mod3_inc = (mod3_reg == 2'd2) ? 2'd0 : mod3_reg + 2'd1;
+  wire [            1:0] align_mod3 = zero_now ? mod3_reg : mod3_inc;
+  wire [  `PK_TAG_W-1:0] align_tag = align_frame[`PK_TAG_W-1:0];
+  wire [  `PK_TAG_W-1:0] align_tag_prev = align_tag - 3'd1;
+
+  // FLYWHEEL STEP
+  // Next words follow the last word of this cycle: one of them after a
+  // two-word cycle, two after a one-word cycle.
+  wire [ `PK_WORD_W-1:0] last_word = two_word_reg ? l1_word_reg : l0_word_reg;
+  wire [  `PK_TAG_W-1:0] last_tag = two_word_reg ? l1_tag_reg : l0_tag_reg;
+  wire                   last_is_max = (last_word == WORD_LAST);
+  wire                   last_is_penult = (last_word == WORD_PENULT);
+  wire [ `PK_WORD_W-1:0] last_plus1 = last_word + WORD_ONE;
+  wire [ `PK_WORD_W-1:0] last_plus2 = last_word + WORD_TWO;
+  wire [  `PK_TAG_W-1:0] last_tag_inc = last_tag + 3'd1;
+  wire                   fly_zero = last_is_max | (~two_word_reg & last_is_penult);
+
+  always @(*) begin
+    if (realign) begin
+      two_word_next  = 1'b0;
+      l0_word_next   = frame_strobe_lane ? WORD_ONE : WORD_TWO;
+      l0_tag_next    = align_tag;
+      l1_word_next   = frame_strobe_lane ? WORD_TWO : WORD_THREE;
+      l1_tag_next    = align_tag;
+      zero_l0_next   = 1'b0;
+      zero_l1_next   = 1'b0;
+      fcyc_next      = FCYC_ONE;
+      frame_next     = align_frame;
+      frame_inc_next = align_frame_inc;
+      mod3_next      = align_mod3;
+    end else begin
+      two_word_next = ~two_word_reg;
+      l0_word_next  = last_is_max ? {`PK_WORD_W{1'b0}} : last_plus1;
+      l0_tag_next   = last_is_max ? last_tag_inc : last_tag;
+      if (last_is_max) begin
+        l1_word_next = WORD_ONE;
+        l1_tag_next  = last_tag_inc;
+      end else if (last_is_penult) begin
+        l1_word_next = {`PK_WORD_W{1'b0}};
+        l1_tag_next  = last_tag_inc;
+      end else begin
+        l1_word_next = last_plus2;
+        l1_tag_next  = last_tag;
+      end
+      zero_l0_next = last_is_max;
+      zero_l1_next = ~two_word_reg & last_is_penult;
+      if (fly_zero) begin
+        fcyc_next      = {`PK_FCYC_W{1'b0}};
+        frame_next     = frame_inc_reg;
+        frame_inc_next = frame_plus2;
+        mod3_next      = mod3_inc;
+      end else begin
+        fcyc_next      = fcyc_reg + FCYC_ONE;
+        frame_next     = frame_reg;
+        frame_inc_next = frame_inc_reg;
+        mod3_next      = mod3_reg;
+      end
+    end
+  end
+
+  // Reset leaves word 0 of frame 0 in lane 0 of the first cycle (phase A).
+  always @(posedge clk) begin
+    if (rst) begin
+      two_word_reg  <= 1'b1;
+      l0_word_reg   <= {`PK_WORD_W{1'b0}};
+      l0_tag_reg    <= {`PK_TAG_W{1'b0}};
+      l1_word_reg   <= WORD_ONE;
+      l1_tag_reg    <= {`PK_TAG_W{1'b0}};
+      zero_l0_reg   <= 1'b1;
+      zero_l1_reg   <= 1'b0;
+      fcyc_reg      <= {`PK_FCYC_W{1'b0}};
+      frame_reg     <= {`PK_FRAME_W{1'b0}};
+      frame_inc_reg <= 32'd1;
+      mod3_reg      <= 2'd0;
+    end else begin
+      two_word_reg  <= two_word_next;
+      l0_word_reg   <= l0_word_next;
+      l0_tag_reg    <= l0_tag_next;
+      l1_word_reg   <= l1_word_next;
+      l1_tag_reg    <= l1_tag_next;
+      zero_l0_reg   <= zero_l0_next;
+      zero_l1_reg   <= zero_l1_next;
+      fcyc_reg      <= fcyc_next;
+      frame_reg     <= frame_next;
+      frame_inc_reg <= frame_inc_next;
+      mod3_reg      <= mod3_next;
+    end
+  end
+
+  // LOCK
+  always @(posedge clk) begin
+    if (rst) begin
+      aligned_reg <= 1'b0;
+      good_reg    <= 1'b0;
+      locked_reg  <= 1'b0;
+    end else if (realign) begin
+      aligned_reg <= 1'b1;
+      good_reg    <= 1'b0;
+      locked_reg  <= 1'b0;
+    end else if (in_place) begin
+      good_reg <= 1'b1;
+      if (good_reg) locked_reg <= 1'b1;
+    end
+  end
+
+  // PUBLISHED TIME
+  // A realigning strobe overrides the flywheel in its own cycle, so word 0
+  // and the frame start are seen in the cycle that the strobe marks. The
+  // override is one mux level behind the strobe inputs.
+  assign tb_frame = realign ? align_frame : frame_reg;
+  assign tb_mod3 = realign ? align_mod3 : mod3_reg;
+  assign tb_fcyc = realign ? {`PK_FCYC_W{1'b0}} : fcyc_reg;
+  assign tb_l0_tag = realign ? (frame_strobe_lane ? align_tag_prev : align_tag) : l0_tag_reg;
+  assign tb_l0_word = realign ? (frame_strobe_lane ? WORD_LAST : {`PK_WORD_W{1'b0}}) : l0_word_reg;
+  assign tb_l1_valid = realign | two_word_reg;
+  assign tb_l1_tag = realign ? align_tag : l1_tag_reg;
+  assign tb_l1_word = realign ? (frame_strobe_lane ? {`PK_WORD_W{1'b0}} : WORD_ONE) : l1_word_reg;
+
+  assign tb_frame_start = realign | zero_now;
+  assign tb_sf_start = tb_frame_start & (tb_frame[`PK_TAG_W-1:0] == {`PK_TAG_W{1'b0}});
+
+  // TIMELINE PULSES
+  wire cutoff_match = (fcyc_reg == cfg_cutoff);
+  wire deadline_match = (fcyc_reg == cfg_deadline);
+
+  assign tb_cutoff = realign ? (cfg_cutoff == {`PK_FCYC_W{1'b0}}) : cutoff_match;
+  assign tb_deadline = realign ? (cfg_deadline == {`PK_FCYC_W{1'b0}}) : deadline_match;
+
+  // STATUS
+  assign tb_locked = locked_reg;
+  assign tb_slip = realign & aligned_reg;
+  assign tb_missing = aligned_reg & zero_now & ~frame_strobe;
+
+  // SNAPSHOT
+  always @(posedge clk) begin
+    if (rst) begin
+      snap_word_reg <= {`PK_WORD_W{1'b0}};
+      snap_fcyc_reg <= {`PK_FCYC_W{1'b0}};
+    end else if (snap_req) begin
+      snap_word_reg <= tb_l0_word;
+      snap_fcyc_reg <= tb_fcyc;
+    end
+  end
+
+  assign tb_snap_word = snap_word_reg;
+  assign tb_snap_fcyc = snap_fcyc_reg;
 
 endmodule

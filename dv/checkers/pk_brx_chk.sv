@@ -1,0 +1,139 @@
+// Invariants of the strobe unit, bound to pk_brx and pk_brx_queue.
+module pk_brx_queue_chk (
+    input logic       clk,
+    input logic       rst,
+    input logic       flush,
+    input logic       rd_req,
+    input logic       rd_gnt,
+    input logic       push_valid,
+    input logic       fifo_in_ready,
+    input logic [2:0] inflight_reg,
+    input logic       reading_reg,
+    input logic [9:0] index_reg,
+    input logic [9:0] count_reg,
+    input logic       hit,
+    input logic       late
+);
+
+  // READS
+  a_gnt_needs_req :
+  assert property (@(posedge clk) disable iff (rst) rd_gnt |-> rd_req);
+  a_index_in_frame :
+  assert property (@(posedge clk) disable iff (rst) reading_reg |-> index_reg < count_reg);
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (rst) inflight_reg <= 3'd5);
+  a_push_has_read :
+  assert property (@(posedge clk) disable iff (rst) push_valid |-> inflight_reg != 3'd0);
+
+  // QUEUE
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) push_valid |-> fifo_in_ready);
+  a_hit_not_late :
+  assert property (@(posedge clk) disable iff (rst) !(hit && late));
+
+endmodule
+
+module pk_brx_chk (
+    input logic        clk,
+    input logic        rst,
+    input logic [ 2:0] tb_l0_tag,
+    input logic [16:0] tb_l0_word,
+    input logic        tb_l1_valid,
+    input logic [ 2:0] tb_l1_tag,
+    input logic [16:0] tb_l1_word,
+    input logic        tb_slip,
+    input logic [ 2:0] rd_gnt,
+    input logic [ 2:0] late_gnt,
+    input logic [ 2:0] push_valid,
+    input logic [ 2:0] fire,
+    input logic [ 2:0] fire_lane,
+    input logic [ 1:0] brx_profile,
+    input logic        brx_reset
+);
+
+  localparam int FRAME_WORDS = 100000;
+
+  // ARBITRATION
+  a_one_read :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(rd_gnt));
+  a_one_late :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(late_gnt));
+  a_one_push :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(push_valid));
+  a_profile_with_reset :
+  assert property (@(posedge clk) disable iff (rst) !brx_reset |-> brx_profile == 2'd0);
+  a_lane_with_fire :
+  assert property (@(posedge clk) disable iff (rst) (fire_lane & ~fire) == 3'd0);
+  a_lane1_exists :
+  assert property (@(posedge clk) disable iff (rst) (fire_lane != 3'd0) |-> tb_l1_valid);
+
+  // ORDER
+  // Strobes of one kind advance by at least two words until the next slip.
+  logic [ 2:0] prev_tag  [3];
+  logic [16:0] prev_word [3];
+  logic [ 2:0] prev_seen;
+
+  function automatic longint distance(logic [2:0] tag, logic [16:0] word, logic [2:0] ref_tag,
+                                      logic [16:0] ref_word);
+    logic   [2:0] frames;
+    longint       whole;
+    frames = tag - ref_tag;
+    whole  = longint'(frames);
+    if (whole >= 4) whole -= 8;
+    distance = whole * FRAME_WORDS + longint'(word) - longint'(ref_word);
+  endfunction
+
+  for (genvar k = 0; k < 3; k++) begin : g_order
+    wire [ 2:0] fire_tag = fire_lane[k] ? tb_l1_tag : tb_l0_tag;
+    wire [16:0] fire_word = fire_lane[k] ? tb_l1_word : tb_l0_word;
+
+    always_ff @(posedge clk) begin
+      if (rst || tb_slip) prev_seen[k] <= 1'b0;
+      else if (fire[k]) begin
+        prev_seen[k] <= 1'b1;
+        prev_tag[k]  <= fire_tag;
+        prev_word[k] <= fire_word;
+      end
+    end
+
+    a_spacing :
+    assert property (@(posedge clk) disable iff (rst) fire[k] && prev_seen[k] |-> distance(
+        fire_tag, fire_word, prev_tag[k], prev_word[k]
+    ) >= 2);
+  end
+
+endmodule
+
+bind pk_brx_queue pk_brx_queue_chk u_pk_brx_queue_chk (
+    .clk          (clk),
+    .rst          (rst),
+    .flush        (flush),
+    .rd_req       (rd_req),
+    .rd_gnt       (rd_gnt),
+    .push_valid   (push_valid),
+    .fifo_in_ready(fifo_in_ready),
+    .inflight_reg (inflight_reg),
+    .reading_reg  (reading_reg),
+    .index_reg    (index_reg),
+    .count_reg    (count_reg),
+    .hit          (hit),
+    .late         (late)
+);
+
+bind pk_brx pk_brx_chk u_pk_brx_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .tb_l0_tag  (tb_l0_tag),
+    .tb_l0_word (tb_l0_word),
+    .tb_l1_valid(tb_l1_valid),
+    .tb_l1_tag  (tb_l1_tag),
+    .tb_l1_word (tb_l1_word),
+    .tb_slip    (tb_slip),
+    .rd_gnt     (rd_gnt),
+    .late_gnt   (late_gnt),
+    .push_valid (push_valid),
+    .fire       (fire),
+    .fire_lane  (fire_lane),
+    .brx_profile(brx_profile),
+    .brx_reset  (brx_reset)
+);

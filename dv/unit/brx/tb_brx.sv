@@ -1,0 +1,557 @@
+// Unit test of pk_brx with pk_tbase and a model of the frame ring.
+`timescale 1ns / 1ps
+
+module tb_brx;
+
+  localparam longint FRAME_WORDS = 100000;
+  localparam longint WATCHDOG = 1_300_000;
+  localparam int KINDS = 3;
+  localparam int MAX_BURSTS = 512;
+
+  // Frames of the scenario, numbered as the time base numbers them
+  localparam int FIRST_FRAME = 1;
+  localparam int DEAD_FRAME = 4;
+  localparam int EMPTY_FRAME = 6;
+  localparam int LATE_FRAME = 7;
+  localparam int SLIP_FRAME = 8;
+  localparam int LAST_FRAME = 13;
+
+  // Words of every frame left free of bursts, for the slip and the late delivery
+  localparam longint GAP_START = 38000;
+  localparam longint GAP_END = 44000;
+  localparam longint GAP_MID = 41000;
+
+  // DUT
+  logic        clk = 1'b0;
+  logic        rst = 1'b1;
+  logic        frame_strobe = 1'b0;
+  logic        frame_strobe_lane = 1'b0;
+  logic [31:0] tb_frame;
+  logic [16:0] tb_fcyc;
+  logic [ 1:0] tb_mod3;
+  logic [ 2:0] tb_l0_tag;
+  logic [16:0] tb_l0_word;
+  logic        tb_l1_valid;
+  logic [ 2:0] tb_l1_tag;
+  logic [16:0] tb_l1_word;
+  logic        tb_frame_start;
+  logic        tb_sf_start;
+  logic        tb_cutoff;
+  logic        tb_deadline;
+  logic        tb_locked;
+  logic        tb_slip;
+  logic        tb_missing;
+  logic [16:0] tb_snap_word;
+  logic [16:0] tb_snap_fcyc;
+
+  logic [ 7:0] slot_state;
+  logic [11:0] slot_tag;
+  logic [39:0] slot_bursts;
+  logic        ring_rd_en;
+  logic [ 1:0] ring_rd_slot;
+  logic [ 8:0] ring_rd_index;
+  logic [63:0] ring_rd_data;
+  logic        brx_reset;
+  logic        brx_reset_lane;
+  logic [ 1:0] brx_profile;
+  logic        brx_lock_open;
+  logic        brx_lock_open_lane;
+  logic        brx_lock_close;
+  logic        brx_lock_close_lane;
+  logic        ev_late;
+
+  pk_tbase u_tbase (
+      .clk              (clk),
+      .rst              (rst),
+      .frame_strobe     (frame_strobe),
+      .frame_strobe_lane(frame_strobe_lane),
+      .cfg_cutoff       (17'd50000),
+      .cfg_deadline     (17'd60000),
+      .snap_req         (1'b0),
+      .tb_frame         (tb_frame),
+      .tb_fcyc          (tb_fcyc),
+      .tb_mod3          (tb_mod3),
+      .tb_l0_tag        (tb_l0_tag),
+      .tb_l0_word       (tb_l0_word),
+      .tb_l1_valid      (tb_l1_valid),
+      .tb_l1_tag        (tb_l1_tag),
+      .tb_l1_word       (tb_l1_word),
+      .tb_frame_start   (tb_frame_start),
+      .tb_sf_start      (tb_sf_start),
+      .tb_cutoff        (tb_cutoff),
+      .tb_deadline      (tb_deadline),
+      .tb_locked        (tb_locked),
+      .tb_slip          (tb_slip),
+      .tb_missing       (tb_missing),
+      .tb_snap_word     (tb_snap_word),
+      .tb_snap_fcyc     (tb_snap_fcyc)
+  );
+
+  pk_brx dut (
+      .clk                (clk),
+      .rst                (rst),
+      .tb_l0_tag          (tb_l0_tag),
+      .tb_l0_word         (tb_l0_word),
+      .tb_l1_valid        (tb_l1_valid),
+      .tb_l1_tag          (tb_l1_tag),
+      .tb_l1_word         (tb_l1_word),
+      .tb_frame           (tb_frame),
+      .tb_slip            (tb_slip),
+      .slot_state         (slot_state),
+      .slot_tag           (slot_tag),
+      .slot_bursts        (slot_bursts),
+      .ring_rd_en         (ring_rd_en),
+      .ring_rd_slot       (ring_rd_slot),
+      .ring_rd_index      (ring_rd_index),
+      .ring_rd_data       (ring_rd_data),
+      .brx_reset          (brx_reset),
+      .brx_reset_lane     (brx_reset_lane),
+      .brx_profile        (brx_profile),
+      .brx_lock_open      (brx_lock_open),
+      .brx_lock_open_lane (brx_lock_open_lane),
+      .brx_lock_close     (brx_lock_close),
+      .brx_lock_close_lane(brx_lock_close_lane),
+      .ev_late            (ev_late)
+  );
+
+  always #1 clk = ~clk;
+
+  function automatic longint floor_div(longint a, longint b);
+    floor_div = (a >= 0) ? a / b : -((-a + b - 1) / b);
+  endfunction
+
+  function automatic longint mod_pos(longint a, longint b);
+    mod_pos = a - b * floor_div(a, b);
+  endfunction
+
+  // RING MODEL
+  logic [ 1:0] ring_state   [4];
+  logic [ 2:0] ring_tag     [4];
+  logic [ 9:0] ring_count   [4];
+  logic [63:0] ring_desc    [4] [MAX_BURSTS];
+  logic        read_valid_q;
+  logic [63:0] read_data_q;
+
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      slot_state[2*s+:2]    = ring_state[s];
+      slot_tag[3*s+:3]      = ring_tag[s];
+      slot_bursts[10*s+:10] = ring_count[s];
+    end
+  end
+
+  int errors = 0;
+
+  // Read data is random unless a read was issued two cycles before
+  always @(posedge clk) begin
+    read_valid_q <= ring_rd_en;
+    read_data_q  <= ring_desc[ring_rd_slot][ring_rd_index];
+    ring_rd_data <= read_valid_q ? read_data_q : {$urandom, $urandom};
+    if (!rst && ring_rd_en && (ring_state[ring_rd_slot] != 2'd2 ||
+                               {1'b0, ring_rd_index} >= ring_count[ring_rd_slot])) begin
+      errors++;
+      $display("ERROR: ring read of slot %0d index %0d, state %0d, count %0d", ring_rd_slot,
+               ring_rd_index, ring_state[ring_rd_slot], ring_count[ring_rd_slot]);
+    end
+  end
+
+  // PROFILES
+  int guard[4];
+  int preamble[4];
+  int delim[4];
+  int lead[KINDS][4];  // reset lead, open lead, close lag (negative lead)
+
+  task automatic make_profiles();
+    int dmin;
+    int gpmin;
+    int margin;
+    int base;
+    dmin  = 99;
+    gpmin = 99;
+    for (int p = 0; p < 4; p++) begin
+      guard[p]    = $urandom_range(1, 4);
+      preamble[p] = $urandom_range(1, 8);
+      delim[p]    = $urandom_range(2, 4);
+      if (delim[p] < dmin) dmin = delim[p];
+      if (guard[p] + preamble[p] < gpmin) gpmin = guard[p] + preamble[p];
+    end
+    // Leads of one kind differ by at most M - 1 between profiles
+    margin = dmin + gpmin - 1;
+    base   = $urandom_range(180, 255 - margin);
+    for (int p = 0; p < 4; p++) lead[0][p] = base + $urandom_range(0, margin);
+    base = $urandom_range(1, 60);
+    for (int p = 0; p < 4; p++) lead[1][p] = base + $urandom_range(0, margin);
+    base = $urandom_range(10, 255 - margin);
+    for (int p = 0; p < 4; p++) lead[2][p] = -(base + $urandom_range(0, margin));
+  endtask
+
+  // FRAMES
+  // Word 0 of frame f is word frame_word[f] of the receiver count, and word
+  // W of that count is in cycle WORD_CYCLE0 + floor(2 W / 3), lane (W mod 3 == 1).
+  longint WORD_CYCLE0;
+  longint frame_word[LAST_FRAME + 2];
+  longint plan_word[LAST_FRAME + 1];  // word 0 of the frame in the timeline it was planned in
+  longint plan_cycle[LAST_FRAME + 1];
+  longint deliver_cycle[LAST_FRAME + 1];
+  bit frame_planned[LAST_FRAME + 1];
+  int burst_count[LAST_FRAME + 1];
+  longint burst_offset[LAST_FRAME + 1][MAX_BURSTS][KINDS];
+  int burst_profile[LAST_FRAME + 1][MAX_BURSTS];
+  longint slip_cycle;
+  longint dead_cycle;  // the ring marks pre-slip frames dead here
+  longint slip_word;
+  longint end_cycle;
+
+  function automatic longint word_cycle(longint w);
+    word_cycle = WORD_CYCLE0 + floor_div(2 * w, 3);
+  endfunction
+
+  function automatic bit word_lane(longint w);
+    word_lane = (mod_pos(w, 3) == 1);
+  endfunction
+
+  // Bursts in time order: dense at both ends (so leads cross into the
+  // previous frame and close lags into the next), sparse in between, and
+  // nothing in the gap. The first burst puts a reset or open strobe on one
+  // of words -2 to 1, and the last burst ends on word 99,999 with its close
+  // strobe on one of words 99,998 to 100,001.
+  // Word near word 0 of a frame that is in lane 1 and needs the lane-1
+  // compare across the frame boundary: word 1 in phase A, 0 in B, -1 in C
+  function automatic longint edge_word(longint zero_word);
+    case (mod_pos(
+        zero_word, 3
+    ))
+      0: edge_word = 1;
+      1: edge_word = 0;
+      default: edge_word = -1;
+    endcase
+  endfunction
+
+  task automatic make_bursts(int f);
+    longint start;
+    longint length;
+    longint limit;
+    longint d;
+    int     n;
+    int     p;
+    int     overhead;
+    int     kind;
+    int     last_p;
+    longint head;
+    longint tail;
+    n = 0;
+    if (f == EMPTY_FRAME) begin
+      burst_count[f] = 0;
+      return;
+    end
+    p      = $urandom_range(0, 3);
+    kind   = $urandom_range(0, 1);
+    last_p = $urandom_range(0, 3);
+    head   = int'($urandom_range(0, 3)) - 2;
+    tail   = int'($urandom_range(0, 3)) + FRAME_WORDS - 2;
+    // Mostly the word that sits in lane 1 of a two-word cycle after a
+    // one-word cycle, where the fire compare wraps two words back
+    if ($urandom_range(0, 3) != 0) begin
+      head = edge_word(plan_word[f]);
+      tail = FRAME_WORDS + edge_word(plan_word[f] + FRAME_WORDS);
+    end
+    start = head + lead[kind][p] - guard[p] - preamble[p];
+    if (start < 0) start = 0;
+    limit = tail + lead[2][last_p] - guard[last_p] - preamble[last_p];
+    while (n < MAX_BURSTS - 1) begin
+      overhead = guard[p] + preamble[p] + delim[p];
+      if (start < 1500 || start >= 98500) length = overhead + 1;
+      else length = overhead + $urandom_range(1, 3000);
+      if (start + length > GAP_START && start < GAP_END) begin
+        start = GAP_END + $urandom_range(0, 50);
+        continue;
+      end
+      if (start + length > limit) length = limit - start;
+      if (length < overhead + 1) break;
+      // the last burst before the dense tail stops short of it
+      if (start < 98500 && start + length > 98500) length = 98500 - start;
+      if (length < overhead + 1) begin
+        start = 98500;
+        continue;
+      end
+      d = start + guard[p] + preamble[p];
+      for (int k = 0; k < KINDS; k++) burst_offset[f][n][k] = d - lead[k][p];
+      burst_profile[f][n] = p;
+      n++;
+      start += length;
+      if (start >= 1500 && start < 98500 && $urandom_range(0, 3) == 0)
+        start += $urandom_range(1, 4000);
+      p = $urandom_range(0, 3);
+    end
+    d = limit + guard[last_p] + preamble[last_p];
+    for (int k = 0; k < KINDS; k++) burst_offset[f][n][k] = d - lead[k][last_p];
+    burst_profile[f][n] = last_p;
+    burst_count[f] = n + 1;
+  endtask
+
+  // EXPECTED STROBES
+  // One entry per kind and cycle: lane, profile and whether it has fired
+  typedef struct {
+    bit lane;
+    int profile;
+    int frame;
+    bit fired;
+  } strobe_t;
+
+  strobe_t expect_q            [KINDS]                                              [longint];
+  int      expected_total = 0;
+  int      expected_late = 0;
+  int      count_fired         [KINDS];
+  int      count_before = 0;
+  int      count_after = 0;
+  int      count_late = 0;
+  int      count_discarded = 0;
+  int      count_edge          [    4];  // strobes on words 99,998, 99,999, 0 and 1
+
+  task automatic expect_frame(int f, longint now);
+    longint w;
+    longint c;
+    for (int b = 0; b < burst_count[f]; b++) begin
+      for (int k = 0; k < KINDS; k++) begin
+        w = plan_word[f] + burst_offset[f][b][k];
+        c = word_cycle(w);
+        if (c < now + 2) begin
+          expected_late++;
+          continue;
+        end
+        if (c < now + 1000) begin
+          errors++;
+          $display("ERROR: scenario puts a strobe %0d cycles after a late delivery", c - now);
+        end
+        if (expect_q[k].exists(c)) begin
+          errors++;
+          $display("ERROR: scenario has two strobes of kind %0d in cycle %0d", k, c);
+        end
+        expect_q[k][c] = '{word_lane(w), (k == 0) ? burst_profile[f][b] : 0, f, 1'b0};
+        expected_total++;
+        if (mod_pos(burst_offset[f][b][k] + 2, FRAME_WORDS) < 4)
+          count_edge[mod_pos(burst_offset[f][b][k]+2, FRAME_WORDS)]++;
+        if (burst_offset[f][b][k] < 0) count_before++;
+        if (burst_offset[f][b][k] >= FRAME_WORDS) count_after++;
+      end
+    end
+  endtask
+
+  // Strobes of frames discarded by the slip, due after it, never fire
+  task automatic discard_after_slip();
+    longint c;
+    longint drop[$];
+    for (int k = 0; k < KINDS; k++) begin
+      drop.delete();
+      if (expect_q[k].first(c)) begin
+        do begin
+          if (c >= slip_cycle - 2 && c <= slip_cycle + 2) begin
+            errors++;
+            $display("ERROR: scenario puts a strobe next to the slip");
+          end
+          if (c > slip_cycle && expect_q[k][c].frame <= SLIP_FRAME + 1) drop.push_back(c);
+        end while (expect_q[k].next(
+            c
+        ));
+      end
+      foreach (drop[i]) expect_q[k].delete(drop[i]);
+      expected_total -= drop.size();
+      count_discarded += drop.size();
+    end
+  endtask
+
+  task automatic check_kind(int k, longint c, bit fire, bit lane, int profile);
+    if (expect_q[k].exists(c)) begin
+      if (!fire) begin
+        errors++;
+        if (errors < 20) $display("ERROR cycle %0d: strobe kind %0d did not fire", c, k);
+      end else if (lane != expect_q[k][c].lane || profile != expect_q[k][c].profile) begin
+        errors++;
+        if (errors < 20)
+          $display(
+              "ERROR cycle %0d: strobe kind %0d lane %0d profile %0d, expected %0d %0d",
+              c,
+              k,
+              lane,
+              profile,
+              expect_q[k][c].lane,
+              expect_q[k][c].profile
+          );
+      end else begin
+        expect_q[k][c].fired = 1'b1;
+        count_fired[k]++;
+      end
+    end else if (fire) begin
+      errors++;
+      if (errors < 20) $display("ERROR cycle %0d: strobe kind %0d fired unexpectedly", c, k);
+    end
+  endtask
+
+  // SCENARIO
+  int seed;
+
+  task automatic build_scenario();
+    bit     lane_b;
+    longint shift;
+    lane_b                  = $urandom_range(0, 1);
+    // Frame 1 starts at cycle 1000 of the free-running frame 0
+    WORD_CYCLE0             = 1000 - 2000;
+    frame_word[FIRST_FRAME] = 3000 + lane_b;
+    for (int f = FIRST_FRAME + 1; f <= SLIP_FRAME; f++)
+      frame_word[f] = frame_word[f-1] + FRAME_WORDS;
+    // The slip strobe comes early, in the gap of the slip frame, in a
+    // two-word cycle so that the new alignment holds.
+    slip_word = frame_word[SLIP_FRAME] + GAP_MID + $urandom_range(0, 30);
+    while (mod_pos(slip_word, 3) == 2) slip_word++;
+    slip_cycle = word_cycle(slip_word);
+    dead_cycle = slip_cycle + $urandom_range(1, 4);
+    frame_word[SLIP_FRAME+1] = slip_word;
+    for (int f = SLIP_FRAME + 2; f <= LAST_FRAME + 1; f++)
+      frame_word[f] = frame_word[f-1] + FRAME_WORDS;
+    for (int f = 0; f <= LAST_FRAME; f++)
+      plan_word[f] = (f <= SLIP_FRAME + 1) ?
+          frame_word[FIRST_FRAME] + (f - FIRST_FRAME) * FRAME_WORDS : frame_word[f];
+    end_cycle = word_cycle(frame_word[LAST_FRAME+1]) + 2000;
+
+    // Frame f is planned at the cutoff of frame f - 2 and delivered a little
+    // later. Frames whose run would fall after the slip in the old timeline
+    // are never planned.
+    for (int f = 0; f <= LAST_FRAME; f++) begin
+      frame_planned[f] = (f >= FIRST_FRAME + 2) && (f != SLIP_FRAME + 2);
+      plan_cycle[f] = frame_planned[f] ? word_cycle(frame_word[f-2]) + 50000 : -1;
+      deliver_cycle[f] = plan_cycle[f] + $urandom_range(100, 5000);
+      if (f == LATE_FRAME) deliver_cycle[f] = word_cycle(frame_word[f] + GAP_MID);
+      if (frame_planned[f]) make_bursts(f);
+    end
+  endtask
+
+  // Ring actions of one cycle, seen by the design in that cycle
+  task automatic ring_cycle(longint c);
+    for (int f = 0; f <= LAST_FRAME; f++) begin
+      if (!frame_planned[f]) continue;
+      if (c == plan_cycle[f]) begin
+        if (ring_state[f%4] != 2'd0) begin
+          errors++;
+          $display("ERROR: scenario plans frame %0d into a busy slot", f);
+        end
+        ring_state[f%4] = 2'd1;
+        ring_tag[f%4]   = 3'(f);
+        ring_count[f%4] = 10'(burst_count[f]);
+        for (int b = 0; b < burst_count[f]; b++)
+        ring_desc[f%4][b] = {
+          8'($urandom_range(0, 255)),
+          2'(burst_profile[f][b]),
+          18'(burst_offset[f][b][2]),
+          18'(burst_offset[f][b][1]),
+          18'(burst_offset[f][b][0])
+        };
+      end
+      if (c == deliver_cycle[f] && ring_state[f%4] == 2'd1 && ring_tag[f%4] == 3'(f)) begin
+        if (f == DEAD_FRAME) ring_state[f%4] = 2'd3;
+        else begin
+          ring_state[f%4] = 2'd2;
+          expect_frame(f, c);
+        end
+      end
+    end
+    // A slot is freed when the frame two after its own begins
+    for (int f = FIRST_FRAME + 2; f <= LAST_FRAME + 1; f++) begin
+      if (c == word_cycle(frame_word[f]) && ring_tag[(f-2)%4] == 3'(f - 2))
+        ring_state[(f-2)%4] = 2'd0;
+    end
+    // The ring marks every planned frame dead soon after a slip
+    if (c == dead_cycle)
+      for (int s = 0; s < 4; s++)
+        if (ring_state[s] == 2'd1 || ring_state[s] == 2'd2) ring_state[s] = 2'd3;
+  endtask
+
+  function automatic bit strobe_at(longint c, output bit lane);
+    lane = 1'b0;
+    strobe_at = 1'b0;
+    for (int f = FIRST_FRAME; f <= LAST_FRAME + 1; f++) begin
+      if (word_cycle(frame_word[f]) == c) begin
+        strobe_at = 1'b1;
+        lane = word_lane(frame_word[f]);
+      end
+    end
+  endfunction
+
+  initial begin
+    longint c;
+    bit     strobe;
+    bit     lane;
+    int     missed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    count_fired = '{0, 0, 0};
+    count_edge  = '{0, 0, 0, 0};
+    for (int s = 0; s < 4; s++) begin
+      ring_state[s] = 2'd0;
+      ring_tag[s]   = 3'd0;
+      ring_count[s] = 10'd0;
+    end
+    make_profiles();
+    build_scenario();
+    for (int f = 0; f <= LAST_FRAME; f++)
+    if (frame_planned[f])
+      $display("frame %0d: %0d bursts, planned at cycle %0d", f, burst_count[f], plan_cycle[f]);
+
+    // RESET
+    repeat (5) @(negedge clk);
+
+    // RUN
+    for (c = 0; c < end_cycle; c++) begin
+      @(negedge clk);
+      rst = 1'b0;
+      ring_cycle(c);
+      if (c == slip_cycle) discard_after_slip();
+      strobe            = strobe_at(c, lane);
+      frame_strobe      = strobe;
+      frame_strobe_lane = strobe ? lane : 1'($urandom_range(0, 1));
+      #0.1;
+      check_kind(0, c, brx_reset, brx_reset_lane, brx_profile);
+      check_kind(1, c, brx_lock_open, brx_lock_open_lane, 0);
+      check_kind(2, c, brx_lock_close, brx_lock_close_lane, 0);
+      if (!brx_reset && brx_profile != 2'd0) begin
+        errors++;
+        $display("ERROR cycle %0d: brx_profile %0d without brx_reset", c, brx_profile);
+      end
+      if (tb_slip != (c == slip_cycle)) begin
+        errors++;
+        $display("ERROR cycle %0d: slip pulse %0d", c, tb_slip);
+      end
+      count_late += ev_late;
+      if (c > WATCHDOG) begin
+        $display("FAIL unit_brx: watchdog at cycle %0d", c);
+        $finish;
+      end
+    end
+
+    // RESULT
+    missed = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      if (expect_q[k].first(c)) begin
+        do begin if (!expect_q[k][c].fired) missed++;
+            end while (expect_q[k].next(c));
+      end
+    end
+    $display("expected %0d, fired reset %0d open %0d close %0d, missed %0d", expected_total,
+             count_fired[0], count_fired[1], count_fired[2], missed);
+    $display("before word 0 %0d, after word 99999 %0d, late %0d of %0d, discarded %0d",
+             count_before, count_after, count_late, expected_late, count_discarded);
+    if (missed != 0) errors++;
+    if (count_late != expected_late) begin
+      errors++;
+      $display("ERROR: %0d late strobes counted, %0d expected", count_late, expected_late);
+    end
+    $display("strobes on words 99998 %0d, 99999 %0d, 0 %0d, 1 %0d", count_edge[0], count_edge[1],
+             count_edge[2], count_edge[3]);
+    if (expected_total < 1000 || count_before == 0 || count_after == 0 || expected_late == 0 ||
+        count_discarded == 0 || count_edge.sum() < 8)
+      $display("FAIL unit_brx: scenario did not reach every case");
+    else if (errors != 0) $display("FAIL unit_brx: %0d errors", errors);
+    else $display("PASS unit_brx");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,338 @@
+// Unit test of pk_tbase against a word-count model of the time base.
+`timescale 1ns / 1ps
+
+module tb_tbase;
+
+  localparam longint FRAME_WORDS = 100000;
+  localparam longint WATCHDOG = 3_000_000;
+
+  // DUT
+  logic        clk = 1'b0;
+  logic        rst = 1'b1;
+  logic        frame_strobe = 1'b0;
+  logic        frame_strobe_lane = 1'b0;
+  logic [16:0] cfg_cutoff = 17'd50000;
+  logic [16:0] cfg_deadline = 17'd60000;
+  logic        snap_req = 1'b0;
+  logic [31:0] tb_frame;
+  logic [16:0] tb_fcyc;
+  logic [ 1:0] tb_mod3;
+  logic [ 2:0] tb_l0_tag;
+  logic [16:0] tb_l0_word;
+  logic        tb_l1_valid;
+  logic [ 2:0] tb_l1_tag;
+  logic [16:0] tb_l1_word;
+  logic        tb_frame_start;
+  logic        tb_sf_start;
+  logic        tb_cutoff;
+  logic        tb_deadline;
+  logic        tb_locked;
+  logic        tb_slip;
+  logic        tb_missing;
+  logic [16:0] tb_snap_word;
+  logic [16:0] tb_snap_fcyc;
+
+  pk_tbase dut (
+      .clk              (clk),
+      .rst              (rst),
+      .frame_strobe     (frame_strobe),
+      .frame_strobe_lane(frame_strobe_lane),
+      .cfg_cutoff       (cfg_cutoff),
+      .cfg_deadline     (cfg_deadline),
+      .snap_req         (snap_req),
+      .tb_frame         (tb_frame),
+      .tb_fcyc          (tb_fcyc),
+      .tb_mod3          (tb_mod3),
+      .tb_l0_tag        (tb_l0_tag),
+      .tb_l0_word       (tb_l0_word),
+      .tb_l1_valid      (tb_l1_valid),
+      .tb_l1_tag        (tb_l1_tag),
+      .tb_l1_word       (tb_l1_word),
+      .tb_frame_start   (tb_frame_start),
+      .tb_sf_start      (tb_sf_start),
+      .tb_cutoff        (tb_cutoff),
+      .tb_deadline      (tb_deadline),
+      .tb_locked        (tb_locked),
+      .tb_slip          (tb_slip),
+      .tb_missing       (tb_missing),
+      .tb_snap_word     (tb_snap_word),
+      .tb_snap_fcyc     (tb_snap_fcyc)
+  );
+
+  always #1 clk = ~clk;
+
+  // MODEL
+  // The model keeps the aligned timeline as an origin: word 0 of frame
+  // origin_frame lies in cycle origin_cycle with lane origin_lane. Word u
+  // of that count (u = 0 at the origin) is in cycle
+  // origin_cycle + floor(2 (u + origin_lane) / 3), lane ((u + origin_lane) mod 3 == 1).
+  longint origin_cycle;
+  longint origin_lane;
+  longint origin_frame;
+  longint frame_index;  // frames since the origin, for the current cycle
+  bit     aligned;
+  bit     good;
+  bit     locked;
+  longint snap_word;
+  longint snap_fcyc;
+  bit     snap_pending;
+
+  int     errors = 0;
+  int     count_slip = 0;
+  int     count_missing = 0;
+  int     count_lock = 0;
+  int     count_snap = 0;
+  int     count_cutoff = 0;
+  int     count_deadline = 0;
+  int     count_phase                                                    [3];
+
+  function automatic longint floor_div(longint a, longint b);
+    floor_div = (a >= 0) ? a / b : -((-a + b - 1) / b);
+  endfunction
+
+  function automatic longint mod_pos(longint a, longint b);
+    mod_pos = a - b * floor_div(a, b);
+  endfunction
+
+  function automatic longint start_cycle(longint k);
+    start_cycle = origin_cycle + floor_div(2 * (k * FRAME_WORDS + origin_lane), 3);
+  endfunction
+
+  function automatic longint start_lane(longint k);
+    start_lane = (mod_pos(k * FRAME_WORDS + origin_lane, 3) == 1) ? 1 : 0;
+  endfunction
+
+  // Word indices held by cycle c, first one in lane 0
+  function automatic void cycle_words(input longint c, output longint first, output bit two);
+    longint d;
+    d = c - origin_cycle;
+    if (mod_pos(d, 2) == 0) begin
+      first = 3 * d / 2 - origin_lane;
+      two   = 1'b1;
+    end else begin
+      first = (3 * d + 1) / 2 - origin_lane;
+      two   = 1'b0;
+    end
+  endfunction
+
+  task automatic model_origin(longint c, longint lane, longint frame);
+    origin_cycle = c;
+    origin_lane  = lane;
+    origin_frame = frame;
+    frame_index  = 0;
+  endtask
+
+  task automatic check(string what, longint got, longint exp, longint c);
+    if (got != exp) begin
+      errors++;
+      if (errors < 20) $display("ERROR cycle %0d: %s is %0d, expected %0d", c, what, got, exp);
+    end
+  endtask
+
+  // One cycle of the model, with the inputs of that cycle
+  task automatic model_cycle(longint c, bit strobe, bit lane);
+    bit     zero_here;
+    bit     zero_lane;
+    bit     in_place;
+    bit     exp_slip;
+    bit     exp_missing;
+    longint frame_now;
+    longint first;
+    bit     two;
+    longint fcyc;
+    longint w0;
+    longint w1;
+
+    while (start_cycle(frame_index + 1) <= c) frame_index++;
+    zero_here   = (start_cycle(frame_index) == c);
+    zero_lane   = start_lane(frame_index);
+    in_place    = strobe && aligned && zero_here && (zero_lane == lane);
+    exp_slip    = strobe && !in_place && aligned;
+    exp_missing = aligned && zero_here && !strobe;
+
+    if (strobe && !in_place) begin
+      frame_now = origin_frame + frame_index + (zero_here ? 0 : 1);
+      model_origin(c, lane, frame_now);
+      count_phase[lane?1 : 0]++;
+    end
+
+    // Published time of this cycle
+    cycle_words(c, first, two);
+    fcyc = c - start_cycle(frame_index);
+    w0   = mod_pos(first, FRAME_WORDS);
+    w1   = mod_pos(first + 1, FRAME_WORDS);
+    check("tb_frame", tb_frame, origin_frame + frame_index, c);
+    check("tb_mod3", tb_mod3, mod_pos(origin_frame + frame_index, 3), c);
+    check("tb_fcyc", tb_fcyc, fcyc, c);
+    check("tb_l0_word", tb_l0_word, w0, c);
+    check("tb_l0_tag", tb_l0_tag, mod_pos(origin_frame + floor_div(first, FRAME_WORDS), 8), c);
+    check("tb_l1_valid", tb_l1_valid, two, c);
+    if (two) begin
+      check("tb_l1_word", tb_l1_word, w1, c);
+      check("tb_l1_tag", tb_l1_tag, mod_pos(origin_frame + floor_div(first + 1, FRAME_WORDS), 8),
+            c);
+    end
+    check("tb_frame_start", tb_frame_start, fcyc == 0, c);
+    check("tb_sf_start", tb_sf_start, fcyc == 0 && mod_pos(origin_frame + frame_index, 8) == 0, c);
+    check("tb_cutoff", tb_cutoff, fcyc == cfg_cutoff, c);
+    check("tb_deadline", tb_deadline, fcyc == cfg_deadline, c);
+    check("tb_slip", tb_slip, exp_slip, c);
+    check("tb_missing", tb_missing, exp_missing, c);
+    check("tb_locked", tb_locked, locked, c);
+    if (snap_pending) begin
+      check("tb_snap_word", tb_snap_word, snap_word, c);
+      check("tb_snap_fcyc", tb_snap_fcyc, snap_fcyc, c);
+    end
+    if (fcyc == 0) count_phase[2] += (two == 0);
+    if (tb_cutoff) count_cutoff++;
+    if (tb_deadline) count_deadline++;
+    count_slip += exp_slip;
+    count_missing += exp_missing;
+
+    // State for the next cycle
+    if (snap_req) begin
+      snap_word    = w0;
+      snap_fcyc    = fcyc;
+      snap_pending = 1'b1;
+      count_snap++;
+    end
+    if (strobe && !in_place) begin
+      aligned = 1'b1;
+      good    = 1'b0;
+      locked  = 1'b0;
+    end else if (in_place) begin
+      if (good && !locked) count_lock++;
+      if (good) locked = 1'b1;
+      good = 1'b1;
+    end
+  endtask
+
+  task automatic model_reset();
+    model_origin(0, 0, 0);
+    aligned      = 1'b0;
+    good         = 1'b0;
+    locked       = 1'b0;
+    snap_pending = 1'b0;
+  endtask
+
+  // STIMULUS
+  // External words: word W of the receiver count is in cycle
+  // WORD_BASE_CYCLE + floor(2 W / 3) with lane (W mod 3 == 1).
+  localparam longint WORD_BASE_CYCLE = 500;
+
+  longint strobe_word   [$];
+  longint strobe_cycle_q[$];
+  bit     strobe_lane_q [$];
+
+  task automatic plan_strobe(longint w);
+    strobe_cycle_q.push_back(WORD_BASE_CYCLE + floor_div(2 * w, 3));
+    strobe_lane_q.push_back(mod_pos(w, 3) == 1);
+  endtask
+
+  // A phase run of frames from word w, every frame in place unless skipped
+  task automatic plan_run(inout longint w, input int frames, input int skip);
+    for (int k = 0; k < frames; k++) begin
+      if (k != skip) plan_strobe(w);
+      w += FRAME_WORDS;
+    end
+  endtask
+
+  longint cycle;
+  longint segment_start;
+  int     seed;
+
+  task automatic run_until(longint stop);
+    bit strobe;
+    bit lane;
+    while (cycle < stop) begin
+      @(negedge clk);
+      strobe = 1'b0;
+      lane   = 1'b0;
+      if (strobe_cycle_q.size() != 0 && strobe_cycle_q[0] == cycle - segment_start) begin
+        strobe = 1'b1;
+        lane   = strobe_lane_q[0];
+        void'(strobe_cycle_q.pop_front());
+        void'(strobe_lane_q.pop_front());
+      end
+      frame_strobe      = strobe;
+      frame_strobe_lane = strobe ? lane : 1'($urandom_range(0, 1));
+      snap_req          = ($urandom_range(0, 3999) == 0);
+      rst               = 1'b0;
+      #0.1;
+      model_cycle(cycle - segment_start, strobe, lane);
+      cycle++;
+      if (cycle > WATCHDOG) begin
+        $display("FAIL unit_tbase: watchdog at cycle %0d", cycle);
+        $finish;
+      end
+    end
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst          = 1'b1;
+    frame_strobe = 1'b0;
+    repeat (4) @(negedge clk);
+    // the next negedge drives rst low and starts cycle 0
+    segment_start = cycle;
+    model_reset();
+  endtask
+
+  initial begin
+    longint w;
+    longint shift;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cfg_cutoff   = 17'($urandom_range(1000, 60000));
+    cfg_deadline = 17'($urandom_range(int'(cfg_cutoff) + 1, 66666));
+    cycle        = 0;
+    count_phase  = '{0, 0, 0};
+
+    // SEGMENT 1
+    // Free run for a frame and a half, align on a phase B strobe, walk
+    // through B, C and A in place and lose one strobe. Then slip to a far
+    // word with a lane change, onto a phase C strobe, two cycles late in
+    // lane 1 and one word late into a two-word cycle.
+    w            = 150000 + $urandom_range(0, 30000);
+    while (mod_pos(w, 3) != 1) w++;
+    plan_run(w, 7, 5);
+    shift = $urandom_range(10000, 60000);
+    if (mod_pos(w + shift, 3) == 1) shift++;
+    w += shift;
+    plan_run(w, 4, -1);
+    w += $urandom_range(1, 3000);
+    while (mod_pos(w, 3) != 2) w++;
+    plan_run(w, 5, -1);
+    // two cycles late in lane 1, then one word late from phase C to phase A
+    w += 3;
+    plan_run(w, 4, -1);
+    w += 1;
+    plan_run(w, 4, -1);
+    do_reset();
+    run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 1000);
+
+    // SEGMENT 2
+    // After a reset in mid-frame, the first strobe lands exactly on the
+    // free-running word 0 of frame 2, so the frame number steps only once.
+    cfg_cutoff   = 17'd1;
+    cfg_deadline = 17'd66666;
+    w            = 2 * FRAME_WORDS - 3 * WORD_BASE_CYCLE / 2;
+    plan_run(w, 4, -1);
+    do_reset();
+    run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 1000);
+
+    // RESULT
+    $display("slips %0d, missing %0d, locks %0d, snapshots %0d, cutoffs %0d, deadlines %0d",
+             count_slip, count_missing, count_lock, count_snap, count_cutoff, count_deadline);
+    $display("alignments in lane 0 %0d, lane 1 %0d, one-word starts %0d", count_phase[0],
+             count_phase[1], count_phase[2]);
+    if (count_slip < 4 || count_missing < 2 || count_lock < 4 || count_snap < 10 ||
+        count_phase[0] < 2 || count_phase[1] < 2 || count_phase[2] < 2 ||
+        count_cutoff < 20 || count_deadline < 20)
+      $display("FAIL unit_tbase: scenario did not reach every case");
+    else if (errors != 0) $display("FAIL unit_tbase: %0d mismatches", errors);
+    else $display("PASS unit_tbase");
+    $finish;
+  end
+
+endmodule

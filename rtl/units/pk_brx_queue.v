@@ -1,0 +1,185 @@
+// Ring reader and time-ordered queue of one receiver strobe kind.
+`include "pk_defs.vh"
+
+module pk_brx_queue #(
+    parameter DEPTH = 16
+) (
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire                  flush,
+    input  wire                  hold,
+    input  wire [ `PK_TAG_W-1:0] restart_tag,
+    input  wire [ `PK_TAG_W-1:0] now_tag,
+    input  wire [           7:0] slot_state,
+    input  wire [          11:0] slot_tag,
+    input  wire [          39:0] slot_bursts,
+    output wire                  rd_req,
+    output wire [           1:0] rd_slot,
+    output wire [           8:0] rd_index,
+    output wire [ `PK_TAG_W-1:0] rd_tag,
+    input  wire                  rd_gnt,
+    input  wire                  push_valid,
+    input  wire [          61:0] push_entry,
+    input  wire [ `PK_TAG_W-1:0] last_tag,
+    input  wire [`PK_WORD_W-1:0] last_word,
+    input  wire                  last_two,
+    output wire                  late_req,
+    input  wire                  late_gnt,
+    output wire                  fire,
+    output wire                  fire_lane,
+    output wire [`PK_PROF_W-1:0] fire_profile
+);
+
+  localparam [1:0] SLOT_DELIVERED = 2'd2;
+  localparam [1:0] SLOT_DEAD = 2'd3;
+  localparam [1:0] SLOT_PLANNED = 2'd1;
+  localparam integer CW = $clog2(DEPTH + 1);
+  localparam integer ENTRY_W = 62;
+
+  // ENTRY FIELDS
+  // Time of the strobe, then the same time less one and less two words, so
+  // the fire compare needs no adder.
+  localparam integer TIME_W = `PK_TAG_W + `PK_WORD_W;
+  localparam integer E_WORD = 0;
+  localparam integer E_TAG = 17;
+  localparam integer E_M1 = 20;
+  localparam integer E_M2 = 40;
+  localparam integer E_PROF = 60;
+
+  // READER
+  reg reading_reg;
+  reg [`PK_TAG_W-1:0] frame_tag_reg;
+  reg [9:0] index_reg;
+  reg [9:0] count_reg;
+  reg [2:0] inflight_reg;
+
+  wire [1:0] seek_slot = frame_tag_reg[1:0];
+  wire [1:0] seek_state = slot_state[2*seek_slot+:2];
+  wire [`PK_TAG_W-1:0] seek_slot_tag = slot_tag[3*seek_slot+:3];
+  wire [9:0] seek_bursts = slot_bursts[10*seek_slot+:10];
+  wire seek_match = (seek_slot_tag == frame_tag_reg);
+  wire [`PK_TAG_W-1:0] seek_rel = frame_tag_reg - now_tag;
+
+  // A frame from the one before the current to the next is settled: if it
+  // is not in the ring by then, it never will be.
+  wire seek_settled = (seek_rel == 3'd0) | (seek_rel == 3'd1) | (seek_rel == 3'd7);
+  wire seek_gone = (seek_rel == 3'd4) | (seek_rel == 3'd5) | (seek_rel == 3'd6);
+  wire seek_delivered = seek_match & (seek_state == SLOT_DELIVERED);
+  wire seek_dead = seek_match & (seek_state == SLOT_DEAD);
+  wire seek_planned = seek_match & (seek_state == SLOT_PLANNED);
+  wire seek_open = ~reading_reg & seek_delivered & ~seek_gone & (seek_bursts != 10'd0);
+  wire seek_skip = ~reading_reg & ~seek_open &
+      (seek_delivered | seek_dead | seek_gone | (seek_settled & ~seek_planned));
+
+  wire [CW-1:0] fifo_count;
+  wire [CW+2:0] held = {3'd0, fifo_count} + {{CW{1'b0}}, inflight_reg};
+  wire room = (held < DEPTH);
+  wire index_last = (index_reg + 10'd1 == count_reg);
+
+  assign rd_req   = reading_reg & room & ~flush;
+  assign rd_slot  = frame_tag_reg[1:0];
+  assign rd_index = index_reg[8:0];
+  assign rd_tag   = frame_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      reading_reg   <= 1'b0;
+      frame_tag_reg <= rst ? {`PK_TAG_W{1'b0}} : restart_tag;
+      index_reg     <= 10'd0;
+      count_reg     <= 10'd0;
+    end else if (seek_open) begin
+      reading_reg <= 1'b1;
+      index_reg   <= 10'd0;
+      count_reg   <= seek_bursts;
+    end else if (seek_skip) begin
+      frame_tag_reg <= frame_tag_reg + 3'd1;
+    end else if (rd_gnt) begin
+      index_reg <= index_reg + 10'd1;
+      if (index_last) begin
+        reading_reg   <= 1'b0;
+        frame_tag_reg <= frame_tag_reg + 3'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || flush) inflight_reg <= 3'd0;
+    else if (rd_gnt && !push_valid) inflight_reg <= inflight_reg + 3'd1;
+    else if (push_valid && !rd_gnt) inflight_reg <= inflight_reg - 3'd1;
+  end
+
+  // QUEUE
+  wire               fifo_out_valid;
+  wire [ENTRY_W-1:0] fifo_out_data;
+  wire               fifo_in_ready;
+  wire               head_load;
+
+  pk_fifo #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_fifo (
+      .clk      (clk),
+      .rst      (rst | flush),
+      .in_valid (push_valid),
+      .in_data  (push_entry),
+      .in_ready (fifo_in_ready),
+      .out_valid(fifo_out_valid),
+      .out_data (fifo_out_data),
+      .out_ready(head_load),
+      .count    (fifo_count)
+  );
+
+  // HEAD
+  reg head_valid_reg;
+  reg [ENTRY_W-1:0] head_reg;
+
+  wire [TIME_W-1:0] last_time = {last_tag, last_word};
+  wire hit_l0 = head_valid_reg & (head_reg[E_M1+:TIME_W] == last_time);
+  wire hit_l1 = head_valid_reg & ~last_two & (head_reg[E_M2+:TIME_W] == last_time);
+  wire hit = hit_l0 | hit_l1;
+
+  // Late when the strobe word is at or before the last word of this cycle.
+  // Tags more than three frames behind or ahead count as behind.
+  wire [`PK_TAG_W-1:0] late_rel = head_reg[E_TAG+:`PK_TAG_W] - last_tag;
+  wire late = head_valid_reg & (late_rel[2] | ((late_rel == 3'd0) &
+      (head_reg[E_WORD+:`PK_WORD_W] <= last_word)));
+
+  assign late_req = late & ~hold;
+
+  wire pop = hit | (late_req & late_gnt);
+  assign head_load = fifo_out_valid & (~head_valid_reg | pop);
+
+  always @(posedge clk) begin
+    if (rst || flush) head_valid_reg <= 1'b0;
+    else if (head_load) head_valid_reg <= 1'b1;
+    else if (pop) head_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (head_load) head_reg <= fifo_out_data;
+  end
+
+  // FIRE
+  reg                  fire_reg;
+  reg                  fire_lane_reg;
+  reg [`PK_PROF_W-1:0] fire_profile_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fire_reg         <= 1'b0;
+      fire_lane_reg    <= 1'b0;
+      fire_profile_reg <= {`PK_PROF_W{1'b0}};
+    end else begin
+      fire_reg         <= hit & ~hold;
+      fire_lane_reg    <= hit_l1 & ~hold;
+      fire_profile_reg <= (hit & ~hold) ? head_reg[E_PROF+:`PK_PROF_W] : {`PK_PROF_W{1'b0}};
+    end
+  end
+
+  assign fire = fire_reg;
+  assign fire_lane = fire_lane_reg;
+  assign fire_profile = fire_profile_reg;
+
+  wire unused_ok = fifo_in_ready;
+
+endmodule
