@@ -1,0 +1,827 @@
+// Allocation pipeline of the DBA passes, from the table reads to the write back.
+`include "pk_defs.vh"
+
+module pk_dba_pass (
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire [              1:0] pass,
+    input  wire                     run_init,
+    input  wire [   `PK_WORD_W-1:0] cap_init,
+    input  wire [`PK_REC_CNT_W-1:0] recs_init,
+    input  wire [              7:0] polls_init,
+    input  wire [   `PK_FR16_W-1:0] frame_n16,
+    input  wire [   `PK_FR16_W-1:0] frame_t16,
+    input  wire [              1:0] t_mod3,
+    input  wire [              7:0] cfg_poll_period,
+    input  wire [             15:0] cfg_poll_words,
+    input  wire [              7:0] cfg_stale_frames,
+    input  wire [  `PK_SHARE_W-1:0] share_prev,
+    input  wire [  `PK_SHARE_W-1:0] share,
+    input  wire                     all_open,
+    input  wire                     slot_valid,
+    input  wire                     slot_end,
+    input  wire                     slot_head,
+    input  wire [  `PK_ALLOC_W-1:0] slot_alloc,
+    input  wire [    `PK_ONU_W-1:0] slot_onu,
+    input  wire [   `PK_PROF_W-1:0] slot_prof,
+    input  wire [              9:0] slot_ovh,
+    input  wire                     sla_rd_valid,
+    input  wire [            127:0] sla_rd_data,
+    input  wire [            127:0] ctx_rd_data,
+    output reg                      crd_rd_en,
+    output reg  [  `PK_ALLOC_W-1:0] crd_rd_addr,
+    input  wire [             63:0] crd_rd_data,
+    output reg                      ctx_wr_en,
+    output reg  [  `PK_ALLOC_W-1:0] ctx_wr_addr,
+    output reg  [            127:0] ctx_wr_data,
+    output reg                      crd_wr_en,
+    output reg  [  `PK_ALLOC_W-1:0] crd_wr_addr,
+    output reg  [             63:0] crd_wr_data,
+    output reg                      gnt_valid,
+    output reg  [    `PK_ONU_W-1:0] gnt_onu,
+    output reg  [  `PK_ALLOC_W-1:0] gnt_alloc,
+    output reg  [  `PK_GRANT_W-1:0] gnt_words,
+    output reg  [   `PK_PROF_W-1:0] gnt_prof,
+    output reg                      gnt_first,
+    output reg                      gnt_last,
+    output reg                      ev_stale,
+    output reg                      cut_valid,
+    output reg  [    `PK_ONU_W-1:0] cut_onu,
+    output wire [   `PK_WORD_W-1:0] cap_left,
+    output reg  [             27:0] sum_room,
+    output reg  [   `PK_WSUM_W-1:0] sum_weight_all,
+    output reg  [   `PK_WSUM_W-1:0] sum_weight_open,
+    output reg  [             17:0] sum_ovh,
+    output wire                     idle
+);
+
+  localparam integer PW = 43;  // weight x share product
+  localparam integer PART_W = 39;  // nibble x share
+  localparam [`PK_DEF_W-1:0] DEF_MAX = {`PK_DEF_W{1'b1}};
+
+  wire pass1 = pass == 2'd1;
+  wire pass2 = pass == 2'd2;
+  wire pass3 = pass == 2'd3;
+
+  // SLOT TAGS
+  // Each stage carries: valid, end marker, head of ONU, allocation, ONU, profile, overhead.
+  localparam integer META_W = 3 + `PK_ALLOC_W + `PK_ONU_W + `PK_PROF_W + 10;
+
+  reg [META_W-1:0] q1_meta_reg, q2_meta_reg, q3_meta_reg;
+  reg q2_opened_reg, q3_opened_reg;
+  reg [`PK_NUM_ONU-1:0] opened_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      q1_meta_reg[META_W-1] <= 1'b0;
+      q2_meta_reg[META_W-1] <= 1'b0;
+      q3_meta_reg[META_W-1] <= 1'b0;
+      crd_rd_en <= 1'b0;
+    end else begin
+      q1_meta_reg[META_W-1] <= slot_valid;
+      q2_meta_reg[META_W-1] <= q1_meta_reg[META_W-1];
+      q3_meta_reg[META_W-1] <= q2_meta_reg[META_W-1];
+      crd_rd_en <= slot_valid && !slot_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    q1_meta_reg[META_W-2:0] <= {slot_end, slot_head, slot_alloc, slot_onu, slot_prof, slot_ovh};
+    q2_meta_reg[META_W-2:0] <= q1_meta_reg[META_W-2:0];
+    q3_meta_reg[META_W-2:0] <= q2_meta_reg[META_W-2:0];
+    crd_rd_addr <= slot_alloc;
+    q2_opened_reg <= opened_reg[q1_meta_reg[`PK_ONU_W+`PK_PROF_W+9:`PK_PROF_W+10]];
+    q3_opened_reg <= q2_opened_reg;
+  end
+
+  // STAGE R: REGISTERED READ DATA
+  reg r_valid_reg, r_end_reg, r_head_reg, r_act_reg, r_opened_reg;
+  reg  [ `PK_ALLOC_W-1:0] r_alloc_reg;
+  reg  [   `PK_ONU_W-1:0] r_onu_reg;
+  reg  [  `PK_PROF_W-1:0] r_prof_reg;
+  reg  [             9:0] r_ovh_reg;
+  reg  [  `PK_RATE_W-1:0] r_fixed_reg;
+  reg  [  `PK_RATE_W-1:0] r_assured_reg;
+  reg  [  `PK_MAXR_W-1:0] r_maxr_reg;
+  reg  [`PK_WEIGHT_W-1:0] r_weight_reg;
+  reg  [           127:0] r_ctx_reg;
+  reg  [            63:0] r_crd_reg;
+
+  wire                    q3_valid = q3_meta_reg[META_W-1];
+  wire                    q3_end = q3_meta_reg[META_W-2];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r_valid_reg <= 1'b0;
+      r_act_reg   <= 1'b0;
+    end else begin
+      r_valid_reg <= q3_valid;
+      r_act_reg   <= q3_valid && !q3_end && sla_rd_valid && sla_rd_data[`PK_SLA_EN];
+    end
+  end
+
+  always @(posedge clk) begin
+    {r_end_reg, r_head_reg, r_alloc_reg, r_onu_reg, r_prof_reg, r_ovh_reg} <= q3_meta_reg[META_W-2:0];
+    r_opened_reg <= q3_opened_reg;
+    r_fixed_reg <= sla_rd_data[`PK_SLA_FIXED];
+    r_assured_reg <= sla_rd_data[`PK_SLA_ASSURED];
+    r_maxr_reg <= sla_rd_data[`PK_SLA_MAXR];
+    r_weight_reg <= sla_rd_data[`PK_SLA_WEIGHT];
+    r_ctx_reg <= ctx_rd_data;
+    r_crd_reg <= crd_rd_data;
+  end
+
+  // STAGE A: CREDIT SUMS, AGES, FIRST HALF OF THE PRODUCTS
+  reg a_valid_reg, a_end_reg, a_head_reg, a_act_reg, a_opened_reg;
+  reg [ `PK_ALLOC_W-1:0] a_alloc_reg;
+  reg [   `PK_ONU_W-1:0] a_onu_reg;
+  reg [  `PK_PROF_W-1:0] a_prof_reg;
+  reg [             9:0] a_ovh_reg;
+  reg [           127:0] a_ctx_reg;
+  reg [            63:0] a_crd_reg;
+  reg [  `PK_MAXR_W-1:0] a_maxr_reg;
+  reg [`PK_WEIGHT_W-1:0] a_weight_reg;
+  reg [  `PK_RATE_W-1:0] a_assured_reg;
+  reg [ `PK_GRANT_W-1:0] a_tot_reg;
+  reg [            15:0] a_report_age_reg;
+  reg [            15:0] a_grant_age_reg;
+  reg [    `PK_RATE_W:0] a_credit_sum_reg;
+  reg [    `PK_MAXR_W:0] a_cap_room_reg;
+  reg [PART_W-1:0] a_prev_lo_reg, a_prev_hi_reg, a_new_lo_reg, a_new_hi_reg;
+
+  wire [`PK_HIST_W-1:0] r_hist_sel = (t_mod3 == 2'd0) ? r_ctx_reg[`PK_ACX_H0] :
+                                     (t_mod3 == 2'd1) ? r_ctx_reg[`PK_ACX_H1] : r_ctx_reg[`PK_ACX_H2];
+  wire [`PK_GRANT_W-1:0] r_hist_grant = r_hist_sel[`PK_GRANT_W-1:0];
+  wire [`PK_RATE_W-1:0] r_fixed_credit = {
+    {(`PK_RATE_W - `PK_RATE_FRAC) {1'b0}}, r_crd_reg[`PK_CRD_FIXED]
+  };
+  wire [`PK_RATE_W-1:0] r_credit = pass1 ? r_fixed_credit : r_crd_reg[`PK_CRD_ASSURED];
+  wire [`PK_RATE_W-1:0] r_rate = pass1 ? r_fixed_reg : r_assured_reg;
+  wire [PART_W-1:0] share_prev_ext = {{(PART_W - `PK_SHARE_W) {1'b0}}, share_prev};
+  wire [PART_W-1:0] share_ext = {{(PART_W - `PK_SHARE_W) {1'b0}}, share};
+  wire [`PK_GRANT_W-1:0] r_tot = pass1 ? {`PK_GRANT_W{1'b0}} : r_hist_grant;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      a_valid_reg <= 1'b0;
+      a_act_reg   <= 1'b0;
+    end else begin
+      a_valid_reg <= r_valid_reg;
+      a_act_reg   <= r_act_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    a_end_reg        <= r_end_reg;
+    a_head_reg       <= r_head_reg;
+    a_opened_reg     <= r_opened_reg;
+    a_alloc_reg      <= r_alloc_reg;
+    a_onu_reg        <= r_onu_reg;
+    a_prof_reg       <= r_prof_reg;
+    a_ovh_reg        <= r_ovh_reg;
+    a_ctx_reg        <= r_ctx_reg;
+    a_crd_reg        <= r_crd_reg;
+    a_maxr_reg       <= r_maxr_reg;
+    a_weight_reg     <= r_weight_reg;
+    a_assured_reg    <= r_assured_reg;
+    a_tot_reg        <= r_tot;
+    a_cap_room_reg   <= {1'b0, r_maxr_reg} - {1'b0, r_tot};
+    a_report_age_reg <= frame_n16 - r_ctx_reg[`PK_ACX_LRF];
+    a_grant_age_reg  <= frame_t16 - r_ctx_reg[`PK_ACX_LGF];
+    a_credit_sum_reg <= {1'b0, r_credit} + {1'b0, r_rate};
+    a_prev_lo_reg    <= share_prev_ext * r_weight_reg[3:0];
+    a_prev_hi_reg    <= share_prev_ext * r_weight_reg[7:4];
+    a_new_lo_reg     <= share_ext * r_weight_reg[3:0];
+    a_new_hi_reg     <= share_ext * r_weight_reg[7:4];
+  end
+
+  // STAGE B: WANT CANDIDATES, STALENESS, ROOM, PRODUCTS
+  reg b_valid_reg, b_end_reg, b_head_reg, b_act_reg, b_opened_reg;
+  reg [`PK_ALLOC_W-1:0] b_alloc_reg;
+  reg [`PK_ONU_W-1:0] b_onu_reg;
+  reg [`PK_PROF_W-1:0] b_prof_reg;
+  reg [9:0] b_ovh_reg;
+  reg [127:0] b_ctx_reg;
+  reg [63:0] b_crd_reg;
+  reg [`PK_MAXR_W-1:0] b_maxr_reg;
+  reg [`PK_WEIGHT_W-1:0] b_weight_reg;
+  reg [`PK_RATE_W-1:0] b_assured_reg;
+  reg [`PK_GRANT_W-1:0] b_tot_reg;
+  reg [`PK_RATE_W:0] b_credit_sum_reg;
+  reg b_stale_reg;
+  reg b_due_reg;
+  reg [18:0] b_want_reg;
+  reg [18:0] b_want_poll_reg;
+  reg [`PK_GRANT_W-1:0] b_room_reg;
+  reg [PW-1:0] b_prod_prev_reg;
+  reg [PW-1:0] b_prod_new_reg;
+
+  wire [`PK_EST_W-1:0] a_est = a_ctx_reg[`PK_ACX_EST];
+  wire [17:0] a_whole = a_credit_sum_reg[`PK_RATE_W:`PK_RATE_FRAC];
+  wire [`PK_GRANT_W-1:0] a_cap_room_pos = a_cap_room_reg[`PK_MAXR_W] ? {`PK_GRANT_W{1'b0}}
+                                                                 : a_cap_room_reg[`PK_GRANT_W-1:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg <= 1'b0;
+      b_act_reg   <= 1'b0;
+    end else begin
+      b_valid_reg <= a_valid_reg;
+      b_act_reg   <= a_act_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    b_end_reg        <= a_end_reg;
+    b_head_reg       <= a_head_reg;
+    b_opened_reg     <= a_opened_reg;
+    b_alloc_reg      <= a_alloc_reg;
+    b_onu_reg        <= a_onu_reg;
+    b_prof_reg       <= a_prof_reg;
+    b_ovh_reg        <= a_ovh_reg;
+    b_ctx_reg        <= a_ctx_reg;
+    b_crd_reg        <= a_crd_reg;
+    b_maxr_reg       <= a_maxr_reg;
+    b_weight_reg     <= a_weight_reg;
+    b_assured_reg    <= a_assured_reg;
+    b_tot_reg        <= a_tot_reg;
+    b_credit_sum_reg <= a_credit_sum_reg;
+    b_stale_reg      <= (cfg_stale_frames != 8'd0) && (a_report_age_reg > {8'd0, cfg_stale_frames});
+    b_due_reg        <= (cfg_poll_period != 8'd0) && (a_grant_age_reg >= {8'd0, cfg_poll_period});
+    b_want_poll_reg  <= {1'b0, a_whole} + {3'b000, cfg_poll_words};
+    if (pass2 && ({6'd0, a_whole} > a_est)) begin
+      b_want_reg <= a_est[18:0];
+    end else begin
+      b_want_reg <= {1'b0, a_whole};
+    end
+    b_room_reg      <= ({7'd0, a_cap_room_pos} > a_est) ? a_est[`PK_GRANT_W-1:0] : a_cap_room_pos;
+    b_prod_prev_reg <= {4'd0, a_prev_lo_reg} + {a_prev_hi_reg, 4'd0};
+    b_prod_new_reg  <= {4'd0, a_new_lo_reg} + {a_new_hi_reg, 4'd0};
+  end
+
+  // STAGE C: STALE ESTIMATE, SURPLUS CLASS, DEFICIT SUM
+  reg c_valid_reg, c_end_reg, c_head_reg, c_act_reg, c_opened_reg;
+  reg  [ `PK_ALLOC_W-1:0] c_alloc_reg;
+  reg  [   `PK_ONU_W-1:0] c_onu_reg;
+  reg  [  `PK_PROF_W-1:0] c_prof_reg;
+  reg  [             9:0] c_ovh_reg;
+  reg  [           127:0] c_ctx_reg;
+  reg  [            63:0] c_crd_reg;
+  reg  [  `PK_MAXR_W-1:0] c_maxr_reg;
+  reg  [`PK_WEIGHT_W-1:0] c_weight_reg;
+  reg  [  `PK_RATE_W-1:0] c_assured_reg;
+  reg  [ `PK_GRANT_W-1:0] c_tot_reg;
+  reg  [    `PK_RATE_W:0] c_credit_sum_reg;
+  reg                     c_due_reg;
+  reg  [            18:0] c_want_reg;
+  reg  [            18:0] c_want_poll_reg;
+  reg  [ `PK_GRANT_W-1:0] c_room_reg;
+  reg  [          PW-1:0] c_prod_prev_reg;
+  reg                     c_classified_reg;
+  reg                     c_limited_reg;
+  reg  [            33:0] c_deficit_sum_reg;
+
+  wire                    b_limited = {8'd0, b_room_reg, 18'd0} < b_prod_prev_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      c_valid_reg  <= 1'b0;
+      c_act_reg    <= 1'b0;
+      ev_stale <= 1'b0;
+    end else begin
+      c_valid_reg <= b_valid_reg;
+      c_act_reg <= b_act_reg;
+      ev_stale <= b_act_reg && pass1 && b_stale_reg && (b_ctx_reg[`PK_ACX_EST] != {`PK_EST_W{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    c_end_reg    <= b_end_reg;
+    c_head_reg   <= b_head_reg;
+    c_opened_reg <= b_opened_reg;
+    c_alloc_reg  <= b_alloc_reg;
+    c_onu_reg    <= b_onu_reg;
+    c_prof_reg   <= b_prof_reg;
+    c_ovh_reg    <= b_ovh_reg;
+    c_ctx_reg    <= b_ctx_reg;
+    if (pass1 && b_stale_reg) c_ctx_reg[`PK_ACX_EST] <= {`PK_EST_W{1'b0}};
+    c_crd_reg <= b_crd_reg;
+    c_maxr_reg <= b_maxr_reg;
+    c_weight_reg <= b_weight_reg;
+    c_assured_reg <= b_assured_reg;
+    c_tot_reg <= b_tot_reg;
+    c_credit_sum_reg <= b_credit_sum_reg;
+    c_due_reg <= b_due_reg;
+    c_want_reg <= b_want_reg;
+    c_want_poll_reg <= b_want_poll_reg;
+    c_room_reg <= b_room_reg;
+    c_prod_prev_reg <= b_prod_prev_reg;
+    c_classified_reg  <= (b_room_reg != {`PK_GRANT_W{1'b0}}) && (b_weight_reg != {`PK_WEIGHT_W{1'b0}});
+    c_limited_reg <= b_limited && !all_open;
+    c_deficit_sum_reg <= {9'd0, b_crd_reg[`PK_CRD_DEFICIT]} + {1'b0, b_prod_new_reg[PW-1:10]};
+  end
+
+  // STAGE D: SURPLUS WANT
+  reg d_valid_reg, d_end_reg, d_head_reg, d_act_reg, d_opened_reg;
+  reg [`PK_ALLOC_W-1:0] d_alloc_reg;
+  reg [`PK_ONU_W-1:0] d_onu_reg;
+  reg [`PK_PROF_W-1:0] d_prof_reg;
+  reg [9:0] d_ovh_reg;
+  reg [127:0] d_ctx_reg;
+  reg [63:0] d_crd_reg;
+  reg [`PK_MAXR_W-1:0] d_maxr_reg;
+  reg [`PK_WEIGHT_W-1:0] d_weight_reg;
+  reg [`PK_RATE_W-1:0] d_assured_reg;
+  reg [`PK_GRANT_W-1:0] d_tot_reg;
+  reg [`PK_RATE_W:0] d_credit_sum_reg;
+  reg d_due_reg;
+  reg [18:0] d_want_reg;
+  reg [18:0] d_want_poll_reg;
+  reg [PW-1:0] d_prod_prev_reg;
+  reg d_open_reg;
+  reg [`PK_DEF_W-1:0] d_deficit_reg;
+
+  wire c_deficit_over = c_deficit_sum_reg[33:`PK_DEF_W] != 9'd0;
+  wire [`PK_DEF_W-1:0] c_deficit_sat = c_deficit_over ? DEF_MAX : c_deficit_sum_reg[`PK_DEF_W-1:0];
+  wire [`PK_GRANT_W-1:0] c_deficit_words = c_deficit_sat[`PK_DEF_W-1:`PK_DEF_FRAC];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d_valid_reg <= 1'b0;
+      d_act_reg   <= 1'b0;
+    end else begin
+      d_valid_reg <= c_valid_reg;
+      d_act_reg   <= c_act_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    d_end_reg        <= c_end_reg;
+    d_head_reg       <= c_head_reg;
+    d_opened_reg     <= c_opened_reg;
+    d_alloc_reg      <= c_alloc_reg;
+    d_onu_reg        <= c_onu_reg;
+    d_prof_reg       <= c_prof_reg;
+    d_ovh_reg        <= c_ovh_reg;
+    d_ctx_reg        <= c_ctx_reg;
+    d_crd_reg        <= c_crd_reg;
+    d_maxr_reg       <= c_maxr_reg;
+    d_weight_reg     <= c_weight_reg;
+    d_assured_reg    <= c_assured_reg;
+    d_tot_reg        <= c_tot_reg;
+    d_credit_sum_reg <= c_credit_sum_reg;
+    d_due_reg        <= c_due_reg;
+    d_want_poll_reg  <= c_want_poll_reg;
+    d_prod_prev_reg  <= c_prod_prev_reg;
+    d_open_reg       <= c_classified_reg && !c_limited_reg;
+    d_deficit_reg    <= c_deficit_sat;
+    if (!pass3) begin
+      d_want_reg <= c_want_reg;
+    end else if (!c_classified_reg) begin
+      d_want_reg <= 19'd0;
+    end else if (c_limited_reg || (c_deficit_words > c_room_reg)) begin
+      d_want_reg <= {2'b00, c_room_reg};
+    end else begin
+      d_want_reg <= {2'b00, c_deficit_words};
+    end
+  end
+
+  // STAGE E: WANT PLUS OVERHEAD
+  reg e_valid_reg, e_end_reg, e_head_reg, e_act_reg, e_opened_reg;
+  reg [ `PK_ALLOC_W-1:0] e_alloc_reg;
+  reg [   `PK_ONU_W-1:0] e_onu_reg;
+  reg [  `PK_PROF_W-1:0] e_prof_reg;
+  reg [             9:0] e_ovh_reg;
+  reg [           127:0] e_ctx_reg;
+  reg [            63:0] e_crd_reg;
+  reg [  `PK_MAXR_W-1:0] e_maxr_reg;
+  reg [`PK_WEIGHT_W-1:0] e_weight_reg;
+  reg [  `PK_RATE_W-1:0] e_assured_reg;
+  reg [ `PK_GRANT_W-1:0] e_tot_reg;
+  reg [    `PK_RATE_W:0] e_credit_sum_reg;
+  reg                    e_due_reg;
+  reg [            18:0] e_want_reg;
+  reg [            18:0] e_want_poll_reg;
+  reg [            19:0] e_want_ovh_reg;
+  reg [            19:0] e_want_poll_ovh_reg;
+  reg                    e_want_zero_reg;
+  reg                    e_rec_need_reg;
+  reg [          PW-1:0] e_prod_prev_reg;
+  reg                    e_open_reg;
+  reg [   `PK_DEF_W-1:0] e_deficit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      e_valid_reg <= 1'b0;
+      e_act_reg   <= 1'b0;
+    end else begin
+      e_valid_reg <= d_valid_reg;
+      e_act_reg   <= d_act_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    e_end_reg           <= d_end_reg;
+    e_head_reg          <= d_head_reg;
+    e_opened_reg        <= d_opened_reg;
+    e_alloc_reg         <= d_alloc_reg;
+    e_onu_reg           <= d_onu_reg;
+    e_prof_reg          <= d_prof_reg;
+    e_ovh_reg           <= d_ovh_reg;
+    e_ctx_reg           <= d_ctx_reg;
+    e_crd_reg           <= d_crd_reg;
+    e_maxr_reg          <= d_maxr_reg;
+    e_weight_reg        <= d_weight_reg;
+    e_assured_reg       <= d_assured_reg;
+    e_tot_reg           <= d_tot_reg;
+    e_credit_sum_reg    <= d_credit_sum_reg;
+    e_due_reg           <= d_due_reg && pass1;
+    e_want_reg          <= d_want_reg;
+    e_want_poll_reg     <= d_want_poll_reg;
+    e_want_ovh_reg      <= {1'b0, d_want_reg} + {10'd0, d_ovh_reg};
+    e_want_poll_ovh_reg <= {1'b0, d_want_poll_reg} + {10'd0, d_ovh_reg};
+    e_want_zero_reg     <= d_want_reg == 19'd0;
+    e_rec_need_reg      <= d_tot_reg == {`PK_GRANT_W{1'b0}};
+    e_prod_prev_reg     <= d_prod_prev_reg;
+    e_open_reg          <= d_open_reg;
+    e_deficit_reg       <= d_deficit_reg;
+  end
+
+  // STAGE L: TAKE LOOP
+  // Capacity, records, polls and the ONU's opened flag carry from one slot to
+  // the next here, so every candidate is formed before and only selected here.
+  reg [`PK_WORD_W-1:0] cap_reg;
+  reg [`PK_REC_CNT_W-1:0] recs_reg;
+  reg [7:0] polls_reg;
+  reg cur_opened_reg;
+
+  wire poll_any = e_due_reg && (polls_reg != 8'd0);
+  wire opened_now = e_head_reg ? e_opened_reg : cur_opened_reg;
+  wire [20:0] cap_ext = {4'd0, cap_reg};
+  wire [20:0] left_bare = cap_ext - {2'b00, e_want_reg};
+  wire [20:0] left_ovh = cap_ext - {1'b0, e_want_ovh_reg};
+  wire [20:0] left_poll_bare = cap_ext - {2'b00, e_want_poll_reg};
+  wire [20:0] left_poll_ovh = cap_ext - {1'b0, e_want_poll_ovh_reg};
+  wire [20:0] cap_less_ovh = cap_ext - {11'd0, e_ovh_reg};
+  wire [20:0] left_sel = poll_any ? (opened_now ? left_poll_bare : left_poll_ovh)
+                                  : (opened_now ? left_bare : left_ovh);
+  wire [20:0] part_sel = opened_now ? cap_ext : cap_less_ovh;
+  wire [18:0] want_sel = poll_any ? e_want_poll_reg : e_want_reg;
+  wire want_zero = poll_any ? (e_want_poll_reg == 19'd0) : e_want_zero_reg;
+  wire recs_out = (recs_reg == {`PK_REC_CNT_W{1'b0}}) && e_rec_need_reg;
+  wire fits = !left_sel[20];
+  wire part_fits = !part_sel[20] && (part_sel != 21'd0);
+  wire take_full = e_act_reg && !want_zero && !recs_out && fits;
+  wire take_part = e_act_reg && !want_zero && !recs_out && !fits && part_fits;
+  wire take_cut = e_act_reg && !want_zero && !take_full;
+  wire [`PK_GRANT_W-1:0] take_words = take_full ? want_sel[`PK_GRANT_W-1:0]
+                                     : take_part ? part_sel[`PK_GRANT_W-1:0]
+                                                 : {`PK_GRANT_W{1'b0}};
+  wire take_any = take_full || take_part;
+
+  assign cap_left = cap_reg;
+
+  reg l_valid_reg, l_end_reg, l_act_reg, l_opened_end_reg;
+  reg [ `PK_ALLOC_W-1:0] l_alloc_reg;
+  reg [   `PK_ONU_W-1:0] l_onu_reg;
+  reg [  `PK_PROF_W-1:0] l_prof_reg;
+  reg [             9:0] l_ovh_reg;
+  reg [           127:0] l_ctx_reg;
+  reg [            63:0] l_crd_reg;
+  reg [  `PK_MAXR_W-1:0] l_maxr_reg;
+  reg [`PK_WEIGHT_W-1:0] l_weight_reg;
+  reg [  `PK_RATE_W-1:0] l_assured_reg;
+  reg [ `PK_GRANT_W-1:0] l_tot_reg;
+  reg [    `PK_RATE_W:0] l_credit_sum_reg;
+  reg [            18:0] l_want_reg;
+  reg [ `PK_GRANT_W-1:0] l_grant_reg;
+  reg                    l_cut_reg;
+  reg [          PW-1:0] l_prod_prev_reg;
+  reg                    l_open_reg;
+  reg [   `PK_DEF_W-1:0] l_deficit_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      l_valid_reg    <= 1'b0;
+      l_act_reg      <= 1'b0;
+      l_cut_reg      <= 1'b0;
+      cap_reg        <= {`PK_WORD_W{1'b0}};
+      recs_reg       <= {`PK_REC_CNT_W{1'b0}};
+      polls_reg      <= 8'd0;
+      cur_opened_reg <= 1'b0;
+      opened_reg     <= {`PK_NUM_ONU{1'b0}};
+    end else if (run_init) begin
+      l_valid_reg    <= 1'b0;
+      l_act_reg      <= 1'b0;
+      l_cut_reg      <= 1'b0;
+      cap_reg        <= cap_init;
+      recs_reg       <= recs_init;
+      polls_reg      <= polls_init;
+      cur_opened_reg <= 1'b0;
+      opened_reg     <= {`PK_NUM_ONU{1'b0}};
+    end else begin
+      l_valid_reg <= e_valid_reg;
+      l_act_reg   <= e_act_reg;
+      l_cut_reg   <= take_cut;
+      if (e_valid_reg) begin
+        cur_opened_reg <= opened_now || take_any;
+      end
+      if (e_valid_reg && e_end_reg) begin
+        opened_reg[e_onu_reg] <= opened_now;
+      end
+      if (take_full) begin
+        cap_reg <= left_sel[`PK_WORD_W-1:0];
+      end else if (take_part) begin
+        cap_reg <= {`PK_WORD_W{1'b0}};
+      end
+      if (take_any && e_rec_need_reg) begin
+        recs_reg <= recs_reg - 1'b1;
+      end
+      if (take_any && poll_any) begin
+        polls_reg <= polls_reg - 8'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    l_end_reg        <= e_end_reg;
+    l_opened_end_reg <= opened_now;
+    l_alloc_reg      <= e_alloc_reg;
+    l_onu_reg        <= e_onu_reg;
+    l_prof_reg       <= e_prof_reg;
+    l_ovh_reg        <= e_ovh_reg;
+    l_ctx_reg        <= e_ctx_reg;
+    l_crd_reg        <= e_crd_reg;
+    l_maxr_reg       <= e_maxr_reg;
+    l_weight_reg     <= e_weight_reg;
+    l_assured_reg    <= e_assured_reg;
+    l_tot_reg        <= e_tot_reg;
+    l_credit_sum_reg <= e_credit_sum_reg;
+    l_want_reg       <= want_sel;
+    l_grant_reg      <= take_words;
+    l_prod_prev_reg  <= e_prod_prev_reg;
+    l_open_reg       <= e_open_reg;
+    l_deficit_reg    <= e_deficit_reg;
+  end
+
+  // STAGE F: TOTALS AND REMAINDERS
+  reg f_valid_reg, f_end_reg, f_act_reg, f_opened_end_reg;
+  reg  [  `PK_ALLOC_W-1:0] f_alloc_reg;
+  reg  [    `PK_ONU_W-1:0] f_onu_reg;
+  reg  [   `PK_PROF_W-1:0] f_prof_reg;
+  reg  [              9:0] f_ovh_reg;
+  reg  [            127:0] f_ctx_reg;
+  reg  [             63:0] f_crd_reg;
+  reg  [   `PK_MAXR_W-1:0] f_maxr_reg;
+  reg  [ `PK_WEIGHT_W-1:0] f_weight_reg;
+  reg  [   `PK_RATE_W-1:0] f_assured_reg;
+  reg  [  `PK_GRANT_W-1:0] f_tot_reg;
+  reg  [    `PK_EST_W-1:0] f_est_reg;
+  reg  [`PK_RATE_FRAC-1:0] f_credit_frac_reg;
+  reg  [     `PK_RATE_W:0] f_credit_left_reg;
+  reg                      f_short_reg;
+  reg  [           PW-1:0] f_prod_prev_reg;
+  reg                      f_open_reg;
+  reg  [    `PK_DEF_W-1:0] f_deficit_left_reg;
+
+  wire [      `PK_EST_W:0] l_est_left = {1'b0, l_ctx_reg[`PK_ACX_EST]} - {8'd0, l_grant_reg};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f_valid_reg <= 1'b0;
+      f_act_reg   <= 1'b0;
+      cut_valid   <= 1'b0;
+    end else begin
+      f_valid_reg <= l_valid_reg;
+      f_act_reg   <= l_act_reg;
+      cut_valid   <= l_cut_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    f_end_reg          <= l_end_reg;
+    f_opened_end_reg   <= l_opened_end_reg;
+    f_alloc_reg        <= l_alloc_reg;
+    f_onu_reg          <= l_onu_reg;
+    cut_onu            <= l_onu_reg;
+    f_prof_reg         <= l_prof_reg;
+    f_ovh_reg          <= l_ovh_reg;
+    f_ctx_reg          <= l_ctx_reg;
+    f_crd_reg          <= l_crd_reg;
+    f_maxr_reg         <= l_maxr_reg;
+    f_weight_reg       <= l_weight_reg;
+    f_assured_reg      <= l_assured_reg;
+    f_tot_reg          <= l_tot_reg + l_grant_reg;
+    f_est_reg          <= l_est_left[`PK_EST_W] ? {`PK_EST_W{1'b0}} : l_est_left[`PK_EST_W-1:0];
+    f_credit_frac_reg  <= l_credit_sum_reg[`PK_RATE_FRAC-1:0];
+    f_credit_left_reg  <= l_credit_sum_reg - {1'b0, l_grant_reg, 6'd0};
+    f_short_reg        <= {2'b00, l_grant_reg} < l_want_reg;
+    f_prod_prev_reg    <= l_prod_prev_reg;
+    f_open_reg         <= l_open_reg;
+    f_deficit_left_reg <= l_deficit_reg - {l_grant_reg, 8'd0};
+  end
+
+  // STAGE G: WRITE BACK AND GRANT BEATS
+  reg g_valid_reg, g_end_reg, g_act_reg, g_opened_end_reg;
+  reg [9:0] g_ovh_reg;
+  reg [`PK_WEIGHT_W-1:0] g_weight_reg;
+  reg [`PK_EST_W-1:0] g_est_reg;
+  reg [`PK_MAXR_W:0] g_cap_room_reg;
+  reg [PW-1:0] g_prod_prev_reg;
+
+  wire f_est_zero = f_est_reg == {`PK_EST_W{1'b0}};
+  wire [`PK_HIST_W-1:0] f_hist = {frame_t16[`PK_TAG_W-1:0], f_tot_reg};
+  wire [`PK_RATE_W-1:0] f_assured_next =
+      f_est_zero ? {{(`PK_RATE_W - `PK_RATE_FRAC) {1'b0}}, f_credit_frac_reg} :
+      (f_short_reg && (f_credit_left_reg > {1'b0, f_assured_reg})) ? f_assured_reg :
+      f_credit_left_reg[`PK_RATE_W-1:0];
+  wire [`PK_DEF_W-1:0] f_deficit_next = f_est_zero ? {`PK_DEF_W{1'b0}} :
+                                        f_open_reg ? f_deficit_left_reg : f_crd_reg[`PK_CRD_DEFICIT];
+
+  reg [127:0] f_ctx_next_reg;
+  reg [63:0] f_crd_next_reg;
+
+  always @(*) begin
+    f_ctx_next_reg = f_ctx_reg;
+    f_ctx_next_reg[`PK_ACX_EST] = f_est_reg;
+    case (t_mod3)
+      2'd0:    f_ctx_next_reg[`PK_ACX_H0] = f_hist;
+      2'd1:    f_ctx_next_reg[`PK_ACX_H1] = f_hist;
+      default: f_ctx_next_reg[`PK_ACX_H2] = f_hist;
+    endcase
+    if (pass3 && (f_tot_reg != {`PK_GRANT_W{1'b0}})) begin
+      f_ctx_next_reg[`PK_ACX_LGF] = frame_t16;
+    end
+    f_crd_next_reg = f_crd_reg;
+    if (pass1) f_crd_next_reg[`PK_CRD_FIXED] = f_credit_frac_reg;
+    if (pass2) f_crd_next_reg[`PK_CRD_ASSURED] = f_assured_next;
+    if (pass3) f_crd_next_reg[`PK_CRD_DEFICIT] = f_deficit_next;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      g_valid_reg <= 1'b0;
+      g_act_reg   <= 1'b0;
+      ctx_wr_en   <= 1'b0;
+      crd_wr_en   <= 1'b0;
+    end else begin
+      g_valid_reg <= f_valid_reg;
+      g_act_reg   <= f_act_reg;
+      ctx_wr_en   <= f_act_reg;
+      crd_wr_en   <= f_act_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    ctx_wr_addr      <= f_alloc_reg;
+    ctx_wr_data      <= f_ctx_next_reg;
+    crd_wr_addr      <= f_alloc_reg;
+    crd_wr_data      <= f_crd_next_reg;
+    g_end_reg        <= f_end_reg;
+    g_opened_end_reg <= f_opened_end_reg;
+    g_ovh_reg        <= f_ovh_reg;
+    g_weight_reg     <= f_weight_reg;
+    g_est_reg        <= f_est_reg;
+    g_cap_room_reg   <= {1'b0, f_maxr_reg} - {1'b0, f_tot_reg};
+    g_prod_prev_reg  <= f_prod_prev_reg;
+  end
+
+  // One beat is held back so that the last visited allocation of an ONU can
+  // be marked when the ONU's end slot arrives.
+  reg                    hold_valid_reg;
+  reg                    hold_first_reg;
+  reg  [  `PK_ONU_W-1:0] hold_onu_reg;
+  reg  [`PK_ALLOC_W-1:0] hold_alloc_reg;
+  reg  [`PK_GRANT_W-1:0] hold_words_reg;
+  reg  [ `PK_PROF_W-1:0] hold_prof_reg;
+  reg                    onu_started_reg;
+
+  wire                   beat_slot = pass3 && f_valid_reg && (f_act_reg || f_end_reg);
+
+  always @(posedge clk) begin
+    if (rst || run_init) begin
+      hold_valid_reg  <= 1'b0;
+      onu_started_reg <= 1'b0;
+      gnt_valid       <= 1'b0;
+      gnt_first       <= 1'b0;
+      gnt_last        <= 1'b0;
+    end else begin
+      gnt_valid <= beat_slot && hold_valid_reg;
+      gnt_first <= beat_slot && hold_valid_reg && hold_first_reg;
+      gnt_last  <= beat_slot && hold_valid_reg && f_end_reg;
+      if (beat_slot) begin
+        hold_valid_reg  <= f_act_reg;
+        onu_started_reg <= f_act_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    gnt_onu   <= hold_onu_reg;
+    gnt_alloc <= hold_alloc_reg;
+    gnt_words <= hold_words_reg;
+    gnt_prof  <= hold_prof_reg;
+    if (f_act_reg) begin
+      hold_first_reg <= !onu_started_reg;
+      hold_onu_reg   <= f_onu_reg;
+      hold_alloc_reg <= f_alloc_reg;
+      hold_words_reg <= f_tot_reg;
+      hold_prof_reg  <= f_prof_reg;
+    end
+  end
+
+  // STAGE H: ROOM AFTER THE ASSURED GRANT
+  reg h_valid_reg, h_end_reg, h_act_reg, h_opened_end_reg;
+  reg [9:0] h_ovh_reg;
+  reg [`PK_WEIGHT_W-1:0] h_weight_reg;
+  reg [`PK_GRANT_W-1:0] h_room_reg;
+  reg [PW-1:0] h_prod_prev_reg;
+
+  wire [`PK_GRANT_W-1:0] g_cap_room_pos = g_cap_room_reg[`PK_MAXR_W] ? {`PK_GRANT_W{1'b0}}
+                                                                 : g_cap_room_reg[`PK_GRANT_W-1:0];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      h_valid_reg <= 1'b0;
+      h_act_reg   <= 1'b0;
+    end else begin
+      h_valid_reg <= g_valid_reg;
+      h_act_reg   <= g_act_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    h_end_reg <= g_end_reg;
+    h_opened_end_reg <= g_opened_end_reg;
+    h_ovh_reg <= g_ovh_reg;
+    h_weight_reg <= g_weight_reg;
+    h_room_reg       <= ({7'd0, g_cap_room_pos} > g_est_reg) ? g_est_reg[`PK_GRANT_W-1:0] : g_cap_room_pos;
+    h_prod_prev_reg <= g_prod_prev_reg;
+  end
+
+  // STAGE I: CLASSIFICATION
+  reg i_valid_reg, i_end_reg, i_act_reg, i_opened_end_reg;
+  reg [             9:0] i_ovh_reg;
+  reg [`PK_WEIGHT_W-1:0] i_weight_reg;
+  reg [ `PK_GRANT_W-1:0] i_room_reg;
+  reg                    i_classified_reg;
+  reg                    i_limited_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      i_valid_reg <= 1'b0;
+      i_act_reg   <= 1'b0;
+    end else begin
+      i_valid_reg <= h_valid_reg;
+      i_act_reg   <= h_act_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    i_end_reg <= h_end_reg;
+    i_opened_end_reg <= h_opened_end_reg;
+    i_ovh_reg <= h_ovh_reg;
+    i_weight_reg <= h_weight_reg;
+    i_room_reg <= h_room_reg;
+    i_classified_reg <= (h_room_reg != {`PK_GRANT_W{1'b0}}) && (h_weight_reg != {`PK_WEIGHT_W{1'b0}});
+    i_limited_reg <= {8'd0, h_room_reg, 18'd0} < h_prod_prev_reg;
+  end
+
+  // STAGE J: PASS 2 SUMS
+  reg onu_classified_reg;
+
+  always @(posedge clk) begin
+    if (rst || run_init) begin
+      sum_room           <= 28'd0;
+      sum_weight_all     <= {`PK_WSUM_W{1'b0}};
+      sum_weight_open    <= {`PK_WSUM_W{1'b0}};
+      sum_ovh            <= 18'd0;
+      onu_classified_reg <= 1'b0;
+    end else if (pass2 && i_valid_reg) begin
+      if (i_act_reg && i_classified_reg) begin
+        onu_classified_reg <= 1'b1;
+        sum_weight_all     <= sum_weight_all + {10'd0, i_weight_reg};
+        if (i_limited_reg) begin
+          sum_room <= sum_room + {11'd0, i_room_reg};
+        end else begin
+          sum_weight_open <= sum_weight_open + {10'd0, i_weight_reg};
+        end
+      end
+      if (i_end_reg) begin
+        onu_classified_reg <= 1'b0;
+        if (onu_classified_reg && !i_opened_end_reg) begin
+          sum_ovh <= sum_ovh + {8'd0, i_ovh_reg};
+        end
+      end
+    end
+  end
+
+  wire unused_bits = &{1'b0, sla_rd_data[126:96], sla_rd_data[87:81], sla_rd_data[63:55],
+                       sla_rd_data[31:23], b_prod_new_reg[9:0], left_sel[19:`PK_WORD_W],
+                       r_hist_sel[`PK_HIST_W-1:`PK_GRANT_W]};
+
+  assign idle = !(slot_valid || q1_meta_reg[META_W-1] || q2_meta_reg[META_W-1] || q3_meta_reg[META_W-1] ||
+                  r_valid_reg || a_valid_reg || b_valid_reg || c_valid_reg || d_valid_reg || e_valid_reg ||
+                  l_valid_reg || f_valid_reg || g_valid_reg || h_valid_reg || i_valid_reg);
+
+endmodule
