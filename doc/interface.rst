@@ -194,7 +194,8 @@ closed with an abort mark, no strobes fire for those frames, and the next DBA
 run after the slip plans normally. A slip between a cutoff and the start of its
 run's map output gives no map for that frame at all. The DEADLINE flag is not
 raised for a discarded frame. Before the first strobe the time base runs
-free from frame 0 in phase A, and maps are planned against it.
+free from frame 0 in phase A, starting with word 0 in the first cycle after
+``rst`` falls, and maps are planned against it.
 
 Reading TIME_FRAME returns the current frame number and stores the lane-0 word
 and the frame cycle of the same cycle. TIME_WORD and TIME_CYCLE return the
@@ -279,7 +280,7 @@ sets the RPT_DROP flag when, checked in this order:
 4. the allocation's ONU field differs from the report's ONU (RPT_DROP_ONU);
 5. the ONU is not active, that is not in service (RPT_DROP_INACTIVE);
 6. the frame tag is not one of N, N-1, N-2 or N-3 modulo 8, where N is the
-   frame number when it is applied (RPT_DROP_TAG).
+   frame number in which the report was accepted on the port (RPT_DROP_TAG).
 
 Every accepted beat that passes counts in RPT_ACCEPTED and sets the allocation's
 estimate as given under Backlog estimate.
@@ -425,10 +426,12 @@ Backlog estimate
 Each allocation has an estimate ``est`` (24 bits, words) and a grant history of
 the three most recently planned frames (grant and frame tag per entry).
 
-- A report for allocation a with frame tag F and occupancy Q, applied in frame
-  N, sets ``est = max(0, Q - H)``, where H is the sum of the history grants whose
-  frame tag t satisfies ``(t - F) mod 8`` in 1 to 4. It also records the low 16
-  bits of N as the allocation's last report frame.
+- A report for allocation a with frame tag F and occupancy Q, accepted in frame
+  N, sets ``est = max(0, Q - H)`` when it is applied, where H is the sum of the
+  history grants whose frame tag t satisfies ``(t - F) mod 8`` in 1 to 4 at that
+  time. It also records the low 16 bits of N as the allocation's last report
+  frame. Reports are applied in acceptance order, those accepted before a
+  cutoff before that cutoff's run, and the others after the run ends.
 - Each DBA run subtracts the frame's grant from the estimate (see DBA run).
 - Two reports for one allocation are applied in acceptance order; the later one
   wins.
@@ -532,9 +535,11 @@ ONU modes
 
 An ONU **in service** is active for report validation. The **grant-enable
 vector** is the set of ONUs in service, sampled at the cutoff; only those ONUs
-are visited by the run. An EqD update whose map is aborted is queued again. The
-update queue holds one entry per ONU; a newer update for the same ONU replaces
-a queued one.
+are visited by the run. An EqD update whose map is aborted is queued again at
+the back. The update queue holds one entry per ONU, and a newer update for the
+same ONU replaces a queued one in its place. Updates from one swap are queued in
+increasing ONU number. The ONU context holds PRESET as its EqD from the swap on,
+with the state EqD pending until the map is delivered.
 
 Commit check
 ~~~~~~~~~~~~
@@ -595,8 +600,10 @@ one quiet window, OVH_MAX the largest profile overhead), plus QW_ALLOW, plus
 The **record count** is the number of enabled SLA entries with FIXED or ASSURED
 above 0, plus P, plus P + 1, plus POLL_LIMIT.
 
-A check that passes waits for the next superframe start and swaps the banks in
-that cycle (SWAPPED flag). The new shadow bank is then refilled from the new
+A check that passes waits for the next superframe start and swaps the banks one
+cycle after it (SWAPPED flag). The check ends at most 2,000 cycles after the
+COMMIT write is applied, so a COMMIT write answered at least 2,000 cycles before
+a superframe start swaps at that start. The new shadow bank is then refilled from the new
 active bank (copy-back, about 1,300 cycles). CTRL.COMMIT reads 1 from the write
 until copy-back ends. A check that fails clears CTRL.COMMIT, sets the REFUSED
 flag and keeps the reason; the active bank does not change.

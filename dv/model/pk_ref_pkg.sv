@@ -1,0 +1,912 @@
+package pk_ref_pkg;
+
+  // TYPES
+  localparam int REF_RPT_OK = -1;
+
+  // report drop causes, in the order they are checked
+  localparam int REF_DROP_RSVD = 0;
+  localparam int REF_DROP_RANGE = 1;
+  localparam int REF_DROP_DISABLED = 2;
+  localparam int REF_DROP_ONU = 3;
+  localparam int REF_DROP_INACTIVE = 4;
+  localparam int REF_DROP_TAG = 5;
+
+  // ONU states as in the ONU context
+  localparam int REF_OST_OFF = 0;
+  localparam int REF_OST_UNRANGED = 1;
+  localparam int REF_OST_EQD_PEND = 2;
+  localparam int REF_OST_SERVICE = 3;
+
+  typedef enum int {
+    STB_RESET = 0,
+    STB_OPEN  = 1,
+    STB_CLOSE = 2
+  } ref_strobe_kind_e;
+
+  typedef struct {
+    ref_strobe_kind_e kind;
+    int unsigned      frame;     // frame of the burst
+    int               word;      // may lie outside 0 to 99,999
+    bit [1:0]         profile;
+    longint           cycle;
+    bit               lane;
+  } ref_strobe_t;
+
+  typedef struct {
+    longint unsigned rpt_accepted;
+    longint unsigned rpt_drop[6];
+    longint unsigned stale;
+    longint unsigned dba_cut;
+    longint unsigned swaps;
+    longint unsigned refused;
+  } ref_counters_t;
+
+  typedef struct {
+    int        onu;
+    bit [21:0] eqd;
+    int        seq;
+  } ref_eqd_update_t;
+
+  class ref_map;
+    int unsigned     frame;
+    bit [63:0]       beats[$];   // header to trailer
+    ref_strobe_t     strobes[$]; // in burst order
+    ref_eqd_update_t updates[$];
+    longint          abort_cycle;  // cycle holding the abort point
+  endclass
+
+  // MODEL
+  class pk_ref_model;
+    ref_map        maps[$];      // planned, neither delivered nor aborted
+    ref_counters_t count;
+    int            errors;       // calls out of order or against the rules
+    int            refuse_reason;
+    int            refuse_index;
+
+    // configuration, mirrored only for accesses answered OKAY
+    extern function void ref_reset();
+    extern function void ref_write_sla(int idx, bit [127:0] entry);
+    extern function void ref_write_onu(int idx, bit [63:0] entry);
+    extern function void ref_set_profile(int p, bit [31:0] a, bit [31:0] b);
+    extern function void ref_write_reg(bit [11:0] addr, bit [31:0] data);  // any offset
+    extern function void ref_commit();  // passed commit, swaps at the next multiple of 8
+    extern function bit ref_commit_pending();
+    extern function void ref_check(output int reason, output int index);  // shadow bank
+
+    // time, called in time order with absolute clk cycles
+    extern function void ref_frame_start(int unsigned frame, longint cycle, int phase);  // A, B, C
+    extern function void ref_slip();
+
+    // traffic
+    // A report is applied in the frame of its acceptance. One accepted from
+    // CUTOFF on is held until ref_run of that frame, which must therefore be
+    // called in the cutoff cycle before the reports of that cycle.
+    extern function int ref_report(bit [63:0] beat, int unsigned frame, int unsigned fcycle);
+    extern function ref_map ref_run(int unsigned n);  // plans frame n + 2
+    extern function void ref_map_delivered(int unsigned t);
+    extern function void ref_map_aborted(int unsigned t);
+
+    // read back
+    extern function bit [127:0] ref_alloc_ctx(int a);
+    extern function bit [63:0] ref_onu_ctx(int o);
+    extern function int unsigned ref_cutoff();
+    extern function longint unsigned ref_share();
+    extern function int ref_start_onu();
+    extern function void ref_word_cycle(int unsigned frame, int word, output longint cycle,
+                                        output bit lane);
+
+    // TABLES
+    bit [127:0] sla_shadow[1024];
+    bit [127:0] sla_active[1024];
+    bit [63:0] onu_shadow[256];
+    bit [63:0] onu_active[256];
+    bit [31:0] reg_shadow[1024];  // 0x080 to 0x2FC by word address
+    bit [31:0] reg_active[1024];
+    bit [31:0] staging[4];
+    bit commit_pending;
+
+    // ALLOCATION AND ONU CONTEXT
+    bit [23:0] est[1024];
+    bit [15:0] last_report[1024];
+    bit [15:0] last_grant[1024];
+    bit [16:0] hist_grant[1024][3];
+    bit [2:0] hist_tag[1024][3];
+    bit [5:0] fixed_credit[1024];
+    bit [22:0] assured_credit[1024];
+    bit [24:0] deficit[1024];
+    int onu_state[256];
+    bit [21:0] onu_eqd[256];
+    int onu_seq[256];  // sequence of the newest EqD update
+    ref_eqd_update_t eqd_queue[$];
+    int eqd_seq;
+
+    // DBA STATE
+    int start_onu;
+    longint unsigned share_prev;
+
+    // TIME
+    bit aligned;
+    int unsigned cur_frame;
+    longint cur_cycle0;
+    int cur_phase;
+    bit run_done;
+    bit [63:0] held_reports[$];
+
+    // RUN STATE
+    int cap;
+    int recs;
+    bit opened[256];
+    int tot[1024];
+    int cut_rank;
+    int sweep_rank[256];
+
+    extern function void swap_banks();
+    extern function void apply_report(bit [63:0] beat);
+    extern function void queue_update(int o, bit [21:0] value, int seq);
+    extern function int take(int o, int a, int want);
+    extern function int ovh(int o);
+    extern function bit [31:0] glob(int addr);
+    extern function bit [7:0] prof_field(int p, int lsb);
+    extern function bit [7:0] shadow_prof_field(int p, int lsb);
+
+    function new();
+      ref_reset();
+    endfunction
+  endclass
+
+  // CRC-32
+  function automatic bit [31:0] ref_crc32_byte(bit [31:0] crc, bit [7:0] data);
+    for (int b = 0; b < 8; b++) begin
+      if (crc[0] ^ data[b]) crc = (crc >> 1) ^ 32'hEDB8_8320;
+      else crc = crc >> 1;
+    end
+    return crc;
+  endfunction
+
+  function automatic bit [31:0] ref_crc32(bit [63:0] beats[$]);
+    bit [31:0] crc = 32'hFFFF_FFFF;
+    foreach (beats[i]) for (int k = 0; k < 8; k++) crc = ref_crc32_byte(crc, beats[i][8*k+:8]);
+    return ~crc;
+  endfunction
+
+  function automatic longint floor_div3(longint x);
+    if (x >= 0) return x / 3;
+    return -((-x + 2) / 3);
+  endfunction
+
+  function automatic bit [63:0] ref_record(bit [3:0] kind, int onu, int field, int start, int len);
+    bit [63:0] r = '0;
+    r[63:60] = kind;
+    r[59:52] = onu[7:0];
+    if (kind == 4'h3) r[51:50] = field[1:0];
+    else r[49:40] = field[9:0];
+    r[33:17] = start[16:0];
+    r[16:0] = len[16:0];
+    return r;
+  endfunction
+
+  // RESET AND CONFIGURATION
+  function void pk_ref_model::ref_reset();
+    foreach (sla_shadow[i]) begin
+      sla_shadow[i] = '0;
+      sla_active[i] = '0;
+      est[i] = '0;
+      last_report[i] = '0;
+      last_grant[i] = '0;
+      for (int h = 0; h < 3; h++) begin
+        hist_grant[i][h] = '0;
+        hist_tag[i][h] = '0;
+      end
+      fixed_credit[i] = '0;
+      assured_credit[i] = '0;
+      deficit[i] = '0;
+    end
+    foreach (onu_shadow[i]) begin
+      onu_shadow[i] = '0;
+      onu_active[i] = '0;
+      onu_state[i] = REF_OST_OFF;
+      onu_eqd[i] = '0;
+      onu_seq[i] = 0;
+    end
+    foreach (reg_shadow[i]) reg_shadow[i] = '0;
+    reg_shadow['h080 >> 2] = 50000;
+    reg_shadow['h084 >> 2] = 60000;
+    reg_shadow['h088 >> 2] = 32'h0008_1008;
+    reg_shadow['h08C >> 2] = 64;
+    reg_shadow['h094 >> 2] = 10000;
+    reg_shadow['h098 >> 2] = 2000;
+    reg_shadow['h09C >> 2] = 1600000;
+    for (int p = 0; p < 4; p++) begin
+      reg_shadow[('h100 >> 2) + 2 * p] = {8'd80, 8'd32, 8'd64, 8'd32};
+      reg_shadow[('h104 >> 2) + 2 * p] = {16'd0, 8'd40, 8'd8};
+    end
+    reg_active = reg_shadow;
+    staging = '{default: '0};
+    commit_pending = 0;
+    eqd_queue.delete();
+    eqd_seq = 0;
+    start_onu = 0;
+    share_prev = 0;
+    aligned = 0;
+    cur_frame = 0;
+    cur_cycle0 = 0;
+    cur_phase = 0;
+    run_done = 0;
+    held_reports.delete();
+    maps.delete();
+    count = '{default: 0};
+    errors = 0;
+    refuse_reason = 0;
+    refuse_index = 0;
+  endfunction
+
+  function void pk_ref_model::ref_write_sla(int idx, bit [127:0] entry);
+    if (commit_pending) begin
+      $display("pk_ref: SLA shadow write %0d while a commit is pending", idx);
+      errors++;
+      return;
+    end
+    sla_shadow[idx] = entry;
+  endfunction
+
+  function void pk_ref_model::ref_write_onu(int idx, bit [63:0] entry);
+    if (commit_pending) begin
+      $display("pk_ref: ONU shadow write %0d while a commit is pending", idx);
+      errors++;
+      return;
+    end
+    onu_shadow[idx] = entry;
+  endfunction
+
+  function void pk_ref_model::ref_set_profile(int p, bit [31:0] a, bit [31:0] b);
+    ref_write_reg(12'h100 + 12'(8 * p), a);
+    ref_write_reg(12'h104 + 12'(8 * p), b);
+  endfunction
+
+  function void pk_ref_model::ref_write_reg(bit [11:0] addr, bit [31:0] data);
+    if (addr == 12'h010) begin
+      if (data[0] && !commit_pending) begin
+        int reason, index;
+        ref_check(reason, index);
+        if (reason == 0) ref_commit();
+        else begin
+          refuse_reason = reason;
+          refuse_index = index;
+          count.refused++;
+        end
+      end
+    end else if (addr >= 12'h080 && addr <= 12'h2FC) begin
+      if (commit_pending) begin
+        $display("pk_ref: shadow write 0x%03h while a commit is pending", addr);
+        errors++;
+        return;
+      end
+      reg_shadow[addr >> 2] = data;
+    end else if (addr >= 12'h310 && addr <= 12'h31C) begin
+      staging[addr[3:2]] = data;
+    end else if (addr == 12'h300 && data[31]) begin
+      case (data[18:16])
+        3'd0: ref_write_sla(data[9:0], {staging[3], staging[2], staging[1], staging[0]});
+        3'd1: if (data[9:0] < 256) ref_write_onu(data[9:0], {staging[1], staging[0]});
+        default: ;
+      endcase
+    end
+  endfunction
+
+  function void pk_ref_model::ref_commit();
+    commit_pending = 1;
+  endfunction
+
+  // COMMIT CHECK
+  function bit [7:0] pk_ref_model::shadow_prof_field(int p, int lsb);
+    bit [63:0] both = {reg_shadow[('h104 >> 2) + 2 * p], reg_shadow[('h100 >> 2) + 2 * p]};
+    return both[lsb+:8];
+  endfunction
+
+  function void pk_ref_model::ref_check(output int reason, output int index);
+    int prof_ovh[4];
+    int ovh_max = 0;
+    int pins[$];
+    int pin_start[32];
+    int pin_end[32];
+    int lead[3][4];
+    int min_delim = 255, min_front = 510, spread;
+    bit [31:0] poll = reg_shadow['h088 >> 2];
+    longint cutoff = reg_shadow['h080 >> 2] & 32'h1FFFF;
+    longint deadline = reg_shadow['h084 >> 2] & 32'h1FFFF;
+    longint abort_lead = (reg_shadow['h094 >> 2] & 32'h1FFFF) + (reg_shadow['h098 >> 2] & 32'hFFFF);
+    longint admission = 0;
+    int records = 0;
+    bit carries[256];
+    reason = 0;
+    index = 0;
+
+    for (int p = 0; p < 4; p++) begin
+      prof_ovh[p] = shadow_prof_field(p, 0) + shadow_prof_field(p, 8) + shadow_prof_field(p, 16);
+      if (prof_ovh[p] > ovh_max) ovh_max = prof_ovh[p];
+      if (shadow_prof_field(p, 16) < min_delim) min_delim = shadow_prof_field(p, 16);
+      if (shadow_prof_field(p, 0) + shadow_prof_field(p, 8) < min_front)
+        min_front = shadow_prof_field(p, 0) + shadow_prof_field(p, 8);
+      lead[0][p] = shadow_prof_field(p, 24);
+      lead[1][p] = shadow_prof_field(p, 32);
+      lead[2][p] = -int'(shadow_prof_field(p, 40));
+    end
+    for (int slot = 0; slot < 32; slot++) begin
+      bit [31:0] a = reg_shadow[('h200 >> 2) + 2 * slot];
+      bit [31:0] b = reg_shadow[('h204 >> 2) + 2 * slot];
+      int alloc = b[29:20];
+      int onu = sla_shadow[alloc][103:96];
+      if (!a[31]) continue;
+      pins.push_back(slot);
+      pin_start[slot] = a[16:0];
+      pin_end[slot] = a[16:0] + prof_ovh[onu_shadow[onu][37:36]] + b[16:0];
+    end
+
+    // MODE
+    for (int o = 0; o < 256; o++)
+      if (onu_shadow[o][33:32] == 2'd3) begin
+        reason = 10;
+        index = o;
+        return;
+      end
+
+    // ALLOC_RANGE
+    for (int o = 0; o < 256; o++) begin
+      int first = onu_shadow[o][49:40];
+      int cnt = onu_shadow[o][60:56];
+      bit bad = 0;
+      if (onu_shadow[o][33:32] == 0) continue;
+      if (cnt > 16 || first + cnt > 1024) bad = 1;
+      for (int q = 0; q < o; q++) begin
+        int q_first = onu_shadow[q][49:40];
+        int q_cnt = onu_shadow[q][60:56];
+        if (onu_shadow[q][33:32] == 0 || cnt == 0 || q_cnt == 0) continue;
+        if (first < q_first + q_cnt && q_first < first + cnt) bad = 1;
+      end
+      if (bad) begin
+        reason = 1;
+        index = o;
+        return;
+      end
+    end
+
+    // ALLOC_ONU
+    for (int a = 0; a < 1024; a++) begin
+      int o = sla_shadow[a][103:96];
+      int first = onu_shadow[o][49:40];
+      int cnt = onu_shadow[o][60:56];
+      if (!sla_shadow[a][127]) continue;
+      if (onu_shadow[o][33:32] == 0 || a < first || a >= first + cnt) begin
+        reason = 2;
+        index = a;
+        return;
+      end
+    end
+
+    // RATE
+    for (int a = 0; a < 1024; a++) begin
+      longint rate = longint'(sla_shadow[a][22:0]) + sla_shadow[a][54:32];
+      if (!sla_shadow[a][127]) continue;
+      if (rate > 64 * longint'(sla_shadow[a][80:64])) begin
+        reason = 3;
+        index = a;
+        return;
+      end
+    end
+
+    // PROFILE
+    for (int p = 0; p < 4; p++) begin
+      spread = 0;
+      for (int k = 0; k < 3; k++)
+        for (int q = 0; q < 4; q++)
+          if (lead[k][p] - lead[k][q] > spread) spread = lead[k][p] - lead[k][q];
+      if (prof_ovh[p] < 4 || spread > min_delim + min_front - 1) begin
+        reason = 6;
+        index = p;
+        return;
+      end
+    end
+
+    // PIN_FRAME
+    foreach (pins[i]) begin
+      bit [31:0] b = reg_shadow[('h204 >> 2) + 2 * pins[i]];
+      if (pin_end[pins[i]] > 100000 || !sla_shadow[b[29:20]][127]) begin
+        reason = 5;
+        index = pins[i];
+        return;
+      end
+    end
+
+    // PIN_OVERLAP
+    foreach (pins[i])
+      for (int j = 0; j < i; j++)
+        if (pin_start[pins[i]] < pin_end[pins[j]] && pin_start[pins[j]] < pin_end[pins[i]]) begin
+          reason = 4;
+          index = pins[i];
+          return;
+        end
+
+    // TIMELINE, with ABORT_LEAD doubled to keep 1.5 x DEADLINE whole
+    if (deadline < cutoff + 6000 || deadline > 64000 || abort_lead < 1280 ||
+        2 * abort_lead > 400000 - 3 * deadline - 2) begin
+      reason = 7;
+      return;
+    end
+
+    // ADMISSION AND RECORDS
+    for (int a = 0; a < 1024; a++) begin
+      int o = sla_shadow[a][103:96];
+      longint rate = longint'(sla_shadow[a][22:0]) + sla_shadow[a][54:32];
+      if (!sla_shadow[a][127] || onu_shadow[o][33:32] == 0) continue;
+      admission += (rate + 63) / 64;
+      if (rate > 0) begin
+        carries[o] = 1;
+        records++;
+      end
+    end
+    for (int o = 0; o < 256; o++) if (carries[o]) admission += prof_ovh[onu_shadow[o][37:36]];
+    foreach (pins[i]) admission += pin_end[pins[i]] - pin_start[pins[i]];
+    admission += (pins.size() + 1) * ovh_max;
+    admission += reg_shadow['h090 >> 2] & 32'h1FFFF;
+    admission += longint'(poll[15:8]) * (poll[31:16] + ovh_max);
+    if (admission > 100000) begin
+      reason = 8;
+      return;
+    end
+    records += 2 * pins.size() + 1 + poll[15:8];
+    if (records > 512) reason = 9;
+  endfunction
+
+  function bit pk_ref_model::ref_commit_pending();
+    return commit_pending;
+  endfunction
+
+  function bit [31:0] pk_ref_model::glob(int addr);
+    return reg_active[addr >> 2];
+  endfunction
+
+  function bit [7:0] pk_ref_model::prof_field(int p, int lsb);
+    bit [63:0] both = {reg_active[('h104 >> 2) + 2 * p], reg_active[('h100 >> 2) + 2 * p]};
+    return both[lsb+:8];
+  endfunction
+
+  function int pk_ref_model::ovh(int o);
+    int p = onu_active[o][37:36];
+    return prof_field(p, 0) + prof_field(p, 8) + prof_field(p, 16);
+  endfunction
+
+  function int unsigned pk_ref_model::ref_cutoff();
+    return glob('h080) & 32'h1FFFF;
+  endfunction
+
+  function longint unsigned pk_ref_model::ref_share();
+    return share_prev;
+  endfunction
+
+  function int pk_ref_model::ref_start_onu();
+    return start_onu;
+  endfunction
+
+  // SWAP AND ONU STATE
+  function void pk_ref_model::queue_update(int o, bit [21:0] value, int seq);
+    foreach (eqd_queue[i]) begin
+      if (eqd_queue[i].onu == o) begin
+        eqd_queue[i].eqd = value;
+        eqd_queue[i].seq = seq;
+        return;
+      end
+    end
+    eqd_queue.push_back('{onu: o, eqd: value, seq: seq});
+  endfunction
+
+  function void pk_ref_model::swap_banks();
+    for (int o = 0; o < 256; o++) begin
+      bit [1:0] old_mode = onu_active[o][33:32];
+      bit [1:0] new_mode = onu_shadow[o][33:32];
+      bit [21:0] old_preset = onu_active[o][21:0];
+      bit [21:0] new_preset = onu_shadow[o][21:0];
+      if (new_mode == 2'd2) begin
+        if (old_mode != 2'd2 || old_preset != new_preset) begin
+          onu_state[o] = REF_OST_EQD_PEND;
+          eqd_seq++;
+          onu_seq[o] = eqd_seq;
+          queue_update(o, new_preset, eqd_seq);
+        end
+      end else if (new_mode == 2'd1) begin
+        onu_state[o] = REF_OST_UNRANGED;
+      end else begin
+        onu_state[o] = REF_OST_OFF;
+      end
+    end
+    sla_active = sla_shadow;
+    onu_active = onu_shadow;
+    reg_active = reg_shadow;
+    commit_pending = 0;
+    count.swaps++;
+  endfunction
+
+  // TIME
+  function void pk_ref_model::ref_frame_start(int unsigned frame, longint cycle, int phase);
+    if (aligned && !run_done) begin
+      $display("pk_ref: frame %0d ended without a run", cur_frame);
+      errors++;
+    end
+    if (held_reports.size() != 0) begin
+      $display("pk_ref: %0d held reports of frame %0d never applied", held_reports.size(),
+               cur_frame);
+      errors++;
+      held_reports.delete();
+    end
+    aligned = 1;
+    cur_frame = frame;
+    cur_cycle0 = cycle;
+    cur_phase = phase;
+    run_done = 0;
+    if (frame % 8 == 0 && commit_pending) swap_banks();
+  endfunction
+
+  function void pk_ref_model::ref_slip();
+    while (maps.size() != 0) ref_map_aborted(maps[0].frame);
+    aligned = 0;
+  endfunction
+
+  function void pk_ref_model::ref_word_cycle(int unsigned frame, int word, output longint cycle,
+                                             output bit lane);
+    longint c0 = cur_cycle0;
+    int ph = cur_phase;
+    int steps = int'(frame - cur_frame);
+    longint w;
+    while (steps > 0) begin
+      c0 += (ph == 0) ? 66666 : 66667;
+      ph = (ph + 1) % 3;
+      steps--;
+    end
+    while (steps < 0) begin
+      ph = (ph + 2) % 3;
+      c0 -= (ph == 0) ? 66666 : 66667;
+      steps++;
+    end
+    w = longint'(ph) + longint'(word);
+    cycle = c0 + floor_div3(2 * w) - floor_div3(2 * ph);
+    lane = ((w % 3 + 3) % 3 == 1);
+  endfunction
+
+  // REPORTS
+  function void pk_ref_model::apply_report(bit [63:0] beat);
+    int a = beat[11:0];
+    int o = beat[23:16];
+    bit [2:0] tag = beat[26:24];
+    int q = beat[55:32];
+    int h = 0;
+    int drop = REF_RPT_OK;
+    if ((beat & 64'hFF00_0000_F800_F000) != 0) drop = REF_DROP_RSVD;
+    else if (a >= 1024) drop = REF_DROP_RANGE;
+    else if (!sla_active[a][127]) drop = REF_DROP_DISABLED;
+    else if (sla_active[a][103:96] != o) drop = REF_DROP_ONU;
+    else if (onu_state[o] != REF_OST_SERVICE) drop = REF_DROP_INACTIVE;
+    else if (3'(cur_frame[2:0] - tag) > 3) drop = REF_DROP_TAG;
+    if (drop != REF_RPT_OK) begin
+      count.rpt_drop[drop]++;
+      return;
+    end
+    for (int e = 0; e < 3; e++) begin
+      bit [2:0] d = hist_tag[a][e] - tag;
+      if (d >= 1 && d <= 4) h += hist_grant[a][e];
+    end
+    est[a] = (q > h) ? 24'(q - h) : 24'd0;
+    last_report[a] = cur_frame[15:0];
+    count.rpt_accepted++;
+  endfunction
+
+  // The drop cause of a held report is known only once it is applied after the
+  // run, so such a call returns REF_RPT_OK and the counters carry the outcome.
+  function int pk_ref_model::ref_report(bit [63:0] beat, int unsigned frame, int unsigned fcycle);
+    longint unsigned before_drop[6];
+    if (frame != cur_frame) begin
+      $display("pk_ref: report of frame %0d seen in frame %0d", frame, cur_frame);
+      errors++;
+    end
+    if (fcycle >= ref_cutoff() && !run_done) begin
+      held_reports.push_back(beat);
+      return REF_RPT_OK;
+    end
+    if (fcycle < ref_cutoff() && run_done) begin
+      $display("pk_ref: report before the cutoff of frame %0d given after its run", frame);
+      errors++;
+    end
+    before_drop = count.rpt_drop;
+    apply_report(beat);
+    for (int c = 0; c < 6; c++) if (count.rpt_drop[c] != before_drop[c]) return c;
+    return REF_RPT_OK;
+  endfunction
+
+  // DBA RUN
+  function int pk_ref_model::take(int o, int a, int want);
+    int ovh_need = opened[o] ? 0 : ovh(o);
+    int rec_need = (tot[a] == 0) ? 1 : 0;
+    int g;
+    bit cut = 0;
+    if (want == 0) return 0;
+    if (recs < rec_need) begin
+      g = 0;
+      cut = 1;
+    end else if (cap >= want + ovh_need) begin
+      g = want;
+    end else if (cap > ovh_need) begin
+      g = cap - ovh_need;
+      cut = 1;
+    end else begin
+      g = 0;
+      cut = 1;
+    end
+    if (cut && sweep_rank[o] < cut_rank) cut_rank = sweep_rank[o];
+    if (g > 0) begin
+      cap = cap - g - ovh_need;
+      recs = recs - rec_need;
+      opened[o] = 1;
+    end
+    return g;
+  endfunction
+
+  function ref_map pk_ref_model::ref_run(int unsigned n);
+    int unsigned t = n + 2;
+    int sweep[$];
+    int allocs[256][$];
+    bit [31:0] poll = glob('h088);
+    int poll_period = poll[7:0];
+    int polls = poll[15:8];
+    int poll_words = poll[31:16];
+    int stale_frames = glob('h08C) & 8'hFF;
+    longint unsigned w_all = 0, w_open = 0, l_room = 0, o_sum = 0;
+    longint unsigned base, weight_sum, o_eff, num, share;
+    bit all_open;
+    int word;
+    ref_map m = new();
+
+    if (n != cur_frame || run_done) begin
+      $display("pk_ref: run for frame %0d out of order (frame %0d)", n, cur_frame);
+      errors++;
+    end
+
+    // sweep order and run start
+    for (int k = 0; k < 256; k++) begin
+      int o = (start_onu + k) % 256;
+      sweep_rank[o] = 256;
+      if (onu_state[o] == REF_OST_SERVICE) begin
+        int first = onu_active[o][49:40];
+        int cnt = onu_active[o][60:56];
+        sweep_rank[o] = sweep.size();
+        sweep.push_back(o);
+        for (int a = first; a < first + cnt && a < 1024; a++)
+          if (sla_active[a][127]) allocs[o].push_back(a);
+      end
+      opened[o] = 0;
+    end
+    foreach (tot[a]) tot[a] = 0;
+    cap = 100000;
+    recs = 512;
+    cut_rank = 256;
+
+    // pass 1
+    foreach (sweep[i]) begin
+      int o = sweep[i];
+      foreach (allocs[o][j]) begin
+        int a = allocs[o][j];
+        int f = fixed_credit[a] + sla_active[a][22:0];
+        int want = f >> 6;
+        bit polled = 0;
+        int g;
+        if (stale_frames != 0 && 16'(n[15:0] - last_report[a]) > stale_frames) begin
+          if (est[a] != 0) count.stale++;
+          est[a] = 0;
+        end
+        fixed_credit[a] = f[5:0];
+        if (poll_period != 0 && 16'(t[15:0] - last_grant[a]) >= poll_period && polls > 0) begin
+          want += poll_words;
+          polled = 1;
+        end
+        g = take(o, a, want);
+        if (polled && g > 0) polls--;
+        tot[a] = g;
+        est[a] = (est[a] > g) ? 24'(est[a] - g) : 24'd0;
+      end
+    end
+
+    // pass 2 and classification
+    foreach (sweep[i]) begin
+      int o = sweep[i];
+      bit any_classified = 0;
+      foreach (allocs[o][j]) begin
+        int a = allocs[o][j];
+        int rem = est[a];
+        int x = assured_credit[a] + sla_active[a][54:32];
+        int maxr = sla_active[a][80:64];
+        int weight = sla_active[a][95:88];
+        longint unsigned room;
+        if (rem == 0) begin
+          assured_credit[a] = x[5:0];
+        end else begin
+          int want = ((x >> 6) < rem) ? (x >> 6) : rem;
+          int g = take(o, a, want);
+          est[a] = rem - g;
+          tot[a] += g;
+          if (est[a] == 0) assured_credit[a] = x[5:0];
+          else if (g < want) assured_credit[a] = ((x - 64 * g) < sla_active[a][54:32]) ?
+              23'(x - 64 * g) : sla_active[a][54:32];
+          else assured_credit[a] = 23'(x - 64 * g);
+        end
+        room = (maxr > tot[a]) ? maxr - tot[a] : 0;
+        if (est[a] < room) room = est[a];
+        if (room > 0 && weight > 0) begin
+          any_classified = 1;
+          w_all += weight;
+          if ((room << 18) < longint'(weight) * share_prev) l_room += room;
+          else w_open += weight;
+        end
+      end
+      if (any_classified && !opened[o]) o_sum += ovh(o);
+    end
+
+    // share
+    all_open = (l_room + o_sum > cap);
+    base = all_open ? cap : cap - l_room;
+    weight_sum = all_open ? w_all : w_open;
+    o_eff = (o_sum < (base >> 1)) ? o_sum : (base >> 1);
+    num = base - o_eff;
+    share = (weight_sum == 0) ? 0 : (num << 18) / weight_sum;
+
+    // pass 3
+    foreach (sweep[i]) begin
+      int o = sweep[i];
+      foreach (allocs[o][j]) begin
+        int a = allocs[o][j];
+        int maxr = sla_active[a][80:64];
+        int weight = sla_active[a][95:88];
+        longint unsigned room = (maxr > tot[a]) ? maxr - tot[a] : 0;
+        int g = 0;
+        if (est[a] < room) room = est[a];
+        if (room > 0 && weight > 0) begin
+          if (!all_open && (room << 18) < longint'(weight) * share_prev) begin
+            g = take(o, a, int'(room));
+          end else begin
+            longint unsigned d = deficit[a] + ((longint'(weight) * share) >> 10);
+            longint unsigned want;
+            if (d > 25'h1FF_FFFF) d = 25'h1FF_FFFF;
+            want = ((d >> 8) < room) ? (d >> 8) : room;
+            g = take(o, a, int'(want));
+            deficit[a] = 25'(d - 256 * g);
+          end
+        end
+        tot[a] += g;
+        est[a] -= g;
+        if (est[a] == 0) deficit[a] = 0;
+        if (tot[a] > 0) last_grant[a] = t[15:0];
+        hist_grant[a][t%3] = tot[a][16:0];
+        hist_tag[a][t%3] = t[2:0];
+      end
+    end
+    share_prev = share;
+
+    // rotation
+    if (cut_rank < 256) begin
+      start_onu = sweep[cut_rank];
+      count.dba_cut++;
+    end else begin
+      start_onu = (start_onu + 1) % 256;
+    end
+
+    // map records
+    m.frame = t;
+    m.beats.push_back({4'h1, 28'd0, t});
+    while (eqd_queue.size() != 0 && m.updates.size() < 8) begin
+      ref_eqd_update_t u = eqd_queue.pop_front();
+      m.updates.push_back(u);
+      m.beats.push_back({4'h7, u.onu[7:0], 30'd0, u.eqd});
+    end
+    word = 0;
+    foreach (sweep[i]) begin
+      int o = sweep[i];
+      int p = onu_active[o][37:36];
+      int len = ovh(o);
+      int at;
+      int delim;
+      foreach (allocs[o][j]) len += tot[allocs[o][j]];
+      if (len == ovh(o)) continue;
+      m.beats.push_back(ref_record(4'h3, o, p, word, len));
+      at = word + ovh(o);
+      foreach (allocs[o][j]) begin
+        int a = allocs[o][j];
+        if (tot[a] == 0) continue;
+        m.beats.push_back(ref_record(4'h2, o, a, at, tot[a]));
+        at += tot[a];
+      end
+      delim = word + prof_field(p, 0) + prof_field(p, 8);
+      m.strobes.push_back('{kind: STB_RESET, frame: t, word: delim - prof_field(p, 24),
+                            profile: p[1:0], cycle: 0, lane: 0});
+      m.strobes.push_back('{kind: STB_OPEN, frame: t, word: delim - prof_field(p, 32),
+                            profile: p[1:0], cycle: 0, lane: 0});
+      m.strobes.push_back('{kind: STB_CLOSE, frame: t, word: delim + prof_field(p, 40),
+                            profile: p[1:0], cycle: 0, lane: 0});
+      word += len;
+    end
+    begin
+      int count_records = m.beats.size() - 1;
+      bit [31:0] crc = ref_crc32(m.beats);
+      m.beats.push_back({4'hF, 12'd0, 16'(count_records), crc});
+    end
+
+    // strobe cycles and abort point, assuming the flywheel holds
+    foreach (m.strobes[i]) begin
+      longint c;
+      bit l;
+      ref_word_cycle(t, m.strobes[i].word, c, l);
+      m.strobes[i].cycle = c;
+      m.strobes[i].lane = l;
+    end
+    begin
+      longint c;
+      bit l;
+      int lead = (glob('h094) & 32'h1FFFF) + (glob('h098) & 32'hFFFF);
+      ref_word_cycle(t, -lead, c, l);
+      m.abort_cycle = c;
+    end
+    maps.push_back(m);
+
+    // reports held at the cutoff
+    run_done = 1;
+    while (held_reports.size() != 0) apply_report(held_reports.pop_front());
+    return m;
+  endfunction
+
+  // DELIVERY
+  function void pk_ref_model::ref_map_delivered(int unsigned t);
+    ref_map m;
+    if (maps.size() == 0 || maps[0].frame != t) begin
+      $display("pk_ref: map for frame %0d delivered out of order", t);
+      errors++;
+      return;
+    end
+    m = maps.pop_front();
+    foreach (m.updates[i]) begin
+      int o = m.updates[i].onu;
+      if (onu_seq[o] == m.updates[i].seq && onu_state[o] == REF_OST_EQD_PEND) begin
+        onu_state[o] = REF_OST_SERVICE;
+        onu_eqd[o] = m.updates[i].eqd;
+      end
+    end
+  endfunction
+
+  function void pk_ref_model::ref_map_aborted(int unsigned t);
+    ref_map m;
+    if (maps.size() == 0 || maps[0].frame != t) begin
+      $display("pk_ref: map for frame %0d aborted out of order", t);
+      errors++;
+      return;
+    end
+    m = maps.pop_front();
+    foreach (m.updates[i]) begin
+      bit queued = 0;
+      foreach (eqd_queue[k]) if (eqd_queue[k].onu == m.updates[i].onu) queued = 1;
+      if (!queued && onu_seq[m.updates[i].onu] == m.updates[i].seq)
+        eqd_queue.push_back(m.updates[i]);
+    end
+  endfunction
+
+  // CONTEXT READ BACK
+  function bit [127:0] pk_ref_model::ref_alloc_ctx(int a);
+    bit [127:0] e = '0;
+    e[23:0] = est[a];
+    e[39:24] = last_report[a];
+    e[55:40] = last_grant[a];
+    for (int h = 0; h < 3; h++) e[56+20*h+:20] = {hist_tag[a][h], hist_grant[a][h]};
+    return e;
+  endfunction
+
+  function bit [63:0] pk_ref_model::ref_onu_ctx(int o);
+    bit [63:0] e = '0;
+    e[21:0] = onu_eqd[o];
+    e[26:24] = 3'(onu_state[o]);
+    return e;
+  endfunction
+
+endpackage

@@ -1,0 +1,297 @@
+module pk_sb #(
+    parameter int ABORT_SLACK = 4,   // cycles either side of the abort point
+    parameter int MAX_MESSAGES = 40
+) (
+    input wire        clk,
+    input wire        rst,
+    input wire        frame_strobe,
+    input wire        frame_strobe_lane,
+    input wire        s_rpt_tvalid,
+    input wire        s_rpt_tready,
+    input wire [63:0] s_rpt_tdata,
+    input wire        m_map_tvalid,
+    input wire        m_map_tready,
+    input wire [63:0] m_map_tdata,
+    input wire        m_map_tlast,
+    input wire        brx_reset,
+    input wire        brx_reset_lane,
+    input wire [ 1:0] brx_profile,
+    input wire        brx_lock_open,
+    input wire        brx_lock_open_lane,
+    input wire        brx_lock_close,
+    input wire        brx_lock_close_lane,
+    input wire        s_axil_aclk,
+    input wire [11:0] s_axil_awaddr,
+    input wire        s_axil_awvalid,
+    input wire        s_axil_awready,
+    input wire [31:0] s_axil_wdata,
+    input wire        s_axil_wvalid,
+    input wire        s_axil_wready,
+    input wire [ 1:0] s_axil_bresp,
+    input wire        s_axil_bvalid,
+    input wire        s_axil_bready
+);
+  import pk_ref_pkg::*;
+
+  pk_ref_model model = new();
+
+  // RESULTS
+  int errors;
+  int messages;
+  int maps_delivered;
+  int maps_aborted;
+  int records_checked;
+  int strobes_checked;
+
+  // TIME BASE
+  longint      cycle;
+  bit          aligned;
+  int unsigned frame;
+  longint      frame_cycle0;
+  int          phase;
+  longint      next_cycle0;
+
+  // MAP STREAM
+  ref_map      discarded[$];
+  ref_map      current;
+  int          beat_index;
+  bit [63:0]   sent[$];
+
+  ref_strobe_t expected[3][$];
+
+  function automatic void fail(string text);
+    errors++;
+    if (messages < MAX_MESSAGES) $display("pk_sb: cycle %0d: %s", cycle, text);
+    else if (messages == MAX_MESSAGES) $display("pk_sb: further messages suppressed");
+    messages++;
+  endfunction
+
+  // FIELD COMPARISON
+  function automatic void compare_field(int unsigned map_frame, int index, string name,
+                                        longint unsigned want, longint unsigned seen);
+    if (want != seen)
+      fail($sformatf("map %0d record %0d %s: expected 0x%0h, seen 0x%0h", map_frame, index, name,
+                     want, seen));
+  endfunction
+
+  function automatic void compare_beat(int unsigned map_frame, int index, bit [63:0] want,
+                                       bit [63:0] seen);
+    bit [63:0] used;
+    records_checked++;
+    if (want == seen) return;
+    compare_field(map_frame, index, "type", want[63:60], seen[63:60]);
+    if (want[63:60] != seen[63:60]) return;
+    case (want[63:60])
+      4'h1: begin
+        compare_field(map_frame, index, "frame", want[31:0], seen[31:0]);
+        used = 64'hF000_0000_FFFF_FFFF;
+      end
+      4'h7: begin
+        compare_field(map_frame, index, "onu", want[59:52], seen[59:52]);
+        compare_field(map_frame, index, "eqd", want[21:0], seen[21:0]);
+        used = 64'hFFF0_0000_003F_FFFF;
+      end
+      4'h3: begin
+        compare_field(map_frame, index, "onu", want[59:52], seen[59:52]);
+        compare_field(map_frame, index, "profile", want[51:50], seen[51:50]);
+        compare_field(map_frame, index, "start", want[33:17], seen[33:17]);
+        compare_field(map_frame, index, "length", want[16:0], seen[16:0]);
+        used = 64'hFFFC_0003_FFFF_FFFF;
+      end
+      4'h2: begin
+        compare_field(map_frame, index, "onu", want[59:52], seen[59:52]);
+        compare_field(map_frame, index, "allocation", want[49:40], seen[49:40]);
+        compare_field(map_frame, index, "start", want[33:17], seen[33:17]);
+        compare_field(map_frame, index, "length", want[16:0], seen[16:0]);
+        used = 64'hFFF3_FF03_FFFF_FFFF;
+      end
+      4'hF: begin
+        compare_field(map_frame, index, "abort", want[59], seen[59]);
+        compare_field(map_frame, index, "count", want[47:32], seen[47:32]);
+        compare_field(map_frame, index, "crc", want[31:0], seen[31:0]);
+        used = 64'hF800_FFFF_FFFF_FFFF;
+      end
+      default: used = 64'hF000_0000_0000_0000;
+    endcase
+    compare_field(map_frame, index, "reserved bits", '0, seen & ~used);
+  endfunction
+
+  // STROBES
+  function automatic void expect_strobes(ref_map m);
+    foreach (m.strobes[i]) begin
+      ref_strobe_t s = m.strobes[i];
+      int k = int'(s.kind);
+      int at = expected[k].size();
+      while (at > 0 && expected[k][at-1].cycle > s.cycle) at--;
+      expected[k].insert(at, s);
+    end
+  endfunction
+
+  function automatic void check_strobe(int k, bit fired, bit lane, bit [1:0] profile);
+    string name = (k == 0) ? "brx_reset" : (k == 1) ? "brx_lock_open" : "brx_lock_close";
+    while (expected[k].size() != 0 && expected[k][0].cycle < cycle) begin
+      ref_strobe_t s = expected[k].pop_front();
+      fail($sformatf("%s of frame %0d word %0d missing at cycle %0d", name, s.frame, s.word,
+                     s.cycle));
+    end
+    if (!fired) return;
+    if (expected[k].size() == 0 || expected[k][0].cycle != cycle) begin
+      fail($sformatf("%s fired unexpectedly (lane %0d)", name, lane));
+      return;
+    end
+    begin
+      ref_strobe_t s = expected[k].pop_front();
+      strobes_checked++;
+      if (s.lane != lane)
+        fail($sformatf("%s of frame %0d word %0d in lane %0d, expected lane %0d", name, s.frame,
+                       s.word, lane, s.lane));
+      if (k == 0 && s.profile != profile)
+        fail($sformatf("brx_profile %0d for frame %0d word %0d, expected %0d", profile, s.frame,
+                       s.word, s.profile));
+    end
+  endfunction
+
+  // TIME BASE TRACKING
+  function automatic longint frame_length(int p);
+    return (p == 0) ? 66666 : 66667;
+  endfunction
+
+  function automatic void frame_event(bit strobe, bit lane);
+    bit in_place = aligned && strobe && cycle == next_cycle0 && lane == (phase == 0);
+    if (strobe && !in_place) begin
+      if (aligned) begin
+        foreach (model.maps[i]) discarded.push_back(model.maps[i]);
+        model.ref_slip();
+        for (int k = 0; k < 3; k++) expected[k].delete();
+      end
+      phase = lane ? 1 : 0;
+    end else begin
+      phase = (phase + 1) % 3;
+    end
+    aligned = 1;
+    frame++;
+    frame_cycle0 = cycle;
+    next_cycle0 = cycle + frame_length(phase);
+    model.ref_frame_start(frame, cycle, phase);
+  endfunction
+
+  // MAP TRACKING
+  function automatic void map_beat(bit [63:0] data, bit last);
+    if (beat_index == 0) begin
+      // A map aborted before its header went out is a lone trailer.
+      if (data[63:60] == 4'h1)
+        while (discarded.size() != 0 && discarded[0].frame != data[31:0])
+          void'(discarded.pop_front());
+      if (discarded.size() != 0) current = discarded.pop_front();
+      else if (model.maps.size() != 0) current = model.maps[0];
+      else begin
+        fail($sformatf("map beat 0x%016h with no map planned", data));
+        return;
+      end
+      sent.delete();
+    end
+    if (data[63:60] == 4'hF && data[59]) begin
+      int records = (sent.size() == 0) ? 0 : sent.size() - 1;
+      bit [63:0] trailer = {4'hF, 1'b1, 11'd0, 16'(records), ref_crc32(sent)};
+      compare_beat(current.frame, beat_index, trailer, data);
+      if (!last) fail($sformatf("abort trailer of map %0d without TLAST", current.frame));
+      if (model.maps.size() != 0 && model.maps[0] == current) begin
+        if (cycle + ABORT_SLACK < current.abort_cycle)
+          fail($sformatf("map %0d aborted %0d cycles before its abort point", current.frame,
+                         current.abort_cycle - cycle));
+        model.ref_map_aborted(current.frame);
+      end
+      maps_aborted++;
+      beat_index = 0;
+      return;
+    end
+    if (beat_index < current.beats.size())
+      compare_beat(current.frame, beat_index, current.beats[beat_index], data);
+    else fail($sformatf("map %0d longer than expected", current.frame));
+    if (data[63:60] == 4'hF) begin
+      compare_field(current.frame, beat_index, "count of the beats sent", sent.size() - 1,
+                    data[47:32]);
+      compare_field(current.frame, beat_index, "crc of the beats sent", ref_crc32(sent),
+                    data[31:0]);
+    end
+    sent.push_back(data);
+    if (last != (data[63:60] == 4'hF))
+      fail($sformatf("map %0d record %0d TLAST %0d", current.frame, beat_index, last));
+    beat_index++;
+    if (!last) return;
+    beat_index = 0;
+    if (model.maps.size() != 0 && model.maps[0] == current) begin
+      if (cycle > current.abort_cycle + ABORT_SLACK)
+        fail($sformatf("map %0d delivered %0d cycles after its abort point", current.frame,
+                       cycle - current.abort_cycle));
+      model.ref_map_delivered(current.frame);
+      expect_strobes(current);
+      maps_delivered++;
+    end else begin
+      fail($sformatf("map %0d of a discarded frame sent whole", current.frame));
+    end
+  endfunction
+
+  // MAIN
+  always @(posedge clk) begin
+    if (rst) begin
+      model.ref_reset();
+      aligned = 0;
+      frame = 0;
+      phase = 0;
+      beat_index = 0;
+      discarded.delete();
+      sent.delete();
+      for (int k = 0; k < 3; k++) expected[k].delete();
+    end else begin
+      if (frame_strobe || (aligned && cycle == next_cycle0))
+        frame_event(frame_strobe, frame_strobe_lane);
+      if (aligned && cycle - frame_cycle0 == longint'(model.ref_cutoff()))
+        void'(model.ref_run(frame));
+      if (s_rpt_tvalid && s_rpt_tready) begin
+        if (aligned) void'(model.ref_report(s_rpt_tdata, frame, int'(cycle - frame_cycle0)));
+        else fail("report accepted before the first frame strobe");
+      end
+      if (m_map_tvalid && m_map_tready) map_beat(m_map_tdata, m_map_tlast);
+      check_strobe(0, brx_reset, brx_reset_lane, brx_profile);
+      check_strobe(1, brx_lock_open, brx_lock_open_lane, 2'd0);
+      check_strobe(2, brx_lock_close, brx_lock_close_lane, 2'd0);
+      if (!brx_reset && brx_profile != 0) fail("brx_profile not zero while brx_reset is low");
+    end
+    cycle++;
+  end
+
+  // REGISTER WRITES
+  // Writes are mirrored into the model when their OKAY response is accepted.
+  bit [11:0] write_addr;
+  bit [31:0] write_data;
+
+  always @(posedge s_axil_aclk) begin
+    if (s_axil_awvalid && s_axil_awready) write_addr = s_axil_awaddr;
+    if (s_axil_wvalid && s_axil_wready) write_data = s_axil_wdata;
+    if (s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b00 && !rst)
+      model.ref_write_reg(write_addr, write_data);
+  end
+
+  // END OF TEST
+  function automatic int final_check();
+    for (int k = 0; k < 3; k++)
+      foreach (expected[k][i])
+        if (expected[k][i].cycle < cycle)
+          fail($sformatf("strobe kind %0d of frame %0d word %0d never fired", k,
+                         expected[k][i].frame, expected[k][i].word));
+    if (model.maps.size() != 0 && model.maps[0].abort_cycle + ABORT_SLACK < cycle)
+      fail($sformatf("map %0d neither delivered nor aborted", model.maps[0].frame));
+    if (model.errors != 0) fail($sformatf("%0d model call errors", model.errors));
+    $display("pk_sb: %0d maps delivered, %0d aborted, %0d records, %0d strobes, %0d errors",
+             maps_delivered, maps_aborted, records_checked, strobes_checked, errors);
+    return errors;
+  endfunction
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    messages = 0;
+  end
+
+endmodule

@@ -1,0 +1,631 @@
+module pk_ref_test;
+  import pk_ref_pkg::*;
+
+  int failures = 0;
+  int checks = 0;
+  string failed_case = "";
+  string case_name;
+
+  pk_ref_model model;
+  int unsigned frame;
+  longint cycle0;
+  int phase;
+
+  // CHECKS
+  function automatic void check(string what, longint unsigned seen, longint unsigned want);
+    checks++;
+    if (seen == want) return;
+    $display("  %s: %s is %0d (0x%0h), expected %0d (0x%0h)", case_name, what, seen, seen, want,
+             want);
+    if (failures == 0) failed_case = case_name;
+    failures++;
+  endfunction
+
+  function automatic void check_map(ref_map m, bit [63:0] want[$]);
+    bit [31:0] crc = ref_crc32(want);
+    int records = want.size() - 1;
+    want.push_back({4'hF, 12'd0, 16'(records), crc});
+    check($sformatf("map %0d length", m.frame), m.beats.size(), want.size());
+    foreach (want[i])
+      if (i < m.beats.size()) check($sformatf("map %0d beat %0d", m.frame, i), m.beats[i], want[i]);
+  endfunction
+
+  function automatic void check_strobe(ref_map m, int index, ref_strobe_kind_e kind, int word,
+                                       longint cycle, bit lane);
+    string what = $sformatf("map %0d strobe %0d", m.frame, index);
+    if (index >= m.strobes.size()) begin
+      check({what, " present"}, 0, 1);
+      return;
+    end
+    check({what, " kind"}, m.strobes[index].kind, kind);
+    check({what, " word"}, longint'(m.strobes[index].word), longint'(word));
+    check({what, " cycle"}, m.strobes[index].cycle, cycle);
+    check({what, " lane"}, m.strobes[index].lane, lane);
+  endfunction
+
+  // RECORDS
+  function automatic bit [63:0] header(int unsigned t);
+    return {4'h1, 28'd0, t};
+  endfunction
+
+  function automatic bit [63:0] eqd(int onu, int value);
+    return {4'h7, 8'(onu), 30'd0, 22'(value)};
+  endfunction
+
+  function automatic bit [63:0] burst(int onu, int profile, int start, int length);
+    return {4'h3, 8'(onu), 2'(profile), 16'd0, 17'(start), 17'(length)};
+  endfunction
+
+  function automatic bit [63:0] grant(int onu, int alloc, int start, int length);
+    return {4'h2, 8'(onu), 2'd0, 10'(alloc), 6'd0, 17'(start), 17'(length)};
+  endfunction
+
+  // TABLE ENTRIES
+  function automatic bit [127:0] sla(bit en, int onu, longint fixed, longint assured, int maxr,
+                                     int weight);
+    bit [127:0] e = '0;
+    e[127] = en;
+    e[103:96] = 8'(onu);
+    e[95:88] = 8'(weight);
+    e[80:64] = 17'(maxr);
+    e[54:32] = 23'(assured);
+    e[22:0] = 23'(fixed);
+    return e;
+  endfunction
+
+  function automatic bit [63:0] onu_entry(int mode, int preset, int profile, int first, int count);
+    bit [63:0] e = '0;
+    e[60:56] = 5'(count);
+    e[49:40] = 10'(first);
+    e[37:36] = 2'(profile);
+    e[33:32] = 2'(mode);
+    e[21:0] = 22'(preset);
+    return e;
+  endfunction
+
+  function automatic bit [63:0] report(int alloc, int onu, int tag, int occupancy);
+    return {8'd0, 24'(occupancy), 5'd0, 3'(tag), 8'(onu), 4'd0, 12'(alloc)};
+  endfunction
+
+  // TIME
+  // Frame 8 is phase A at cycle 1,000, and the phases follow A, B, C.
+  function automatic void first_frame();
+    frame = 8;
+    cycle0 = 1000;
+    phase = 0;
+    model.ref_frame_start(frame, cycle0, phase);
+  endfunction
+
+  function automatic void next_frame();
+    cycle0 += (phase == 0) ? 66666 : 66667;
+    phase = (phase + 1) % 3;
+    frame++;
+    model.ref_frame_start(frame, cycle0, phase);
+  endfunction
+
+  // The tables are committed before frame 8, the EqD map for frame 10 is
+  // delivered in frame 8, and frame 9 is the first frame planned with grants.
+  function automatic void start_case(string name);
+    case_name = name;
+    model = new();
+    model.ref_write_reg(12'h088, 32'h0000_0000);
+  endfunction
+
+  function automatic void bring_up();
+    ref_map m;
+    model.ref_commit();
+    first_frame();
+    m = model.ref_run(8);
+    model.ref_map_delivered(10);
+    next_frame();
+  endfunction
+
+  function automatic void finish_case();
+    check("model call errors", model.errors, 0);
+  endfunction
+
+  // CASES
+  task automatic case_crc();
+    bit [63:0] beats[$];
+    bit [31:0] crc = 32'hFFFF_FFFF;
+    string text = "123456789";
+    start_case("crc32");
+    for (int i = 0; i < text.len(); i++) crc = ref_crc32_byte(crc, text[i]);
+    check("crc32 of 123456789", 32'(~crc), 32'hCBF4_3926);
+    beats.push_back(64'd0);
+    check("crc32 of eight zero bytes", ref_crc32(beats), 32'h6522_DF69);
+    beats.delete();
+    beats.push_back(64'h3837_3635_3433_3231);
+    check("crc32 of 12345678", ref_crc32(beats), 32'h9AE0_DAAF);
+    beats.delete();
+    check("crc32 of nothing", ref_crc32(beats), 32'h0000_0000);
+    finish_case();
+  endtask
+
+  // Fixed 10.5 words on two ONUs of different profiles, with the first EqD map
+  // aborted, so service starts only after the map of frame 12 is delivered.
+  task automatic case_fixed();
+    ref_map m;
+    bit [63:0] want[$];
+    start_case("fixed rate and preset bring-up");
+    model.ref_set_profile(1, {8'd150, 8'd24, 8'd40, 8'd16}, {16'd0, 8'd30, 8'd20});
+    model.ref_write_onu(4, onu_entry(2, 1000, 1, 64, 1));
+    model.ref_write_onu(200, onu_entry(2, 2000, 0, 0, 2));
+    model.ref_write_sla(64, sla(1, 4, 672, 0, 100, 0));
+    model.ref_write_sla(0, sla(1, 200, 672, 0, 100, 0));
+    model.ref_write_sla(1, sla(0, 200, 6400, 0, 100, 0));
+    model.ref_commit();
+    first_frame();
+    check("ONU 4 state after swap", model.ref_onu_ctx(4) >> 24 & 7, 2);
+
+    m = model.ref_run(8);
+    want = '{header(10), eqd(4, 1000), eqd(200, 2000)};
+    check_map(m, want);
+    next_frame();
+    m = model.ref_run(9);
+    want = '{header(11)};
+    check_map(m, want);
+    model.ref_map_aborted(10);
+    model.ref_map_delivered(11);
+    next_frame();
+    m = model.ref_run(10);
+    want = '{header(12), eqd(4, 1000), eqd(200, 2000)};
+    check_map(m, want);
+    check("ONU 4 state before delivery", model.ref_onu_ctx(4) >> 24 & 7, 2);
+    model.ref_map_delivered(12);
+    check("ONU 4 context after delivery", model.ref_onu_ctx(4), {37'd0, 3'd3, 2'd0, 22'd1000});
+    check("ONU 200 state after delivery", model.ref_onu_ctx(200) >> 24 & 7, 3);
+
+    // start 3 puts ONU 4 first, so its reset strobe falls in frame 12
+    next_frame();
+    check("start ONU", model.ref_start_onu(), 3);
+    m = model.ref_run(11);
+    want = '{header(13), burst(4, 1, 0, 90), grant(4, 64, 80, 10), burst(200, 0, 90, 138),
+             grant(200, 0, 218, 10)};
+    check_map(m, want);
+    check_strobe(m, 0, STB_RESET, -94, 334270, 1);
+    check_strobe(m, 1, STB_OPEN, 36, 334357, 0);
+    check_strobe(m, 2, STB_CLOSE, 86, 334390, 1);
+    check_strobe(m, 3, STB_RESET, 106, 334404, 0);
+    check_strobe(m, 4, STB_OPEN, 178, 334452, 0);
+    check_strobe(m, 5, STB_CLOSE, 226, 334484, 0);
+    check("abort point of frame 13", m.abort_cycle, 334333 - 8000);
+    check("allocation 64 context", model.ref_alloc_ctx(64),
+          {12'd0, 20'd0, 3'd5, 17'd10, 20'd0, 16'd13, 16'd0, 24'd0});
+    model.ref_map_delivered(13);
+
+    next_frame();
+    m = model.ref_run(12);
+    want = '{header(14), burst(4, 1, 0, 91), grant(4, 64, 80, 11), burst(200, 0, 91, 139),
+             grant(200, 0, 219, 11)};
+    check_map(m, want);
+    model.ref_map_delivered(14);
+
+    next_frame();
+    m = model.ref_run(13);
+    want = '{header(15), burst(200, 0, 0, 138), grant(200, 0, 128, 10), burst(4, 1, 138, 90),
+             grant(4, 64, 218, 10)};
+    check_map(m, want);
+    model.ref_map_delivered(15);
+    check("DBA_CUT", model.count.dba_cut, 0);
+    finish_case();
+  endtask
+
+  // Assured backlog larger than the frame: the second ONU is cut, the next run
+  // starts at it and repays the words kept in its credit.
+  task automatic case_assured();
+    ref_map m;
+    bit [63:0] want[$];
+    start_case("assured with a cut");
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 1));
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 32, 1));
+    model.ref_write_onu(3, onu_entry(1, 0, 0, 48, 1));
+    model.ref_write_sla(16, sla(1, 1, 0, 40000 * 64, 100000, 0));
+    model.ref_write_sla(32, sla(1, 2, 0, 70000 * 64, 100000, 0));
+    model.ref_write_sla(48, sla(1, 3, 0, 64, 100, 0));
+    bring_up();
+    check("report 16", model.ref_report(report(16, 1, 1, 80000), 9, 1000), REF_RPT_OK);
+    check("report 32", model.ref_report(report(32, 2, 1, 80000), 9, 1001), REF_RPT_OK);
+    m = model.ref_run(9);
+    want = '{header(11), burst(1, 0, 0, 40128), grant(1, 16, 128, 40000),
+             burst(2, 0, 40128, 59872), grant(2, 32, 40256, 59744)};
+    check_map(m, want);
+    check("assured credit 32", model.assured_credit[32], 656384);
+    check("estimate 32", model.est[32], 20256);
+    check("share", model.ref_share(), 0);
+    check("start ONU", model.ref_start_onu(), 2);
+    check("DBA_CUT", model.count.dba_cut, 1);
+    model.ref_map_delivered(11);
+
+    next_frame();
+    m = model.ref_run(10);
+    want = '{header(12), burst(2, 0, 0, 20384), grant(2, 32, 128, 20256),
+             burst(1, 0, 20384, 40128), grant(1, 16, 20512, 40000)};
+    check_map(m, want);
+    check("assured credit 32 repaid", model.assured_credit[32], 0);
+    check("start ONU", model.ref_start_onu(), 3);
+    model.ref_map_delivered(12);
+
+    // history of 16: 40,000 with tag 3 and 40,000 with tag 4
+    check("report tag 2", model.ref_report(report(16, 1, 2, 100000), 10, 55000), REF_RPT_OK);
+    check("estimate after tag 2", model.ref_alloc_ctx(16) & 24'hFFFFFF, 20000);
+    check("last report frame", model.ref_alloc_ctx(16) >> 24 & 16'hFFFF, 10);
+    check("report tag 7", model.ref_report(report(16, 1, 7, 100000), 10, 55001), REF_RPT_OK);
+    check("estimate after tag 7", model.ref_alloc_ctx(16) & 24'hFFFFFF, 60000);
+
+    // drop causes in their order
+    check("reserved and range", model.ref_report(report(2000, 1, 2, 5) | 64'h1000, 10, 55002),
+          REF_DROP_RSVD);
+    check("range", model.ref_report(report(1024, 1, 2, 5), 10, 55003), REF_DROP_RANGE);
+    check("disabled", model.ref_report(report(17, 9, 6, 5), 10, 55004), REF_DROP_DISABLED);
+    check("ONU", model.ref_report(report(16, 2, 6, 5), 10, 55005), REF_DROP_ONU);
+    check("inactive", model.ref_report(report(48, 3, 6, 5), 10, 55006), REF_DROP_INACTIVE);
+    check("tag", model.ref_report(report(16, 1, 6, 5), 10, 55007), REF_DROP_TAG);
+    check("tag N-3", model.ref_report(report(32, 2, 7, 5), 10, 55008), REF_RPT_OK);
+    check("RPT_ACCEPTED", model.count.rpt_accepted, 5);
+    foreach (model.count.rpt_drop[c])
+      check($sformatf("drop count %0d", c), model.count.rpt_drop[c], 1);
+    finish_case();
+  endtask
+
+  // One limited and one open allocation. With saturate set, the deficit of
+  // the open one starts near its ceiling and pass 3 cuts it.
+  task automatic case_share(bit saturate);
+    ref_map m;
+    bit [63:0] want[$];
+    start_case(saturate ? "share with a saturated deficit" : "share, limited and open");
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 1));
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 32, 1));
+    model.ref_write_sla(16, sla(1, 1, 0, 0, 100000, 1));
+    model.ref_write_sla(32, sla(1, 2, 0, 0, 100000, 1));
+    bring_up();
+    void'(model.ref_report(report(16, 1, 1, 200000), 9, 100));
+    void'(model.ref_report(report(32, 2, 1, 1000), 9, 200));
+    m = model.ref_run(9);
+    want = '{header(11), burst(1, 0, 0, 50000), grant(1, 16, 128, 49872), burst(2, 0, 50000, 1128),
+             grant(2, 32, 50128, 1000)};
+    check_map(m, want);
+    check("share", model.ref_share(), 64'd13073645568);
+    check("deficit 16", model.deficit[16], 0);
+    check("deficit 32", model.deficit[32], 0);
+    check("estimate 16", model.est[16], 150128);
+    model.ref_map_delivered(11);
+
+    next_frame();
+    check("report 32", model.ref_report(report(32, 2, 2, 2000), 10, 300), REF_RPT_OK);
+    check("estimate 32", model.est[32], 1000);
+    if (saturate) model.deficit[16] = 33554000;
+    m = model.ref_run(10);
+    want = '{header(12), burst(2, 0, 0, 1128), grant(2, 32, 128, 1000), burst(1, 0, 1128, 98872),
+             grant(1, 16, 1256, 98744)};
+    check_map(m, want);
+    check("share", model.ref_share(), 64'd25885147136);
+    check("estimate 16", model.est[16], 51384);
+    check("deficit 16", model.deficit[16], saturate ? 8275967 : 0);
+    check("start ONU", model.ref_start_onu(), saturate ? 1 : 3);
+    check("DBA_CUT", model.count.dba_cut, saturate ? 1 : 0);
+    finish_case();
+  endtask
+
+  // 38 ONUs of 16 one-word allocations need 608 records, so the 513th
+  // allocation is cut and the next run starts at its ONU. The ONUs come into
+  // service eight EqD updates a map, before a second commit enables the SLA.
+  task automatic case_records();
+    ref_map m;
+    bit [63:0] want[$];
+    int order[$];
+    start_case("record limit and rotation");
+    for (int o = 0; o < 38; o++) begin
+      model.ref_write_onu(o, onu_entry(2, 0, 0, 16 * o, 16));
+      for (int a = 16 * o; a < 16 * o + 16; a++) model.ref_write_sla(a, sla(0, o, 64, 0, 100, 0));
+    end
+    model.ref_commit();
+    first_frame();
+    for (int n = 8; n < 16; n++) begin
+      if (n > 8) next_frame();
+      if (n == 9) begin
+        for (int a = 0; a < 16 * 38; a++) model.ref_write_sla(a, sla(1, a / 16, 64, 0, 100, 0));
+        model.ref_commit();
+      end
+      m = model.ref_run(n);
+      check($sformatf("EqD records in map %0d", n + 2), m.updates.size(),
+            (n < 12) ? 8 : (n == 12) ? 6 : 0);
+      check($sformatf("records in map %0d", n + 2), m.beats.size(), 2 + m.updates.size());
+      model.ref_map_delivered(n + 2);
+    end
+    check("ONU 37 in service", model.ref_onu_ctx(37) >> 24 & 7, 3);
+    check("start ONU", model.ref_start_onu(), 8);
+
+    for (int n = 16; n <= 17; n++) begin
+      int word = 0;
+      order.delete();
+      if (n == 16) begin
+        for (int o = 8; o < 38; o++) order.push_back(o);
+        for (int o = 0; o <= 1; o++) order.push_back(o);
+      end else begin
+        for (int o = 2; o <= 33; o++) order.push_back(o);
+      end
+      next_frame();
+      m = model.ref_run(n);
+      want = '{header(n + 2)};
+      foreach (order[i]) begin
+        want.push_back(burst(order[i], 0, word, 144));
+        for (int j = 0; j < 16; j++)
+          want.push_back(grant(order[i], 16 * order[i] + j, word + 128 + j, 1));
+        word += 144;
+      end
+      check_map(m, want);
+      check("start ONU", model.ref_start_onu(), (n == 16) ? 2 : 34);
+      check("DBA_CUT", model.count.dba_cut, n - 15);
+      model.ref_map_delivered(n + 2);
+    end
+    finish_case();
+  endtask
+
+  // Polling every 2 frames, one allocation per frame, 50 words, and aging
+  // after 2 frames.
+  task automatic case_poll_stale();
+    ref_map m;
+    bit [63:0] want[$];
+    start_case("polling and staleness");
+    model.ref_write_reg(12'h088, 32'h0032_0102);
+    model.ref_write_reg(12'h08C, 2);
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 2));
+    model.ref_write_sla(16, sla(1, 1, 0, 6400, 1000, 0));
+    model.ref_write_sla(17, sla(1, 1, 0, 6400, 1000, 0));
+    bring_up();
+    void'(model.ref_report(report(16, 1, 1, 500), 9, 10));
+    m = model.ref_run(9);
+    want = '{header(11), burst(1, 0, 0, 278), grant(1, 16, 128, 150)};
+    check_map(m, want);
+    check("estimate 16", model.est[16], 350);
+    check("records left", model.recs, 511);
+    model.ref_map_delivered(11);
+
+    next_frame();
+    m = model.ref_run(10);
+    want = '{header(12), burst(1, 0, 0, 278), grant(1, 16, 128, 100), grant(1, 17, 228, 50)};
+    check_map(m, want);
+    model.ref_map_delivered(12);
+
+    next_frame();
+    m = model.ref_run(11);
+    want = '{header(13), burst(1, 0, 0, 228), grant(1, 16, 128, 100)};
+    check_map(m, want);
+    check("STALE before aging", model.count.stale, 0);
+    model.ref_map_delivered(13);
+
+    next_frame();
+    m = model.ref_run(12);
+    want = '{header(14), burst(1, 0, 0, 178), grant(1, 17, 128, 50)};
+    check_map(m, want);
+    check("STALE", model.count.stale, 1);
+    check("estimate 16", model.est[16], 0);
+    model.ref_map_delivered(14);
+    finish_case();
+  endtask
+
+  // Pass 1 fills the frame, so the waiting overhead alone makes every
+  // classified allocation open with a zero share. Carried credits are cut in
+  // every pass, and the earliest ONU in sweep order sets the next start even
+  // though its cut came last.
+  task automatic case_all_open();
+    ref_map m;
+    bit [63:0] want[$];
+    start_case("all open with no capacity");
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 2));
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 32, 2));
+    model.ref_write_sla(16, sla(1, 1, 99872 * 64, 0, 100000, 0));
+    model.ref_write_sla(17, sla(1, 1, 0, 0, 1000, 1));
+    model.ref_write_sla(32, sla(1, 2, 0, 0, 1000, 10));
+    model.ref_write_sla(33, sla(1, 2, 640, 6400, 1000, 0));
+    bring_up();
+    void'(model.ref_report(report(17, 1, 1, 500), 9, 10));
+    void'(model.ref_report(report(32, 2, 1, 5000), 9, 11));
+    void'(model.ref_report(report(33, 2, 1, 5000), 9, 12));
+    model.deficit[17] = 512;
+    model.deficit[32] = 2560;
+    model.assured_credit[33] = 6000;
+    m = model.ref_run(9);
+    want = '{header(11), burst(1, 0, 0, 100000), grant(1, 16, 128, 99872)};
+    check_map(m, want);
+    check("share", model.ref_share(), 0);
+    check("deficit 17", model.deficit[17], 512);
+    check("deficit 32", model.deficit[32], 2560);
+    check("assured credit 33", model.assured_credit[33], 6400);
+    check("estimate 33", model.est[33], 5000);
+    check("start ONU", model.ref_start_onu(), 1);
+    check("DBA_CUT", model.count.dba_cut, 1);
+    finish_case();
+  endtask
+
+  // Pass 2 leaves less capacity than the limited room and the overhead
+  // together, though more than the room alone, so every classified allocation
+  // shares the rest by weight.
+  task automatic case_all_open_limited();
+    ref_map m;
+    bit [63:0] want[$];
+    start_case("all open with a limited allocation");
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 1));
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 32, 1));
+    model.ref_write_onu(3, onu_entry(2, 0, 0, 48, 1));
+    model.ref_write_sla(16, sla(1, 1, 80000 * 64, 15000 * 64, 100000, 0));
+    model.ref_write_sla(32, sla(1, 2, 0, 0, 100000, 1));
+    model.ref_write_sla(48, sla(1, 3, 0, 0, 100000, 1));
+    bring_up();
+    void'(model.ref_report(report(32, 2, 1, 30000), 9, 10));
+    void'(model.ref_report(report(48, 3, 1, 1000000), 9, 11));
+    m = model.ref_run(9);
+    want = '{header(11), burst(1, 0, 0, 80128), grant(1, 16, 128, 80000),
+             burst(2, 0, 80128, 9936), grant(2, 32, 80256, 9808),
+             burst(3, 0, 90064, 9936), grant(3, 48, 90192, 9808)};
+    check_map(m, want);
+    check("share", model.ref_share(), 64'd2571108352);
+    check("estimate 32", model.est[32], 20192);
+    model.ref_map_delivered(11);
+
+    next_frame();
+    void'(model.ref_report(report(16, 1, 2, 175000), 10, 10));
+    void'(model.ref_report(report(32, 2, 2, 14508), 10, 11));
+    check("estimate 16", model.est[16], 95000);
+    check("estimate 32", model.est[32], 4700);
+    m = model.ref_run(10);
+    want = '{header(12), burst(2, 0, 0, 2436), grant(2, 32, 128, 2308),
+             burst(3, 0, 2436, 2436), grant(3, 48, 2564, 2308),
+             burst(1, 0, 4872, 95128), grant(1, 16, 5000, 95000)};
+    check_map(m, want);
+    check("share", model.ref_share(), 64'd605028352);
+    check("estimate 32", model.est[32], 2392);
+    check("estimate 48", model.est[48], 987884);
+    check("start ONU", model.ref_start_onu(), 3);
+    finish_case();
+  endtask
+
+  // Reports from the cutoff on wait for the run, so the first one below misses
+  // this map and the second is reduced by the grant just planned.
+  task automatic case_cutoff();
+    ref_map m;
+    bit [63:0] want[$];
+    start_case("report at the cutoff");
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 1));
+    model.ref_write_sla(16, sla(1, 1, 0, 100 * 64, 1000, 0));
+    bring_up();
+    check("before cutoff", model.ref_report(report(16, 1, 1, 300), 9, 49999), REF_RPT_OK);
+    check("at cutoff", model.ref_report(report(16, 1, 1, 900), 9, 50000), REF_RPT_OK);
+    check("held, not yet applied", model.est[16], 300);
+    m = model.ref_run(9);
+    want = '{header(11), burst(1, 0, 0, 228), grant(1, 16, 128, 100)};
+    check_map(m, want);
+    check("estimate after the held report", model.est[16], 800);
+    model.ref_map_delivered(11);
+
+    // history tags 3, 4 and 5; a report with tag 3 counts only 4 and 5
+    next_frame();
+    m = model.ref_run(10);
+    model.ref_map_delivered(12);
+    next_frame();
+    m = model.ref_run(11);
+    check("estimate after two runs", model.est[16], 600);
+    check("report tag 3", model.ref_report(report(16, 1, 3, 1000), 11, 55000), REF_RPT_OK);
+    check("estimate after tag 3", model.est[16], 800);
+    finish_case();
+  endtask
+
+  function automatic void expect_check(string what, int reason, int index);
+    int seen_reason, seen_index;
+    model.ref_check(seen_reason, seen_index);
+    check({what, " reason"}, seen_reason, reason);
+    check({what, " index"}, seen_index, index);
+  endfunction
+
+  // Each rule is broken and then mended in the order of the check.
+  task automatic case_commit_check();
+    start_case("commit check");
+    model.ref_write_reg(12'h088, 32'h0010_1008);
+    expect_check("reset tables", 0, 0);
+    model.ref_write_onu(5, onu_entry(3, 0, 0, 100, 1));
+    expect_check("MODE", 10, 5);
+    model.ref_write_onu(5, 0);
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 0, 4));
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 3, 2));
+    expect_check("ALLOC_RANGE overlap", 1, 2);
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 1020, 5));
+    expect_check("ALLOC_RANGE end", 1, 2);
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 4, 2));
+    model.ref_write_sla(5, sla(1, 1, 640, 320, 14, 0));
+    expect_check("ALLOC_ONU", 2, 5);
+    model.ref_write_sla(5, sla(1, 2, 640, 320, 14, 0));
+    expect_check("RATE", 3, 5);
+    model.ref_write_sla(5, sla(1, 2, 640, 320, 15, 0));
+    expect_check("rate at its limit", 0, 0);
+    model.ref_set_profile(2, {8'd208, 8'd32, 8'd64, 8'd32}, {16'd40, 8'd8});
+    expect_check("PROFILE lead spread", 6, 2);
+    model.ref_set_profile(2, {8'd207, 8'd32, 8'd64, 8'd32}, {16'd40, 8'd8});
+    expect_check("spread at its limit", 0, 0);
+    model.ref_set_profile(2, {8'd80, 8'd32, 8'd64, 8'd32}, {16'd40, 8'd8});
+    model.ref_set_profile(3, {8'd80, 8'd1, 8'd1, 8'd1}, {16'd40, 8'd8});
+    expect_check("PROFILE overhead", 6, 3);
+    model.ref_set_profile(3, {8'd80, 8'd32, 8'd64, 8'd32}, {16'd40, 8'd8});
+    model.ref_write_reg(12'h218, {1'b1, 14'd0, 17'd99000});
+    model.ref_write_reg(12'h21C, {2'd0, 10'd5, 3'd0, 17'd900});
+    expect_check("PIN_FRAME", 5, 3);
+    model.ref_write_reg(12'h218, {1'b1, 14'd0, 17'd98900});
+    model.ref_write_reg(12'h208, {1'b1, 14'd0, 17'd99800});
+    model.ref_write_reg(12'h20C, {2'd0, 10'd5, 3'd0, 17'd0});
+    expect_check("PIN_OVERLAP", 4, 3);
+    model.ref_write_reg(12'h208, 0);
+    model.ref_write_reg(12'h084, 55999);
+    expect_check("TIMELINE run", 7, 0);
+    model.ref_write_reg(12'h084, 60000);
+    model.ref_write_reg(12'h094, 1000);
+    model.ref_write_reg(12'h098, 279);
+    expect_check("TIMELINE short lead", 7, 0);
+    model.ref_write_reg(12'h098, 10000);
+    model.ref_write_reg(12'h094, 100000);
+    expect_check("TIMELINE long lead", 7, 0);
+    model.ref_write_reg(12'h098, 9999);
+    expect_check("lead at its limit", 0, 0);
+    model.ref_write_reg(12'h084, 59999);
+    model.ref_write_reg(12'h098, 10000);
+    expect_check("lead at its limit, odd deadline", 0, 0);
+    model.ref_write_reg(12'h098, 10001);
+    expect_check("TIMELINE, odd deadline", 7, 0);
+    model.ref_write_reg(12'h098, 2000);
+    model.ref_write_reg(12'h094, 10000);
+    model.ref_write_reg(12'h084, 60000);
+
+    // 15 + 128 + 1,028 + 256 + 2,304 words before QW_ALLOW
+    model.ref_write_reg(12'h090, 96269);
+    expect_check("admission at its limit", 0, 0);
+    model.ref_write_reg(12'h090, 96270);
+    expect_check("ADMISSION", 8, 0);
+    model.ref_write_reg(12'h090, 0);
+
+    // 256 entries of 1/64 word, 3 for the pinned slot and 255 polls
+    for (int o = 16; o < 32; o++) begin
+      model.ref_write_onu(o, onu_entry(2, 0, 0, 16 * o, 16));
+      for (int a = 16 * o; a < 16 * o + 16; a++) model.ref_write_sla(a, sla(1, o, 1, 0, 1, 0));
+    end
+    model.ref_write_sla(5, 0);
+    model.ref_write_reg(12'h21C, {2'd0, 10'd256, 3'd0, 17'd900});
+    model.ref_write_reg(12'h088, 32'h0010_FF08);
+    expect_check("RECORDS", 9, 0);
+    model.ref_write_reg(12'h088, 32'h0010_FE08);
+    expect_check("RECORDS by one", 9, 0);
+    model.ref_write_reg(12'h088, 32'h0010_FD08);
+    expect_check("records at their limit", 0, 0);
+
+    model.ref_write_reg(12'h088, 32'h0010_FF08);
+    model.ref_write_reg(12'h010, 1);
+    check("refused commit pending", model.ref_commit_pending(), 0);
+    check("REFUSE.REASON", model.refuse_reason, 9);
+    model.ref_write_reg(12'h088, 32'h0010_FD08);
+    model.ref_write_reg(12'h010, 1);
+    check("passed commit pending", model.ref_commit_pending(), 1);
+    check("refusals", model.count.refused, 1);
+    finish_case();
+  endtask
+
+  initial begin
+    case_crc();
+    case_fixed();
+    case_assured();
+    case_share(0);
+    case_share(1);
+    case_records();
+    case_poll_stale();
+    case_all_open();
+    case_all_open_limited();
+    case_cutoff();
+    case_commit_check();
+    $display("%0d checks", checks);
+    if (failures == 0) begin
+      $display("PASS test_model");
+      $finish;
+    end else begin
+      $display("FAIL test_model: %0d checks failed, first in %s", failures, failed_case);
+      $fatal(1);
+    end
+  end
+
+endmodule
