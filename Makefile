@@ -29,6 +29,10 @@ test:
 test-long:
 	JOBS=$(JOBS) scripts/test.sh $(BUILD) $(BUILDDIR) "$(TEST)" $(SEED) long
 
+# IMPLEMENTATION
+synth:
+	scripts/synth.sh $(BUILDDIR)/synth
+
 # MUTANTS
 mutants:
 	JOBS=$(JOBS) scripts/mutant_run.sh $(BUILDDIR)/mutants

@@ -16,11 +16,18 @@ run_mutant() {
   rm -rf "$builddir/$id"
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  # The line number is the one at draw time. A line that has moved since is
+  # found by its text when that text occurs once in the file.
   local current
   current=$(sed -n "${line}p" "$copy/$file")
   if [ "$current" != "$old" ]; then
-    echo "$id GONE (line $line of $file changed)"
-    return 0
+    local hits
+    hits=$(grep -nFx -- "$old" "$copy/$file" | cut -d: -f1)
+    if [ "$(printf '%s\n' "$hits" | grep -c .)" -ne 1 ]; then
+      echo "$id GONE (line $line of $file changed)"
+      return 0
+    fi
+    line=$hits
   fi
   python3 - "$copy/$file" "$line" "$new" <<'PY'
 import sys

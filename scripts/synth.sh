@@ -1,6 +1,11 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
+if [ $# -ne 1 ]; then
+  echo "FAIL synth: usage scripts/synth.sh <build dir>"
+  exit 1
+fi
+
 build=$(mkdir -p "$1" && cd "$1" && pwd)
 repo=$(cd "$(dirname "$0")/.." && pwd)
 config=$repo/syn/config.mk

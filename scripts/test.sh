@@ -51,18 +51,39 @@ fi
 export -f run_one
 export build builddir
 
-# The list runs in parallel, one test a job, and the tally is read back.
+# The list runs in parallel, one test a job. Top-level tests share one
+# simulator build, so the first of them runs in the first wave and builds it,
+# and the others follow in a second wave.
 results="$builddir/results-$build-$list.txt"
 mkdir -p "$builddir"
 : >"$results"
+wave1=()
+wave2=()
+first_top=1
 while read -r name tseed kinds builds; do
   case "$name" in ''|\#*) continue ;; esac
   [[ ",$kinds," == *",$list,"* ]] || continue
   [[ ",$builds," == *",$build,"* ]] || continue
-  printf '%s %s\n' "$name" "$tseed"
-done < dv/ci.list |
-  xargs -P "${JOBS:-4}" -L 1 bash -c 'if run_one "$0" "$1"; then echo "ok $0"; else echo "bad $0"; fi' |
-  tee "$results"
+  case "$name" in
+    unit_* | model) wave1+=("$name $tseed") ;;
+    *)
+      if [ $first_top -eq 1 ]; then
+        wave1+=("$name $tseed")
+        first_top=0
+      else
+        wave2+=("$name $tseed")
+      fi
+      ;;
+  esac
+done < dv/ci.list
+
+for wave in wave1 wave2; do
+  declare -n entries=$wave
+  [ ${#entries[@]} -gt 0 ] || continue
+  printf '%s\n' "${entries[@]}" |
+    xargs -P "${JOBS:-4}" -L 1 bash -c 'if run_one "$0" "$1"; then echo "ok $0"; else echo "bad $0"; fi' |
+    tee -a "$results"
+done
 
 passed=0
 failed=0

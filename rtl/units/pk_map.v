@@ -150,8 +150,11 @@ module pk_map (
 
   wire [63:0] hdr_beat = {`PK_RT_HEADER, 28'd0, frame_reg[ser_slot_reg]};
   wire [63:0] pf_head = pf_data_reg[pf_rd_reg];
-  wire [63:0] crc_beat = hdr_load ? hdr_beat : pf_head;
-  wire [31:0] crc_base = hdr_load ? 32'hFFFF_FFFF : crc_reg;
+  // The CRC input is chosen by the state alone, so m_map_tready only gates the
+  // register write and stays out of the XOR tree.
+  wire hdr_state = (ser_state_reg == T_HDR);
+  wire [63:0] crc_beat = hdr_state ? hdr_beat : pf_head;
+  wire [31:0] crc_base = hdr_state ? 32'hFFFF_FFFF : crc_reg;
   wire [31:0] crc_next;
   wire trl_abort = ser_abort_reg || abort_now;
 

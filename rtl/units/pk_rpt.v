@@ -53,6 +53,18 @@ module pk_rpt (
 
   assign s_rpt_tready = fifo_in_ready && sys_ready;
 
+  // The frame of acceptance is stored with each report in place of the
+  // reserved bits, so the tag check and the last report frame do not depend
+  // on how long the report waits in the FIFO.
+  wire [`PK_STREAM_W-1:0] fifo_in_data = {
+    |(s_rpt_tdata & `PK_RPT_RSVD_MASK),
+    tb_frame[15:0],
+    s_rpt_tdata[`PK_RPT_OCC],
+    s_rpt_tdata[`PK_RPT_TAG],
+    s_rpt_tdata[`PK_RPT_ONU],
+    s_rpt_tdata[`PK_RPT_ALLOC]
+  };
+
   pk_fifo #(
       .DEPTH(FIFO_DEPTH),
       .WIDTH(`PK_STREAM_W)
@@ -60,7 +72,7 @@ module pk_rpt (
       .clk      (clk),
       .rst      (rst),
       .in_valid (s_rpt_tvalid && sys_ready),
-      .in_data  (s_rpt_tdata),
+      .in_data  (fifo_in_data),
       .in_ready (fifo_in_ready),
       .out_valid(fifo_out_valid),
       .out_data (fifo_out_data),
@@ -84,6 +96,7 @@ module pk_rpt (
   reg req_rsvd_reg;
   reg req_range_reg;
   reg [REP_W-1:0] req_rep_reg;
+  reg [15:0] req_frame_reg;
 
   reg d1_valid_reg;
   reg d2_valid_reg;
@@ -99,13 +112,14 @@ module pk_rpt (
 
   assign fifo_pop = fifo_out_valid && pop_allowed && (!req_valid_reg || req_advance);
 
-  wire beat_rsvd = |(fifo_out_data & `PK_RPT_RSVD_MASK);
-  wire beat_range = |fifo_out_data[`PK_ALLOC_ID_W-1:`PK_ALLOC_W];
+  wire beat_rsvd = fifo_out_data[63];
+  wire beat_range = |fifo_out_data[11:10];
+  wire [15:0] beat_frame = fifo_out_data[62:47];
   wire [REP_W-1:0] beat_rep = {
-    fifo_out_data[`PK_ALLOC_W-1:0],
-    fifo_out_data[`PK_RPT_ONU],
-    fifo_out_data[`PK_RPT_TAG],
-    fifo_out_data[`PK_RPT_OCC]
+    fifo_out_data[9:0],
+    fifo_out_data[19:12],
+    fifo_out_data[22:20],
+    fifo_out_data[46:23]
   };
 
   always @(posedge clk) begin
@@ -114,6 +128,7 @@ module pk_rpt (
     else if (req_advance) req_valid_reg <= 1'b0;
     if (fifo_pop) begin
       req_rep_reg    <= beat_rep;
+      req_frame_reg  <= beat_frame;
       req_rsvd_reg   <= beat_rsvd;
       req_range_reg  <= beat_range;
       req_lookup_reg <= !beat_rsvd && !beat_range;
@@ -127,6 +142,8 @@ module pk_rpt (
   reg                  d1_rsvd_reg;
   reg                  d1_range_reg;
   reg  [    REP_W-1:0] d1_rep_reg;
+  reg  [         15:0] d1_frame_reg;
+  reg  [         15:0] d2_frame_reg;
   reg                  d2_rsvd_reg;
   reg                  d2_range_reg;
   reg  [    REP_W-1:0] d2_rep_reg;
@@ -137,7 +154,7 @@ module pk_rpt (
   reg  [         15:0] d3_frame_reg;
   reg  [    REP_W-1:0] d3_rep_reg;
 
-  wire [`PK_TAG_W-1:0] d2_age = tb_frame[`PK_TAG_W-1:0] - d2_rep_reg[26:24];
+  wire [`PK_TAG_W-1:0] d2_age = d2_frame_reg[`PK_TAG_W-1:0] - d2_rep_reg[26:24];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -152,6 +169,8 @@ module pk_rpt (
     d1_rsvd_reg   <= req_rsvd_reg;
     d1_range_reg  <= req_range_reg;
     d1_rep_reg    <= req_rep_reg;
+    d1_frame_reg  <= req_frame_reg;
+    d2_frame_reg  <= d1_frame_reg;
     d2_rsvd_reg   <= d1_rsvd_reg;
     d2_range_reg  <= d1_range_reg;
     d2_rep_reg    <= d1_rep_reg;
@@ -159,7 +178,7 @@ module pk_rpt (
     d3_range_reg  <= d2_range_reg;
     d3_active_reg <= onu_active[d2_rep_reg[34:27]];
     d3_tag_ok_reg <= d2_age <= 3'd3;
-    d3_frame_reg  <= tb_frame[15:0];
+    d3_frame_reg  <= d2_frame_reg;
     d3_rep_reg    <= d2_rep_reg;
   end
 

@@ -1,0 +1,158 @@
+# LOAD
+foreach lib $::env(STA_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(STA_NETLIST)
+link_design $::env(STA_TOP)
+read_sdc $::env(STA_SDC)
+
+# The ports have no driving cell, so the unbuffered reset nets (rst and
+# s_axil_aresetn, synchronous in every flop) are timed as ideal nets here.
+# Their buffer trees and the real fanout delays come with placement.
+
+proc unit_of {pin} {
+  set name [get_full_name $pin]
+  if {[string first "/" $name] < 0} {
+    return "port"
+  }
+  set dot [string first "." $name]
+  if {$dot < 0} {
+    return "top"
+  }
+  return [string range $name 0 [expr {$dot - 1}]]
+}
+
+proc short_name {pin} {
+  regsub -all {\$_[A-Z0-9_]+_/} [get_full_name $pin] "/" name
+  return $name
+}
+
+# Cells between start and end
+proc logic_depth {path_end} {
+  set depth 0
+  set first 1
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {$first} {
+      set first 0
+      continue
+    }
+    if {[string first "/" [get_full_name $pin]] >= 0 && [get_property $pin direction] eq "output"} {
+      incr depth
+    }
+  }
+  return $depth
+}
+
+proc path_line {path_end} {
+  set slack [get_property $path_end slack]
+  set start [get_property $path_end startpoint]
+  set end [get_property $path_end endpoint]
+  set clock [get_full_name [get_property $path_end endpoint_clock]]
+  return [format "%9.1f %5d  %-12s %-9s %-9s %s -> %s" $slack [logic_depth $path_end] $clock \
+    [unit_of $start] [unit_of $end] [short_name $start] [short_name $end]]
+}
+
+set path_header [format "%9s %5s  %-12s %-9s %-9s %s" "slack/ps" "depth" "clock" "from" "to" "start -> end"]
+
+# CELLS AND AREA
+set cells 0
+set cell_area 0.0
+set macro_area 0.0
+array set macros {}
+foreach inst [get_cells *] {
+  set lib_cell [get_lib_cells -of_objects $inst]
+  set area [get_property $lib_cell area]
+  set ref [get_property $inst ref_name]
+  if {[string match "fake*" $ref]} {
+    if {![info exists macros($ref)]} {
+      set macros($ref) 0
+    }
+    incr macros($ref)
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set macro_count 0
+foreach ref [array names macros] {
+  incr macro_count $macros($ref)
+}
+
+puts ""
+puts "Design $::env(STA_TOP), slow corner (WC), before placement"
+puts ""
+puts [format "%-24s %10d" "standard cells" $cells]
+puts [format "%-24s %10d" "macros" $macro_count]
+foreach ref [lsort [array names macros]] {
+  puts [format "  %-22s %10d" $ref $macros($ref)]
+}
+puts [format "%-24s %10.1f um2" "standard cell area" $cell_area]
+puts [format "%-24s %10.1f um2" "macro area" $macro_area]
+puts [format "%-24s %10.1f um2" "total area" [expr {$cell_area + $macro_area}]]
+
+# CONSTRAINT CHECK
+puts ""
+puts "Constraint check (unclocked flops, unconstrained endpoints, loops):"
+check_setup -verbose -unconstrained_endpoints -no_clock -loops -multiple_clock
+
+# SLACK PER CLOCK
+puts ""
+puts [format "%-12s %9s %11s %9s" "clock" "wns/ps" "tns/ps" "failing"]
+foreach clock [get_clocks *] {
+  set name [get_full_name $clock]
+  set worst [find_timing_paths -path_delay max -group_path_count 1 -to $clock]
+  if {[llength $worst] == 0} {
+    puts [format "%-12s %9s" $name "none"]
+    continue
+  }
+  set wns [get_property [lindex $worst 0] slack]
+
+  # A new search frees the paths of the previous one.
+  set failing [find_timing_paths -path_delay max -to $clock -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  set tns 0.0
+  foreach path_end $failing {
+    set tns [expr {$tns + [get_property $path_end slack]}]
+  }
+  puts [format "%-12s %9.1f %11.1f %9d" $name $wns $tns [llength $failing]]
+}
+
+# WORST PATHS
+puts ""
+puts "Ten worst setup paths:"
+puts $path_header
+set worst_paths [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_by_slack]
+foreach path_end [lrange $worst_paths 0 9] {
+  puts [path_line $path_end]
+}
+
+# WORST PATH PER UNIT
+# Every endpoint with its worst path, bucketed by the unit of the endpoint.
+set endpoints [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+array set unit_worst {}
+array set unit_failing {}
+foreach path_end $endpoints {
+  set unit [unit_of [get_property $path_end endpoint]]
+  if {![info exists unit_worst($unit)]} {
+    set unit_worst($unit) $path_end
+    set unit_failing($unit) 0
+  }
+  if {[get_property $path_end slack] < 0} {
+    incr unit_failing($unit)
+  }
+}
+puts ""
+puts "Worst setup path per endpoint unit (failing endpoints in brackets):"
+puts $path_header
+foreach unit [lsort [array names unit_worst]] {
+  puts "[path_line $unit_worst($unit)]  \[$unit_failing($unit)\]"
+}
+
+# FULL REPORTS
+set report_dir $::env(STA_REPORT_DIR)
+report_checks -path_delay max -group_path_count 10 -fields {fanout capacitance slew} \
+  -digits 1 > $report_dir/setup_paths.rpt
+report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 -format end \
+  -digits 1 > $report_dir/setup_endpoints.rpt
