@@ -428,6 +428,28 @@ module tb_ctx;
     sweep_check();
   endtask
 
+  // A one-cycle reset in the cycle a debug read is admitted must drop the read.
+  task automatic reset_under_debug(bit sel);
+    int unsigned t0;
+    while (dbg_out || run_on || run_wait || rpt_op_valid || onu_op_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    dbg_req  <= 1'b1;
+    dbg_sel  <= sel;
+    dbg_addr <= sel ? {2'b00, hot_ocx[0]} : hot_acx[0];
+    rst      <= 1'b1;
+    @(posedge clk);
+    dbg_req <= 1'b0;
+    rst     <= 1'b0;
+    onu_exp_q.delete();
+    ref_clear();
+    t0 = cyc;
+    while (!ctx_init_done) begin
+      @(posedge clk);
+      if (cyc - t0 > 1100) fail("sweep did not end within 1,100 cycles");
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -459,6 +481,22 @@ module tb_ctx;
     wait (!dbg_out && !run_on && !run_wait);
     repeat (10) @(posedge clk);
     if (onu_exp_q.size() != 0) fail("ONU results missing at the end");
+
+    // reset cutting a debug read, then traffic again
+    for (int sel = 0; sel < 2; sel++) begin
+      reset_under_debug(sel[0]);
+      rpt_en = 1;
+      onu_en = 1;
+      dbg_en = 1;
+      repeat (2000) @(posedge clk);
+      rpt_en = 0;
+      onu_en = 0;
+      dbg_en = 0;
+      wait (!dbg_out);
+      repeat (10) @(posedge clk);
+      if (onu_exp_q.size() != 0) fail("ONU results missing after the short reset");
+    end
+
     if (n_rpt < 1000 || n_onu < 1000 || n_dbg < 1500 || n_dba_rd < 500 || n_fwd < 100)
       fail($sformatf(
            "too little traffic: rpt %0d onu %0d dbg %0d dba %0d fwd %0d",

@@ -312,6 +312,10 @@ module tb_map;
       $display("ERROR event without done");
       errors++;
     end
+    if (!rst && !done_valid && done_frame == 2 && (done_aborted || done_tag != 3'd0)) begin
+      $display("ERROR done fields off their reset values before the first done");
+      errors++;
+    end
     if (!rst && done_check_frame >= 0) begin
       bit [1:0] st;
       bit [1:0] want;
