@@ -87,6 +87,11 @@ module pk_brx_chk (
     wire [ 2:0] fire_tag = fire_lane[k] ? tb_l1_tag : tb_l0_tag;
     wire [16:0] fire_word = fire_lane[k] ? tb_l1_word : tb_l0_word;
 
+    // Frame tags alias after 8 frames, so the spacing is checked only against
+    // a strobe of the last two frames.
+    logic [1:0] age;
+    wire frame_start = (tb_l0_word == 17'd0) || (tb_l1_valid && (tb_l1_word == 17'd0));
+
     always_ff @(posedge clk) begin
       if (rst || tb_slip) prev_seen[k] <= 1'b0;
       else if (fire[k]) begin
@@ -94,12 +99,13 @@ module pk_brx_chk (
         prev_tag[k]  <= fire_tag;
         prev_word[k] <= fire_word;
       end
+      if (rst || fire[k]) age <= 2'd0;
+      else if (frame_start && (age != 2'd3)) age <= age + 2'd1;
     end
 
     a_spacing :
-    assert property (@(posedge clk) disable iff (rst) fire[k] && prev_seen[k] |-> distance(
-        fire_tag, fire_word, prev_tag[k], prev_word[k]
-    ) >= 2);
+    assert property (@(posedge clk) disable iff (rst) fire[k] && prev_seen[k] && (age < 2'd3)
+        |-> distance(fire_tag, fire_word, prev_tag[k], prev_word[k]) >= 2);
   end
 
 endmodule

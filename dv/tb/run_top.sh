@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# Usage: run_top.sh <build dir> <full|min> <test> <seed>
+set -u
+
+build=${1:?build directory}
+variant=${2:-full}
+test=${3:?test name}
+seed=${4:-1}
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root" || exit 1
+
+# WATCHDOG FROM THE TEST LIST
+watchdog=$(awk -v t="$test" '$1 == t { print $3 }' dv/tests.list)
+if [ -z "$watchdog" ]; then
+  echo "FAIL $test: not in dv/tests.list"
+  exit 1
+fi
+
+# SOURCES
+case "$variant" in
+  full) params="" ;;
+  min) params="-GNOTICE_EN=0 -GSTAT_EN=0 -GROGUE_EN=0" ;;
+  *)
+    echo "FAIL $test: unknown build $variant"
+    exit 1
+    ;;
+esac
+if [ -f "rtl/pk_$variant.f" ]; then
+  rtl_files="-f rtl/pk_$variant.f"
+else
+  rtl_files="rtl/pk_top.v rtl/units/*.v rtl/common/*.v rtl/common/macros/*.v"
+fi
+tb_files="dv/model/pk_ref_pkg.sv dv/model/pk_sb.sv dv/tb/pk_tb_pkg.sv dv/tb/pk_axil_bfm.sv dv/tb/pk_stream_src.sv dv/tb/pk_framer_sink.sv
+  dv/tb/pk_onu_pop.sv dv/tb/pk_brx_model.sv dv/checkers/*.sv dv/tb/tb_top.sv"
+
+# BUILD, ONLY WHEN A SOURCE IS NEWER THAN THE BINARY
+obj="$build/obj_$variant"
+binary="$obj/Vtb_top"
+mkdir -p "$obj"
+newer=$(find rtl dv/model/pk_ref_pkg.sv dv/model/pk_sb.sv dv/tb dv/checkers dv/tests dv/tests.list -newer "$binary" -type f 2>/dev/null | head -1)
+if [ ! -x "$binary" ] || [ -n "$newer" ]; then
+  # shellcheck disable=SC2086
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps \
+    --top-module tb_top -Irtl/include -Idv/tests -Idv/tb $params \
+    -Mdir "$obj" -j "$(nproc)" --x-initial unique --x-assign unique --output-split-cfuncs 2000 \
+    $rtl_files $tb_files >"$obj/build.log" 2>&1; then
+    tail -30 "$obj/build.log"
+    echo "FAIL $test: build failed (see $obj/build.log)"
+    exit 1
+  fi
+fi
+
+# RUN
+log="$build/${test}_${variant}_${seed}.log"
+start=$(date +%s)
+"$binary" +TEST="$test" +SEED="$seed" +WATCHDOG="$watchdog" \
+  +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+status=$?
+wall=$(($(date +%s) - start))
+grep -v -E '^(PASS|FAIL) ' "$log" | tail -60
+echo "wall time ${wall} s"
+result=$(grep -E "^(PASS|FAIL) $test" "$log" | tail -1)
+if [ -z "$result" ]; then
+  echo "FAIL $test: simulation ended without a result (exit $status)"
+  exit 1
+fi
+echo "$result"
+case "$result" in
+  PASS*) [ "$status" -eq 0 ] || {
+    echo "FAIL $test: exit status $status after PASS"
+    exit 1
+  } ;;
+  *) exit 1 ;;
+esac
