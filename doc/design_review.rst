@@ -27,7 +27,7 @@ Findings
      - serious
      - The admission sum also counts pinned slots with their overhead, one
        split reserve per obstacle, QW_ALLOW and the polling budget.
-     - COVER_R1
+     - unit_csr (ADMISSION refusal with pinned slots and QW_ALLOW), commit_traffic
    * - R2
      - Grant records were never counted, so 1,024 assured allocations lost
        half their assured words for good and the rotation starved the rest.
@@ -35,27 +35,27 @@ Findings
      - The check bounds the record count to 512, the rotation restarts at the
        first ONU cut in any pass, and a cut leaves its whole words in the
        assured credit.
-     - COVER_R2
+     - unit_csr (RECORDS refusal), unit_dba (512-record case), rotation_512 (long list)
    * - R3
      - Surplus that a capped allocation could not use passed to its neighbour,
        which got 65% over its weight every frame.
      - serious
      - No pass-on. Pass 2 classifies allocations as limited or open and the
        share divides what is left over the open weight.
-     - COVER_R3
+     - unit_dba (capped case), surplus_capped
    * - R4
      - The pass-3 loop was three carry chains in series, about 3.3 ns against
        1.875 ns.
      - serious
      - The loop is precompute and select: one subtract whose sign picks the
        result.
-     - COVER_R4
+     - make synth: pk_dba worst path +216 ps at the slow corner before placement; not yet after placement
    * - R5
      - A 6-bit share lost up to W/64 words, so 1,024 saturated allocations
        reached only 87.8% payload.
      - serious
      - The share has 18 fractional bits and the deficit 8.
-     - COVER_R5
+     - share_1024 (long list), saturate_64 (long list), unit_dba
    * - R6
      - Notice cells without owner and tag sent demand to the wrong allocation
        after a commit, a cutoff or a slip.
@@ -75,33 +75,33 @@ Findings
      - serious
      - Pass 1 gives POLL_WORDS to an allocation without a grant for
        POLL_PERIOD frames, at most POLL_LIMIT per frame.
-     - COVER_R8
+     - poll_zero, unit_dba (zero-estimate case)
    * - R9
      - After an AXI-only reset a stale acknowledge completed a new access.
      - serious
      - The ``clk`` side exports a synchronized busy level, and the slave waits
        for it low after a full round trip.
-     - COVER_R9
+     - unit_common (handshake with resets of either side), reset_axi_inflight
    * - R10
      - Every unit treated a planned map as delivered, so a slip or long
        backpressure acted on maps the ONUs never got.
      - serious
      - Undelivered maps are aborted at the abort point and their frames
        skipped. EqD updates retire only on delivery.
-     - COVER_R10
+     - unit_map (abort and slip), unit_range (requeue on abort), map_backpressure
    * - R11
      - Unbounded cutoff and deadline let a run cross a swap.
      - minor
      - The check bounds both, and the run latches frame and bank at the
        cutoff.
-     - COVER_R11
+     - unit_csr (TIMELINE refusal), unit_dba (frame latched at the cutoff)
    * - R12
      - A report from a burst late in frame N, applied in N+1, subtracted only
        one frame of grants.
      - minor
      - Reports carry the frame of their burst, and the history holds three
        planned frames.
-     - COVER_R12
+     - unit_ctx (history rule of the report op), model self-test, saturate_64
    * - R13
      - Pinned grants never reduced the estimate.
      - minor
@@ -124,7 +124,7 @@ Findings
        left, so the share is positive. Pass 3 then serves ONUs in sweep order
        until the capacity is gone, and the first ONU left out is cut and
        starts the next run.
-     - COVER_S1
+     - unit_dba (overhead case: every assured ONU keeps 700 words, some surplus-only ONU is served in every frame and all are served within 12 frames)
    * - S2
      - With every allocation limited the open weight is zero, the divider
        result is undefined, and the first ONU can take all surplus for good.
@@ -133,7 +133,7 @@ Findings
        the next run. When the limited room plus overhead exceeds the capacity
        left, every classified allocation is open and the share divides by
        their total weight.
-     - COVER_S2
+     - unit_dba (all-limited case: a zero divisor occurs in the light phase and heavy-load grants then follow the weights)
    * - S3
      - Ranging an ONU that still applies an old EqD gives an EqD near zero and
        its bursts land on other ONUs.
@@ -148,14 +148,14 @@ Findings
      - serious
      - A preset EqD is loaded, and the ONU re-enters service through it, only
        when a swap changes the ONU's MODE or PRESET.
-     - COVER_S4
+     - unit_range (an in-service preset ONU with a changed EqD keeps state and EqD across a later swap)
    * - S5
      - A map delivered after the ONUs could still obey it counted as sent,
        so healthy ONUs were counted missing and suspended.
      - serious
      - The abort point lies T_EQ + TX_LATENCY before the frame, and the
        commit check keeps it after the deadline.
-     - COVER_S5
+     - unit_map (abort at T_EQ + TX_LATENCY before the frame), unit_csr (TIMELINE refusal), map_backpressure
 
 Budgets checked by the review
 -----------------------------

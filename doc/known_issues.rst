@@ -1,0 +1,67 @@
+Known issues
+============
+
+Each line is a feature not built yet, a target not met, a test that fails or a
+weakness found by reasoning or by a probe, with its reason. Failing tests in
+this list also stand in ``dv/known_failures.list``, so they run in CI and are
+reported without failing it.
+
+Features not built
+------------------
+
+- The notice queue (pk_notice) is not built. The notice port accepts and
+  discards every beat in both builds, and CAPABILITY bit 0 reads 0.
+- The arrival monitor (pk_mon) is not built: no drift tracking, no suspension,
+  no missing-burst count and no rogue-energy count. The PHY measurement and
+  energy inputs have no load.
+- The statistics (pk_stat) are not built, and CAPABILITY bit 1 reads 0.
+- Discovery and ranging windows of pk_range are not built. An ONU in MODE 1
+  (enabled for ranging) therefore never enters service. The rule that a ranging
+  grant is answered with EqD 0 is in the specification only.
+- Because the three optional parts are absent, the min build differs from the
+  full build only in the build parameters.
+
+Targets and checks not yet run
+------------------------------
+
+- ``make pnr`` is not set up. The synthesized design has about 170,000 cells
+  (``make synth``), well over the 40,000 cells that route in reasonable time,
+  so the layout will have to run at reduced size or unit by unit.
+- Coverage and formal targets are not in CI yet.
+- The worst setup path of ``clk`` before placement runs from the
+  ``frame_strobe_lane`` input through the realign mux of pk_tbase into the
+  strobe queues of pk_brx, with only +34.8 ps of slack (``make synth``). It is
+  likely to fail once wires are added, and the time base should register the
+  strobe before it steers the word counters.
+- The CI list takes well over the ten minutes aimed at, because the top-level
+  tests simulate millions of cycles each. The longest tests (saturate_64,
+  map_deadline, share_1024, rotation_512, commit_flag_clear) are in the long
+  list (``make test-long``) and are not run by CI.
+
+Verification gaps
+-----------------
+
+- The 512-record refusal of the commit check is tested in unit_csr and the
+  model self-test but not at the top level.
+- The exact meeting of a commit's swap and a clearing write of SWAPPED cannot
+  be aimed from the ports, because an AXI write takes 5 to 6 cycles to cross.
+  commit_flag_clear sweeps the clearing write around the swap from the ports,
+  and unit_csr lines the two up in the same cycle.
+- Four surviving mutants (M08, M11, M12, M16 in ``dv/mutants_open.list``) are
+  believed equivalent, but no equivalence proof has been completed for them.
+  One mutant (M15) is waived because its loop never ends.
+
+Weaknesses
+----------
+
+- History entries carry a 3-bit frame tag. An ONU that returns to service after
+  more than 8 frames out can see its estimate reduced by old grants until its
+  allocations have been planned three times.
+- The last grant frame is kept in 16 bits, so an allocation that gets no grant
+  for 65,536 frames can wait up to POLL_PERIOD frames longer for its poll.
+- The unit test of pk_range never exercises the forwarding of an EqD value
+  into its two fetch stages, which matters only when a second swap of a queued
+  ONU lands within two cycles of that ONU's fetch.
+- A request of the AXI crossing can be taken a second time after a reset of
+  the ``clk`` side alone. The second take is answered SLVERR while the sweep
+  runs and is not applied.
