@@ -78,7 +78,15 @@ while read -r id verdict _; do
   case "$verdict" in
     KILLED | GONE | BUILD-ERROR) ;;
     *)
-      if grep -qE "^$id\b" dv/mutants_waived.list 2>/dev/null; then
+      proof=$(grep -E "^$id\b" dv/mutants_equivalent.list 2>/dev/null | awk '{print $2}')
+      if [ -n "$proof" ]; then
+        if "$proof" "$builddir/proofs" >"$builddir/$id/proof.log" 2>&1; then
+          echo "$id proved equivalent by $proof"
+        else
+          echo "$id equivalence proof failed, see $builddir/$id/proof.log"
+          open=$((open + 1))
+        fi
+      elif grep -qE "^$id\b" dv/mutants_waived.list 2>/dev/null; then
         echo "$id waived: $(grep -E "^$id\b" dv/mutants_waived.list)"
       elif grep -qE "^$id\b" dv/mutants_open.list 2>/dev/null; then
         echo "$id open, listed in known issues: $(grep -E "^$id\b" dv/mutants_open.list)"

@@ -169,6 +169,41 @@ module tb_pk_dba;
     if (dba_done) done_seen++;
   end
 
+  // OUT-OF-RUN CHECKS
+  // A done pulse may only close a run that run_start opened, and the pass
+  // pipeline must be empty whenever no run is in progress. The pipeline is
+  // read inside the DUT, because a stray slot there leaves no trace at the
+  // ports once the next run reloads the ONU flags.
+  bit run_open = 1'b0;
+  int done_stray = 0;
+  int pipe_stray = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      run_open <= 1'b0;
+    end else begin
+      if (dba_done && !run_open) begin
+        done_stray++;
+        $display("ERROR: dba_done without a run at %0t", $time);
+      end
+      if (!dba_busy && !dut.pass_idle) begin
+        pipe_stray++;
+        $display("ERROR: pass pipeline busy outside a run at %0t", $time);
+      end
+      if (run_start) run_open <= 1'b1;
+      else if (dba_done) run_open <= 1'b0;
+    end
+  end
+
+  task automatic check_strays(string where);
+    if (done_stray != 0) fail($sformatf("%s: %0d dba_done pulses without a run", where, done_stray));
+    if (pipe_stray != 0) begin
+      fail($sformatf("%s: pass pipeline busy outside a run in %0d cycles", where, pipe_stray));
+    end
+    done_stray = 0;
+    pipe_stray = 0;
+  endtask
+
   // TEST STATE
   dba_model model;
   string    test_name;
@@ -350,6 +385,7 @@ module tb_pk_dba;
     int         cycle;
     int         nb;
     bit [127:0] dut_ctx;
+    check_strays($sformatf("before the run of frame %0d", frame_n));
     stale_seen = 0;
     cut_seen   = 0;
     done_seen  = 0;
@@ -398,6 +434,7 @@ module tb_pk_dba;
     if (cycle > max_run_cycles) max_run_cycles = cycle;
     @(negedge clk);
     if (dba_busy || ctx_active) fail("busy after dba_done");
+    if (done_seen != 1) fail($sformatf("frame %0d: %0d dba_done pulses", frame_n, done_seen));
 
     // compare with the model
     model.run(frame_n, free_words, obstacles, pinned);
@@ -820,6 +857,8 @@ module tb_pk_dba;
         $fatal(1);
       end
     endcase
+    repeat (4) @(negedge clk);
+    check_strays("after the last run");
     $display("longest run: %0d cycles", max_run_cycles);
     if (errors != 0) begin
       $display("FAIL %s: %0d errors", test_name, errors);

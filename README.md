@@ -1,0 +1,84 @@
+# Pakokku-DBA
+
+Upstream burst scheduler for the OLT of a 25.6 Gb/s TDM PON carrying mobile
+fronthaul. It serves 256 ONUs and 1,024 allocations, places up to 512 grants in
+each 125 us frame of 100,000 upstream words, and fires the burst-receiver
+strobes on their words. Verilog-2005 RTL for a 533.33 MHz scheduler clock on
+ASAP7, with a 200 MHz AXI4-Lite control port.
+
+```text
+                  +--------------------------------------------------------+
+ AXI4-Lite ------>| pk_csr   registers, shadow/active tables, commit check |--> irq
+                  +--------------------------------------------------------+
+                        | tables, config
+ frame strobe -> pk_tbase (words, lanes, frames, cutoff, deadline)
+                        |
+ reports ----> pk_rpt --ops--> pk_ctx <--> pk_dba --grants--> pk_plan --records--> pk_map --> grant map
+                                             ^                                       |
+                  pk_range (ONU state, EqD updates) ---------------------------------+ ring
+                                                                                     v
+                                                                 pk_brx --> reset, lock window, profile
+```
+
+## Features
+
+- Report intake through a 512-entry FIFO with backpressure, validation by cause
+  and a backlog estimate that subtracts the grants planned after the report's
+  burst frame.
+- Three DBA passes per frame from a rotating start (fixed and polling, assured,
+  weighted surplus with an 18-bit share and 8-bit deficits), 512 grant records
+  at most, run in about 4,000 cycles after the cutoff.
+- One burst per ONU with guard, preamble and delimiter from four profiles,
+  placed around pinned bursts and quiet windows, never across the frame end.
+- A four-frame ring holding each map and the resolved strobe times, a map
+  serializer with CRC-32, the deadline flag and the abort of late maps.
+- Receiver reset, lock window and profile strobes fired in the cycle holding
+  their word, with the lane, including leads into the previous frame.
+- Time base locked to the frame strobe with flywheel, lock, missing-strobe and
+  slip detection, and a coarse-time read that snapshots the fine time.
+- Shadow and active SLA, ONU, profile and pinned-slot tables, a commit check
+  with reason codes, the swap at a superframe start and copy-back.
+- ONUs with a preset EqD brought into service through an EqD update record
+  that retires only when its map is delivered.
+- Not built yet: the notice queue, the arrival monitor, statistics, and
+  discovery and ranging windows (see the known issues).
+
+## Use
+
+```sh
+make lint BUILD=full            # Verilator -Wall and slang
+make elab BUILD=full            # Yosys: no latch, loop, undriven or multiply driven net
+make test BUILD=full            # the CI list, ends with "N passed, N failed"
+make test TEST=saturate_64 SEED=7
+make test BUILD=min             # without the optional units
+```
+
+`bash .ci/run` runs lint, elab and the CI test list for both builds. The
+specification is `doc/interface.rst`, the design as built is
+`doc/architecture.rst`, and `sw/pk_regs.h` is the register header for
+software.
+
+## Measured results
+
+Figures from the make targets named, run on this revision.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=1` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=1` |
+| Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=1` |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test TEST=share_1024 SEED=1` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,633 | `make test TEST=map_deadline SEED=1` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test TEST=map_deadline SEED=1` |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for all 4,177 strobes | `make test TEST=strobe_cross SEED=1` |
+| DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | `make test TEST=unit_dba SEED=1` |
+| Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +34.8 ps | `make synth` |
+| Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,771 ps | `make synth` |
+| Standard cells and macros | | 170,809 cells, 104 macros | `make synth` |
+
+The timing figures come from synthesis only, without placement or wires, and
+`make pnr` is not set up yet.
+
+## Known issues
+
+See `doc/known_issues.rst`.
