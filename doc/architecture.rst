@@ -230,3 +230,47 @@ Configuration buses
 fields, and ``cfg_pinned`` slot s in bits ``64s+63:64s`` with the ``PK_PIN_``
 fields. ``cfg_pin_order`` lists the enabled slots in increasing OFFSET, 5 bits
 each, and ``cfg_pin_count`` their number.
+
+Common cells
+------------
+
+The RAM wrappers ``pk_ram_1r1w`` and ``pk_ram_1p`` read with a latency of
+exactly 2 cycles: the macro or flop array stage, then an output register inside
+the wrapper, so users can put logic right after ``rd_data``. A read of an
+address written in the same cycle returns undefined data (random bits in
+simulation), so every user forwards its own writes. Arrays of up to 4,096 bits
+are flops. Larger ones are tiled from the ASAP7 fake macros with the smallest
+total area, depth tiles selected by the upper address bits and the row select
+registered ahead of the output mux. The write mask of the register files is
+tied to all ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Logical size
+     - Macros
+   * - 1,024 x 64 and 1,024 x 128, 1R1W
+     - 8 and 16 fakeregfile_128x64
+   * - 256 x 64 and 512 x 64, 1R1W
+     - 2 and 4 fakeregfile_128x64
+   * - frame ring, 4,096 x 64 and 2,048 x 64, 1R1W
+     - 32 and 16 fakeregfile_128x64
+   * - 1,024 x 128 and 256 x 64, one port
+     - 4 fakeram_256x128 and 1 fakeram_256x64
+
+The simulation models of the macros in ``rtl/common/macros`` are ours, written
+from the macros' liberty and LEF views. Synthesis reads the liberty views
+instead.
+
+``pk_fifo`` is a show-ahead FIFO that streams one word in and one out per
+cycle. Above 4,096 bits it keeps its words in ``pk_ram_1r1w`` with a small
+prefetch buffer that hides the read latency.
+
+``pk_hs_src`` and ``pk_hs_dst`` form the four-phase crossing of the AXI slave.
+The payload is loaded only with ``start`` and sampled only on ``take``, and the
+response is sampled only in the ``done`` cycle, so neither side resets those
+data registers. After a reset of the source side alone, the source accepts no
+new request until it has seen the synchronized busy and acknowledge levels low
+after a full round trip. After a reset of the destination side alone, the
+destination takes no request for 16 cycles, so a source that still saw the old
+acknowledge can finish first.

@@ -1,50 +1,4 @@
-+incdir+rtl/include
 -GNOTICE_EN=0
 -GSTAT_EN=0
 -GROGUE_EN=0
-rtl/common/macros/fakeram7_128x64.v
-rtl/common/macros/fakeram7_2048x39.v
-rtl/common/macros/fakeram7_256x256.v
-rtl/common/macros/fakeram7_256x32.v
-rtl/common/macros/fakeram7_256x34.v
-rtl/common/macros/fakeram7_64x21.v
-rtl/common/macros/fakeram7_64x25.v
-rtl/common/macros/fakeram7_64x28.v
-rtl/common/macros/fakeram_256x128.v
-rtl/common/macros/fakeram_256x64.v
-rtl/common/macros/fakeram_32x46.v
-rtl/common/macros/fakeram_512x8.v
-rtl/common/macros/fakeram_64x20.v
-rtl/common/macros/fakeram_64x22.v
-rtl/common/macros/fakeregfile_128x64.v
-rtl/common/macros/fakeregfile_32x46.v
-rtl/common/macros/fakeregfile_64x64.v
-rtl/common/pk_fifo.v
-rtl/common/pk_hs_dst.v
-rtl/common/pk_hs_src.v
-rtl/common/pk_ram_1p.v
-rtl/common/pk_ram_1r1w.v
-rtl/common/pk_ram_tile_1p.v
-rtl/common/pk_ram_tile_1r1w.v
-rtl/common/pk_sync_bit.v
-rtl/units/pk_brx.v
-rtl/units/pk_brx_queue.v
-rtl/units/pk_csr.v
-rtl/units/pk_csr_axil.v
-rtl/units/pk_csr_bank.v
-rtl/units/pk_csr_check.v
-rtl/units/pk_ctx.v
-rtl/units/pk_dba.v
-rtl/units/pk_dba_div.v
-rtl/units/pk_dba_pass.v
-rtl/units/pk_dba_sweep.v
-rtl/units/pk_map.v
-rtl/units/pk_map_crc.v
-rtl/units/pk_notice_off.v
-rtl/units/pk_plan.v
-rtl/units/pk_plan_desc.v
-rtl/units/pk_plan_obs.v
-rtl/units/pk_range.v
-rtl/units/pk_rpt.v
-rtl/units/pk_tbase.v
-rtl/pk_top.v
+-f rtl/pk_full.f
