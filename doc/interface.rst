@@ -130,7 +130,7 @@ then:
 - ``m_map_tvalid`` is 0 and every strobe output is 0;
 - the AXI slave accepts no access (AWREADY, WREADY and ARREADY stay 0).
 
-While ``rst`` is high the same holds. The AXI slave learns of the end of the
+While ``rst`` is high the same holds from the first ``clk`` edge of the reset on. The AXI slave learns of the end of the
 sweep through a synchronizer, so it starts accepting a few ``s_axil_aclk``
 cycles after the stream ports open (at most 24 ``clk`` cycles later). After the sweep every table and context
 reads as zero, so every ONU and allocation is disabled and the block sends empty

@@ -41,15 +41,23 @@ module pk_inv_chk (
   else tb_top.fail("map beat changed or dropped while TREADY was low");
 
   // QUIET IN RESET
+  // A synchronous reset takes hold only at the first edge, so the check starts
+  // one edge into each domain's reset.
+  logic clk_edge_seen = 1'b0;
+  logic axi_edge_seen = 1'b0;
+
+  always @(posedge clk) clk_edge_seen <= 1'b1;
+  always @(posedge s_axil_aclk) axi_edge_seen <= 1'b1;
+
   a_rst_quiet :
   assert property (@(posedge clk)
-    rst && $past(rst) |-> !s_rpt_tready && !s_ntc_tready && !m_map_tvalid
+    clk_edge_seen && rst && $past(rst) |-> !s_rpt_tready && !s_ntc_tready && !m_map_tvalid
                           && !brx_reset && !brx_lock_open && !brx_lock_close)
   else tb_top.fail("a port of the clk domain is active while rst is high");
 
   a_axi_rst_quiet :
   assert property (@(posedge s_axil_aclk)
-    !s_axil_aresetn && $past(!s_axil_aresetn) |-> !s_axil_awready && !s_axil_wready
+    axi_edge_seen && !s_axil_aresetn && $past(!s_axil_aresetn) |-> !s_axil_awready && !s_axil_wready
                                                   && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid)
   else tb_top.fail("AXI slave active while s_axil_aresetn is low");
 
