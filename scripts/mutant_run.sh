@@ -45,7 +45,8 @@ PY
     echo "$id TIMEOUT (no kill)"
   elif [ -n "$sim_log" ] && grep -q "Exiting due to" "$sim_log"; then
     echo "$id BUILD-ERROR (no kill)"
-  elif grep -rqE --include="*.log" "Aborted|Segmentation fault|bad_alloc|no verdict" "$builddir/$id/build" 2>/dev/null; then
+  elif grep -rqE --include="*.log" "terminate called|Segmentation fault|bad_alloc" "$builddir/$id/build" 2>/dev/null &&
+    ! grep -rqE --include="*.log" "Assertion failed|%Fatal|watchdog" "$builddir/$id/build" 2>/dev/null; then
     echo "$id CRASH (simulator died without a verdict, no kill)"
   elif [ $rc -ne 0 ]; then
     echo "$id KILLED by $test"
