@@ -274,3 +274,19 @@ new request until it has seen the synchronized busy and acknowledge levels low
 after a full round trip. After a reset of the destination side alone, the
 destination takes no request for 16 cycles, so a source that still saw the old
 acknowledge can finish first.
+
+Design choices
+--------------
+
+A few choices go beyond the original plan of the block:
+
+- The commit check bounds, for each strobe kind, how far the leads of the four
+  profiles may differ. Strobes of one kind then stay in time order and at least
+  two words apart, so pk_brx keeps one simple queue per kind instead of a
+  sorting queue.
+- The abort point of a map lies T_EQ + TX_LATENCY words before its frame, not
+  the longest strobe lead, because a map that arrives later cannot be obeyed by
+  the ONUs (review case S5).
+- pk_rpt stores the frame of acceptance with each report in the FIFO, so the
+  tag check and the last report frame do not depend on how long a report
+  waits.
