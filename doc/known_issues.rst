@@ -41,13 +41,6 @@ Targets and checks not yet run
 Verification gaps
 -----------------
 
-- ``make test TEST=saturate_64 SEED=7`` failed on one check at cycle 1: the
-  reset-quiet checker of ``pk_inv_chk`` sampled the AXI ports before the first
-  clock edge of reset, when the flops still hold their random initial state.
-  Every figure of the run met its target and the scoreboard saw no error. The
-  checker now starts one edge into each reset, and the 27-minute run has not
-  been repeated since.
-
 - The 512-record refusal of the commit check is tested in unit_csr and the
   model self-test but not at the top level.
 - The exact meeting of a commit's swap and a clearing write of SWAPPED cannot

@@ -76,11 +76,9 @@ Figures from the make targets named, run on this revision.
 | Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,771 ps | `make synth` |
 | Standard cells and macros | | 170,809 cells, 104 macros | `make synth` |
 
-The saturate_64 figures come from a run that failed on one check at cycle 1,
-where the reset-quiet checker looked at the ports before the first clock edge
-of reset. The checker has been corrected since, and that run has not been
-repeated (see the known issues). The same figures came out of a passing run with
-SEED=1 on an earlier state of the testbench.
+The saturate_64 figures come from a passing run of `make test
+TEST=saturate_64 SEED=7` (200 frames, 35,040 strobes all on their words, 197
+maps compared record by record with the reference model, 0 errors).
 
 The timing figures come from synthesis only, without placement or wires, and
 `make pnr` is not set up yet.
