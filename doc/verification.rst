@@ -23,6 +23,34 @@ runs the CI list of ``dv/ci.list`` and ends with the tally line. A test listed
 in ``dv/known_failures.list`` still runs, is reported, and does not fail the
 tally. Every such test is also listed in ``doc/known_issues.rst``.
 
+Every unit test, and the self-test of the reference model (``model``), is
+described by lines of ``dv/unit/units.list`` and built and run by
+``scripts/unit.sh``. A line names the test, its kind, the testbench top, the
+results the testbench prints, and the files it needs:
+
+.. code-block:: text
+
+   unit_ctx     sim     tb_ctx     ctx      dv/checkers/pk_ctx_chk.sv dv/unit/ctx/tb_ctx.sv
+
+RTL modules are found in ``rtl/units`` and ``rtl/common`` by their file names,
+so a line names only the testbench, its packages and the checkers to bind. The
+testbench is run once for each result, with ``+TEST=<result>``, ``+seed=<n>``
+and ``+SEED=<n>``, Verilator's random initial state and the same seed. A
+result passes when the simulator exits with status 0, the log holds
+``PASS <result>``, and it holds no ``FAIL`` line, no ``%Error`` and no failed
+assertion. The test passes when every result of every line passes. Lines with
+the same top, files and options share one build.
+
+To add a unit test, we add its line to ``dv/unit/units.list`` and a row with
+its seed to ``dv/ci.list``. Nothing else is needed. Options starting with
+``-`` go to Verilator, options starting with ``+`` go to the simulation, and a
+``-W`` option replaces the default warning options (``-Wno-fatal -Wno-lint
+-Wno-style``), so ``-Wwarn-WIDTH``, which Verilator enables anyway, builds with
+Verilator's own warnings, all fatal. A ``lint`` line runs ``verilator -Wall`` on one module, and a
+``script`` line runs a script of its own that prints a ``PASS`` line for each
+result (``dv/unit/common/cells.sh``, the lint and macro mapping checks of the
+common cells).
+
 Unit tests
 ----------
 

@@ -43,7 +43,7 @@ PY
   sim_log=$(ls "$builddir/$id/build/logs/"*.log 2>/dev/null | head -n 1)
   if [ $rc -eq 124 ]; then
     echo "$id TIMEOUT (no kill)"
-  elif [ -n "$sim_log" ] && grep -q "Exiting due to" "$sim_log"; then
+  elif [ -n "$sim_log" ] && grep -qE "^FAIL [^ ]+: build failed|Exiting due to" "$sim_log"; then
     echo "$id BUILD-ERROR (no kill)"
   elif grep -rqE --include="*.log" "terminate called|Segmentation fault|bad_alloc" "$builddir/$id/build" 2>/dev/null &&
     ! grep -rqE --include="*.log" "Assertion failed|%Fatal|watchdog" "$builddir/$id/build" 2>/dev/null; then

@@ -13,19 +13,11 @@ run_one() {
   local name=$1 seed=$2 log
   log="$builddir/logs/$build-$name-$seed.log"
   mkdir -p "$builddir/logs"
-  case "$name" in
-    unit_*)
-      local dir="dv/unit/${name#unit_}"
-      [ -x "$dir/run.sh" ] || { echo "FAIL $name: $dir/run.sh missing"; return 1; }
-      timeout 3000 "$dir/run.sh" "$builddir/$name" "$seed" >"$log" 2>&1
-      ;;
-    model)
-      timeout 3000 dv/model/test_model/run.sh "$builddir/model" "$seed" >"$log" 2>&1
-      ;;
-    *)
-      timeout 3000 dv/tb/run_top.sh "$builddir/top-$build" "$build" "$name" "$seed" >"$log" 2>&1
-      ;;
-  esac
+  if grep -qE "^$name[[:space:]]" dv/unit/units.list; then
+    timeout 3000 scripts/unit.sh "$name" "$builddir/$name" "$seed" >"$log" 2>&1
+  else
+    timeout 3000 dv/tb/run_top.sh "$builddir/top-$build" "$build" "$name" "$seed" >"$log" 2>&1
+  fi
   local rc=$?
   local last
   last=$(grep -E '^(PASS|FAIL)' "$log" | tail -n 1)
@@ -64,17 +56,14 @@ while read -r name tseed kinds builds; do
   case "$name" in ''|\#*) continue ;; esac
   [[ ",$kinds," == *",$list,"* ]] || continue
   [[ ",$builds," == *",$build,"* ]] || continue
-  case "$name" in
-    unit_* | model) wave1+=("$name $tseed") ;;
-    *)
-      if [ $first_top -eq 1 ]; then
-        wave1+=("$name $tseed")
-        first_top=0
-      else
-        wave2+=("$name $tseed")
-      fi
-      ;;
-  esac
+  if grep -qE "^$name[[:space:]]" dv/unit/units.list; then
+    wave1+=("$name $tseed")
+  elif [ $first_top -eq 1 ]; then
+    wave1+=("$name $tseed")
+    first_top=0
+  else
+    wave2+=("$name $tseed")
+  fi
 done < dv/ci.list
 
 for wave in wave1 wave2; do

@@ -1,35 +1,20 @@
 #!/usr/bin/env bash
-# Builds and runs the unit tests of the common cells (rtl/common) with
-# Verilator, after linting each cell. Usage: run.sh [build_dir]
-# (default /work/build/common) [seed] (default 1: Verilator's random initial
-# state; the stimulus seeds are fixed in the testbenches).
-# Exits non-zero if anything fails.
+# Lints the common cells and checks their macro mapping: cells.sh BUILD_DIR
 #
-# Tests:
-#   lint  verilator --lint-only -Wall and slang on every cell and macro model,
-#         the RAM and FIFO cells at several sizes (flop and tiled paths)
-#   ram   pk_ram_1r1w / pk_ram_1p, flop and tiled sizes, random traffic
-#         against a behavioural array (latency 2, hold, no collision check)
-#   fifo  pk_fifo flop and RAM sizes, random push/pop to full and empty,
-#         streaming at full rate, resets mid-run, scoreboard order
+#   lint    verilator --lint-only -Wall and slang on every cell and macro model,
+#           the RAM and FIFO cells at several sizes (flop and tiled paths)
 #   synmap  yosys elaborates the RAM cells and the large FIFO at the project's
-#         sizes with the ASAP7 fake macros read from their liberty as
-#         blackboxes (the models in rtl/common/macros are not read) and checks
-#         the tile type and count of each
-#   hs    pk_hs_src (200 MHz) to pk_hs_dst (533.33 MHz) with random line
-#         delays and random resets of either side alone mid-transfer: every
-#         done gets its own response, one take per transfer
+#           sizes with the ASAP7 fake macros read from their liberty as
+#           blackboxes (the models in rtl/common/macros are not read) and checks
+#           the tile type and count of each
 set -u
 HERE="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 ROOT="$(cd "$HERE/../../.." && pwd)"
-BUILD="${1:-/work/build/common}"
-JOBS="${PK_JOBS:-$(nproc 2>/dev/null || echo 2)}"
-SEED="${2:-${PK_SEED:-1}}"
+BUILD="${1:?build directory}"
 mkdir -p "$BUILD"
 
 RTL="$ROOT/rtl/common"
 INC="$ROOT/rtl/include"
-CHK=("$ROOT/dv/checkers/pk_common_chk.sv" "$ROOT/dv/checkers/pk_common_bind.sv")
 
 pass=0
 fail=0
@@ -150,43 +135,7 @@ LIST
     fi
 }
 
-# ---------------------------------------------------------------- sims
-sim() {  # name
-    local name=$1 dir="$BUILD/$1" line
-    rm -rf "$dir"
-    mkdir -p "$dir"
-    if ! verilator --binary --timing --assert -j "$JOBS" \
-            --timescale 1ns/1ps --sched-zero-delay --x-assign unique --x-initial unique \
-            -DPK_TEST_NAME="\"$name\"" -I"$INC" -y "$RTL" -y "$RTL/macros" \
-            "${CHK[@]}" "$HERE/tb_$name.sv" --top "tb_$name" \
-            -Mdir "$dir" -o "tb_$name" > "$dir/build.log" 2>&1; then
-        grep -E "^%(Error|Warning)" "$dir/build.log" | head -20
-        echo "FAIL $name: build failed, see $dir/build.log"
-        record "$name" "FAIL $name: build failed, see $dir/build.log"
-        return
-    fi
-    "$dir/tb_$name" +verilator+rand+reset+2 +verilator+seed+"$SEED" > "$dir/run.log" 2>&1
-    local rc=$?
-    line=$(grep -E "^(PASS|FAIL) " "$dir/run.log" | tail -1)
-    grep -E "^$name: " "$dir/run.log"
-    if [ $rc -eq 0 ] && [ "$line" = "PASS $name" ]; then
-        echo "$line"
-        record "$name" "$line"
-    else
-        [ -n "$line" ] || line="FAIL $name: exit $rc without a result line, see $dir/run.log"
-        tail -5 "$dir/run.log"
-        echo "$line"
-        record "$name" "$line"
-    fi
-}
-
 lint
 synmap
-sim ram
-sim fifo
-sim hs
 
-echo "---- common cells ----"
-for r in "${results[@]}"; do echo "$r"; done
-echo "$pass passed, $fail failed"
 [ $fail -eq 0 ]
