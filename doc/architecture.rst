@@ -266,6 +266,65 @@ instead.
 cycle. Above 4,096 bits it keeps its words in ``pk_ram_1r1w`` with a small
 prefetch buffer that hides the read latency.
 
+``pk_rmw`` is the read-modify-write pipeline of the context tables. It takes
+one op per cycle, never stalls and leaves the modify step to its user, which
+is combinational logic between ``mod_data`` and ``mod_result``. An op issued in
+cycle t reads the RAM in t, is shown on the early port in t+2, is modified in
+t+3 and is written in t+4 when ``op_write`` was set. Every write still in
+flight is forwarded, so ops on one entry in consecutive cycles see each other.
+The entry on the early port is exact except behind a writing op on the same
+entry one cycle ahead, where it is that op's entry before its modify step and
+the modify port shows the modified copy a cycle later. A user can register
+values computed from the early port and use them in the modify step, because
+every stage advances each cycle.
+
+The external ports share the RAM with the pipeline. An external read returns
+raw RAM data on ``rd_data`` 2 cycles later and must not coincide with
+``op_valid``. An external write takes the write port ahead of the pipeline and
+must not coincide with a pipeline write. An external write is not forwarded to
+an op whose modify step is in the same cycle or the one after, so users keep
+external writes away from ops on the same entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Stage
+     - Meaning
+   * - ``op_valid``, ``op_addr``, ``op_write``, ``op_info``
+     - in
+     - issue
+     - op, whether it writes back, and user bits (``OP_W``) carried along
+   * - ``ext_rd_en``, ``ext_rd_addr``
+     - in
+     - issue
+     - external read
+   * - ``rd_data``
+     - out
+     - issue + 2
+     - RAM read data of either read
+   * - ``ext_wr_en``, ``ext_wr_addr``, ``ext_wr_data``
+     - in
+     - any
+     - external write
+   * - ``early_valid``, ``early_info``, ``early_data``
+     - out
+     - issue + 2
+     - op and its forwarded entry for early work
+   * - ``mod_valid``, ``mod_addr``, ``mod_write``, ``mod_info``, ``mod_data``
+     - out
+     - issue + 3
+     - op and its exact forwarded entry
+   * - ``mod_result``
+     - in
+     - issue + 3
+     - modified entry, same cycle
+   * - ``res_valid``, ``res_addr``, ``res_write``, ``res_info``, ``res_data``
+     - out
+     - issue + 4
+     - op and modified entry, written in this cycle
+
 ``pk_hs_src`` and ``pk_hs_dst`` form the four-phase crossing of the AXI slave.
 The payload is loaded only with ``start`` and sampled only on ``take``, and the
 response is sampled only in the ``done`` cycle, so neither side resets those

@@ -54,3 +54,27 @@ bind pk_hs_dst pk_hs_dst_chk u_pk_hs_dst_chk (
     .ack    (ack),
     .busy   (busy)
 );
+
+bind pk_rmw pk_rmw_chk #(
+    .DEPTH (DEPTH),
+    .WIDTH (WIDTH),
+    .AW    (AW)
+) u_pk_rmw_chk (
+    .clk         (clk),
+    .rst         (rst),
+    .op_valid    (op_valid),
+    .ext_rd_en   (ext_rd_en),
+    .ext_wr_en   (ext_wr_en),
+    .ext_wr_addr (ext_wr_addr),
+    .s4_wr       (s4_wr),
+    .wr_en       (wr_en),
+    .wr_addr     (wr_addr),
+    .wr_data     (wr_data),
+    .mod_valid   (mod_valid),
+    .mod_addr    (mod_addr),
+    .mod_data    (mod_data),
+    .res_valid   (res_valid),
+    .res_write   (res_write),
+    .res_addr    (res_addr),
+    .res_data    (res_data)
+);

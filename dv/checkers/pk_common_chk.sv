@@ -144,3 +144,69 @@ module pk_hs_dst_chk (
     a_rst: assert property (@(posedge clk) disable iff (rst) $past(rst) |-> (!ack && !busy))
         else `PK_CHK_FAIL("ack or busy high after reset")
 endmodule
+
+// Read-modify-write pipeline: one user of the read port at a time, external
+// writes kept off pipeline writes, fixed stage latency, and the entry handed to
+// the modify step equal to a shadow copy of every RAM write. An external write
+// to the entry in the modify cycle or the one before is not forwarded, so the
+// shadow check skips those ops.
+module pk_rmw_chk #(
+    parameter DEPTH = 1024,
+    parameter WIDTH = 64,
+    parameter AW    = 10
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             op_valid,
+    input logic             ext_rd_en,
+    input logic             ext_wr_en,
+    input logic [AW-1:0]    ext_wr_addr,
+    input logic             s4_wr,
+    input logic             wr_en,
+    input logic [AW-1:0]    wr_addr,
+    input logic [WIDTH-1:0] wr_data,
+    input logic             mod_valid,
+    input logic [AW-1:0]    mod_addr,
+    input logic [WIDTH-1:0] mod_data,
+    input logic             res_valid,
+    input logic             res_write,
+    input logic [AW-1:0]    res_addr,
+    input logic [WIDTH-1:0] res_data
+);
+    logic [WIDTH-1:0] shadow      [DEPTH];
+    logic             shadow_set  [DEPTH];
+    logic             ext_hit_reg;
+    logic [AW-1:0]    ext_addr_reg;
+
+    always_ff @(posedge clk) begin
+        if (wr_en) begin
+            shadow[wr_addr]     <= wr_data;
+            shadow_set[wr_addr] <= 1'b1;
+        end
+        ext_hit_reg  <= ext_wr_en && !rst;
+        ext_addr_reg <= ext_wr_addr;
+    end
+
+    initial begin
+        for (int i = 0; i < DEPTH; i++) shadow_set[i] = 1'b0;
+    end
+
+    wire ext_near = (ext_wr_en && (ext_wr_addr == mod_addr)) ||
+        (ext_hit_reg && (ext_addr_reg == mod_addr));
+    wire [WIDTH-1:0] expect_data = (res_valid && res_write && (res_addr == mod_addr)) ?
+        res_data : shadow[mod_addr];
+
+    a_known: assert property (@(posedge clk) disable iff (rst)
+        !$isunknown({op_valid, ext_rd_en, ext_wr_en, mod_valid, res_valid}))
+        else `PK_CHK_FAIL("rmw control unknown")
+    a_read_alone: assert property (@(posedge clk) disable iff (rst) !(op_valid && ext_rd_en))
+        else `PK_CHK_FAIL("op issued with an external read")
+    a_write_alone: assert property (@(posedge clk) disable iff (rst) !(ext_wr_en && s4_wr))
+        else `PK_CHK_FAIL("external write with a pipeline write")
+    a_latency: assert property (@(posedge clk) disable iff (rst)
+        op_valid |-> ##3 mod_valid ##1 res_valid)
+        else `PK_CHK_FAIL("op did not reach modify and result in 3 and 4 cycles")
+    a_forward: assert property (@(posedge clk) disable iff (rst)
+        mod_valid && shadow_set[mod_addr] && !ext_near |-> (mod_data == expect_data))
+        else `PK_CHK_FAIL("modify step saw a stale entry")
+endmodule

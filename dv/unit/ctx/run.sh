@@ -13,6 +13,7 @@ if ! verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style -
   -I"$root/rtl/include" --top-module tb_ctx -Mdir "$obj" -o sim \
   "$root"/rtl/common/pk_ram_1r1w.v "$root"/rtl/common/pk_ram_tile_1r1w.v \
   "$root"/rtl/common/macros/fakeregfile_*.v \
+  "$root/rtl/common/pk_rmw.v" "$root/dv/checkers/pk_common_chk.sv" "$root/dv/checkers/pk_common_bind.sv" \
   "$root/rtl/units/pk_ctx.v" "$root/dv/checkers/pk_ctx_chk.sv" \
   "$here/tb_ctx.sv" >"$obj/build.log" 2>&1; then
   echo "FAIL $test: build failed, see $obj/build.log"
