@@ -6,189 +6,193 @@ module pk_ram_1r1w #(
     input  wire                                         clk,
     input  wire                                         wr_en,
     input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] wr_addr,
-    input  wire [WIDTH-1:0]                             wr_data,
+    input  wire [                            WIDTH-1:0] wr_data,
     input  wire                                         rd_en,
     input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] rd_addr,
-    output reg  [WIDTH-1:0]                             rd_data
+    output wire [                            WIDTH-1:0] rd_data
 );
 
-    localparam integer AW        = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-    localparam integer FLOP_BITS = 4096;
-    localparam         USE_TILES = (DEPTH * WIDTH) > FLOP_BITS;
+  localparam integer AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer FLOP_BITS = 4096;
+  localparam USE_TILES = (DEPTH * WIDTH) > FLOP_BITS;
 
-    // Tile catalogue (1R1W macros): depth, width, area in 0.1 um^2.
-    //   0 fakeregfile_128x64  1 fakeregfile_64x64  2 fakeregfile_32x46
-    localparam integer NKIND = 3;
+  // Tile catalogue (1R1W macros): depth, width, area in 0.1 um^2.
+  //   0 fakeregfile_128x64  1 fakeregfile_64x64  2 fakeregfile_32x46
+  localparam integer NKIND = 3;
 
-    function integer tile_d;
-        input integer k;
-        begin
-            case (k)
-                0:       tile_d = 128;
-                1:       tile_d = 64;
-                default: tile_d = 32;
-            endcase
+  function integer tile_d;
+    input integer k;
+    begin
+      case (k)
+        0:       tile_d = 128;
+        1:       tile_d = 64;
+        default: tile_d = 32;
+      endcase
+    end
+  endfunction
+
+  function integer tile_w;
+    input integer k;
+    begin
+      case (k)
+        0:       tile_w = 64;
+        1:       tile_w = 64;
+        default: tile_w = 46;
+      endcase
+    end
+  endfunction
+
+  function integer tile_a;
+    input integer k;
+    begin
+      case (k)
+        0:       tile_a = 2752;
+        1:       tile_a = 2293;
+        default: tile_a = 824;
+      endcase
+    end
+  endfunction
+
+  function integer cdiv;
+    input integer a;
+    input integer b;
+    begin
+      cdiv = (a + b - 1) / b;
+    end
+  endfunction
+
+  // Smallest total macro area; ties go to fewer tiles, then lower index.
+  function integer pick_kind;
+    input integer d;
+    input integer w;
+    integer k, n, cost, best, best_cost, best_n;
+    begin
+      best = 0;
+      best_n = cdiv(d, tile_d(0)) * cdiv(w, tile_w(0));
+      best_cost = best_n * tile_a(0);
+      for (k = 1; k < NKIND; k = k + 1) begin
+        n = cdiv(d, tile_d(k)) * cdiv(w, tile_w(k));
+        cost = n * tile_a(k);
+        if ((cost < best_cost) || ((cost == best_cost) && (n < best_n))) begin
+          best = k;
+          best_cost = cost;
+          best_n = n;
         end
-    endfunction
+      end
+      pick_kind = best;
+    end
+  endfunction
 
-    function integer tile_w;
-        input integer k;
-        begin
-            case (k)
-                0:       tile_w = 64;
-                1:       tile_w = 64;
-                default: tile_w = 46;
-            endcase
-        end
-    endfunction
+  reg [WIDTH-1:0] rd_data_reg;  // output register of either build
 
-    function integer tile_a;
-        input integer k;
-        begin
-            case (k)
-                0:       tile_a = 2752;
-                1:       tile_a = 2293;
-                default: tile_a = 824;
-            endcase
-        end
-    endfunction
+  assign rd_data = rd_data_reg;
 
-    function integer cdiv;
-        input integer a;
-        input integer b;
-        begin
-            cdiv = (a + b - 1) / b;
-        end
-    endfunction
+  generate
+    if (!USE_TILES) begin : g_flop
+      reg [WIDTH-1:0] mem_reg         [0:DEPTH-1];
+      reg [WIDTH-1:0] array_data_reg;
+      reg             array_valid_reg;
 
-    // Smallest total macro area; ties go to fewer tiles, then lower index.
-    function integer pick_kind;
-        input integer d;
-        input integer w;
-        integer k, n, cost, best, best_cost, best_n;
-        begin
-            best = 0;
-            best_n = cdiv(d, tile_d(0)) * cdiv(w, tile_w(0));
-            best_cost = best_n * tile_a(0);
-            for (k = 1; k < NKIND; k = k + 1) begin
-                n = cdiv(d, tile_d(k)) * cdiv(w, tile_w(k));
-                cost = n * tile_a(k);
-                if ((cost < best_cost) || ((cost == best_cost) && (n < best_n))) begin
-                    best = k;
-                    best_cost = cost;
-                    best_n = n;
-                end
-            end
-            pick_kind = best;
-        end
-    endfunction
-
-    generate
-        if (!USE_TILES) begin : g_flop
-            reg [WIDTH-1:0] mem [0:DEPTH-1];
-            reg [WIDTH-1:0] arr_q;
-            reg             arr_v;
-
-            always @(posedge clk) begin
-                if (wr_en) mem[wr_addr] <= wr_data;
-                arr_v <= rd_en;
-                if (rd_en) arr_q <= mem[rd_addr];
+      always @(posedge clk) begin
+        if (wr_en) mem_reg[wr_addr] <= wr_data;
+        array_valid_reg <= rd_en;
+        if (rd_en) array_data_reg <= mem_reg[rd_addr];
 `ifndef SYNTHESIS
-                // Same-cycle read of the written address: undefined, as the macros.
-                if (rd_en && wr_en && (rd_addr == wr_addr)) arr_q <= sim_rand(1'b0);
+        // Same-cycle read of the written address: undefined, as the macros.
+        if (rd_en && wr_en && (rd_addr == wr_addr)) array_data_reg <= sim_rand(1'b0);
 `endif
-            end
+      end
 
-            always @(posedge clk) begin
-                if (arr_v) rd_data <= arr_q;
-            end
-        end else begin : g_tile
-            localparam integer KIND = pick_kind(DEPTH, WIDTH);
-            localparam integer TD   = tile_d(KIND);
-            localparam integer TW   = tile_w(KIND);
-            localparam integer TAW  = $clog2(TD);
-            localparam integer ND   = cdiv(DEPTH, TD);
-            localparam integer NW   = cdiv(WIDTH, TW);
-            localparam integer RW   = (ND > 1) ? $clog2(ND) : 1;
-            localparam integer PAW  = TAW + RW;
-            localparam integer PW   = NW * TW;
+      always @(posedge clk) begin
+        if (array_valid_reg) rd_data_reg <= array_data_reg;
+      end
+    end else begin : g_tile
+      localparam integer KIND = pick_kind(DEPTH, WIDTH);
+      localparam integer TD = tile_d(KIND);
+      localparam integer TW = tile_w(KIND);
+      localparam integer TAW = $clog2(TD);
+      localparam integer ND = cdiv(DEPTH, TD);
+      localparam integer NW = cdiv(WIDTH, TW);
+      localparam integer RW = (ND > 1) ? $clog2(ND) : 1;
+      localparam integer PAW = TAW + RW;
+      localparam integer PW = NW * TW;
 
-            wire [PAW-1:0] wa_p;
-            wire [PAW-1:0] ra_p;
-            wire [PW-1:0]  wd_p;
-            wire [ND*PW-1:0] rd_all;
-            reg  [RW-1:0]  rd_row_q;
-            reg            rd_v_q;
+      wire [  PAW-1:0] wa_p;
+      wire [  PAW-1:0] ra_p;
+      wire [   PW-1:0] wd_p;
+      wire [ND*PW-1:0] rd_all;
+      reg  [   RW-1:0] rd_row_reg;
+      reg              rd_valid_reg;
 
-            if (PAW > AW) begin : g_apad
-                assign wa_p = {{(PAW-AW){1'b0}}, wr_addr};
-                assign ra_p = {{(PAW-AW){1'b0}}, rd_addr};
-            end else begin : g_anopad
-                assign wa_p = wr_addr;
-                assign ra_p = rd_addr;
-            end
+      if (PAW > AW) begin : g_apad
+        assign wa_p = {{(PAW - AW) {1'b0}}, wr_addr};
+        assign ra_p = {{(PAW - AW) {1'b0}}, rd_addr};
+      end else begin : g_anopad
+        assign wa_p = wr_addr;
+        assign ra_p = rd_addr;
+      end
 
-            if (PW > WIDTH) begin : g_dpad
-                assign wd_p = {{(PW-WIDTH){1'b0}}, wr_data};
-            end else begin : g_dnopad
-                assign wd_p = wr_data;
-            end
+      if (PW > WIDTH) begin : g_dpad
+        assign wd_p = {{(PW - WIDTH) {1'b0}}, wr_data};
+      end else begin : g_dnopad
+        assign wd_p = wr_data;
+      end
 
-            wire [RW-1:0]  wr_row = wa_p[PAW-1:TAW];
-            wire [RW-1:0]  rd_row = ra_p[PAW-1:TAW];
+      wire [RW-1:0] wr_row = wa_p[PAW-1:TAW];
+      wire [RW-1:0] rd_row = ra_p[PAW-1:TAW];
 
-            genvar r, c;
-            for (r = 0; r < ND; r = r + 1) begin : g_row
-                localparam [RW-1:0] ROW = r;
-                wire wen = wr_en && (wr_row == ROW);
-                wire ren = rd_en && (rd_row == ROW);
-                for (c = 0; c < NW; c = c + 1) begin : g_col
-                    pk_ram_tile_1r1w #(
-                        .KIND (KIND),
-                        .TAW  (TAW),
-                        .TW   (TW)
-                    ) u_tile (
-                        .clk   (clk),
-                        .wen   (wen),
-                        .waddr (wa_p[TAW-1:0]),
-                        .wdata (wd_p[c*TW +: TW]),
-                        .ren   (ren),
-                        .raddr (ra_p[TAW-1:0]),
-                        .rdata (rd_all[r*PW + c*TW +: TW])
-                    );
-                end
-            end
-
-            always @(posedge clk) begin
-                rd_v_q <= rd_en;
-                if (rd_en) rd_row_q <= rd_row;
-            end
-
-            // Output mux on the registered row select, into the output register.
-            /* verilator lint_off UNUSEDSIGNAL */ // padding bits above WIDTH are dropped
-            wire [PW-1:0] row_data = rd_all[rd_row_q*PW +: PW];
-            /* verilator lint_on UNUSEDSIGNAL */
-
-            always @(posedge clk) begin
-                if (rd_v_q) rd_data <= row_data[WIDTH-1:0];
-            end
+      genvar r, c;
+      for (r = 0; r < ND; r = r + 1) begin : g_row
+        localparam [RW-1:0] ROW = r;
+        wire wen = wr_en && (wr_row == ROW);
+        wire ren = rd_en && (rd_row == ROW);
+        for (c = 0; c < NW; c = c + 1) begin : g_col
+          pk_ram_tile_1r1w #(
+              .KIND(KIND),
+              .TAW (TAW),
+              .TW  (TW)
+          ) u_tile (
+              .clk  (clk),
+              .wen  (wen),
+              .waddr(wa_p[TAW-1:0]),
+              .wdata(wd_p[c*TW+:TW]),
+              .ren  (ren),
+              .raddr(ra_p[TAW-1:0]),
+              .rdata(rd_all[r*PW+c*TW+:TW])
+          );
         end
-    endgenerate
+      end
+
+      always @(posedge clk) begin
+        rd_valid_reg <= rd_en;
+        if (rd_en) rd_row_reg <= rd_row;
+      end
+
+      // Output mux on the registered row select, into the output register.
+      /* verilator lint_off UNUSEDSIGNAL */  // padding bits above WIDTH are dropped
+      wire [PW-1:0] row_data = rd_all[rd_row_reg*PW+:PW];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (rd_valid_reg) rd_data_reg <= row_data[WIDTH-1:0];
+      end
+    end
+  endgenerate
 
 `ifndef SYNTHESIS
-    // WIDTH random bits for undefined read data in simulation.
-    function [WIDTH-1:0] sim_rand;
-        input dummy;
-        /* verilator lint_off UNUSEDSIGNAL */ // top bits of the buffer are spare
-        reg [WIDTH+31:0] buf_r;
-        /* verilator lint_on UNUSEDSIGNAL */
-        integer i;
-        begin
-            buf_r = {(WIDTH+32){dummy}};
-            for (i = 0; i < WIDTH; i = i + 32) buf_r = {buf_r[WIDTH-1:0], $random};
-            sim_rand = buf_r[WIDTH-1:0];
-        end
-    endfunction
+  // WIDTH random bits for undefined read data in simulation.
+  function [WIDTH-1:0] sim_rand;
+    input dummy;
+    /* verilator lint_off UNUSEDSIGNAL */  // top bits of the buffer are spare
+    reg [WIDTH+31:0] buf_r;
+    /* verilator lint_on UNUSEDSIGNAL */
+    integer i;
+    begin
+      buf_r = {(WIDTH + 32) {dummy}};
+      for (i = 0; i < WIDTH; i = i + 32) buf_r = {buf_r[WIDTH-1:0], $random};
+      sim_rand = buf_r[WIDTH-1:0];
+    end
+  endfunction
 `endif
 
 endmodule

@@ -8,22 +8,22 @@ module pk_sync_bit #(
     output wire q
 );
 
-    (* async_reg = "true" *) reg [STAGES-1:0] sync_q;
+  (* async_reg = "true" *) reg [STAGES-1:0] sync_reg;
 
-    generate
-        if (STAGES > 1) begin : g_chain
-            always @(posedge clk) begin
-                if (rst) sync_q <= {STAGES{1'b0}};
-                else sync_q <= {sync_q[STAGES-2:0], d};
-            end
-        end else begin : g_one
-            always @(posedge clk) begin
-                if (rst) sync_q <= 1'b0;
-                else sync_q <= d;
-            end
-        end
-    endgenerate
+  generate
+    if (STAGES > 1) begin : g_chain
+      always @(posedge clk) begin
+        if (rst) sync_reg <= {STAGES{1'b0}};
+        else sync_reg <= {sync_reg[STAGES-2:0], d};
+      end
+    end else begin : g_one
+      always @(posedge clk) begin
+        if (rst) sync_reg <= 1'b0;
+        else sync_reg <= d;
+      end
+    end
+  endgenerate
 
-    assign q = sync_q[STAGES-1];
+  assign q = sync_reg[STAGES-1];
 
 endmodule

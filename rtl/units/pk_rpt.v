@@ -116,10 +116,7 @@ module pk_rpt (
   wire beat_range = |fifo_out_data[11:10];
   wire [15:0] beat_frame = fifo_out_data[62:47];
   wire [REP_W-1:0] beat_rep = {
-    fifo_out_data[9:0],
-    fifo_out_data[19:12],
-    fifo_out_data[22:20],
-    fifo_out_data[46:23]
+    fifo_out_data[9:0], fifo_out_data[19:12], fifo_out_data[22:20], fifo_out_data[46:23]
   };
 
   always @(posedge clk) begin
