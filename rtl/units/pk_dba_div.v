@@ -7,8 +7,8 @@ module pk_dba_div (
     input  wire                   start,
     input  wire [ `PK_WORD_W-1:0] numer,
     input  wire [ `PK_WSUM_W-1:0] denom,
-    output reg                    done,
-    output reg  [`PK_SHARE_W-1:0] quot
+    output wire                   done,
+    output wire [`PK_SHARE_W-1:0] quot
 );
 
   localparam integer STEPS = `PK_SHARE_W;
@@ -20,19 +20,24 @@ module pk_dba_div (
   reg  [      REM_W-1:0] rem_reg;
   reg  [            5:0] step_reg;
   reg                    busy_reg;
+  reg                    done_reg;
+  reg  [`PK_SHARE_W-1:0] quot_reg;
 
   wire [        REM_W:0] rem_shift = {rem_reg, dividend_reg[`PK_SHARE_W-1]};
   wire [      REM_W+1:0] rem_diff = {1'b0, rem_shift} - {2'b00, denom_reg};
   wire                   fits = !rem_diff[REM_W+1];
+
+  assign done = done_reg;
+  assign quot = quot_reg;
 
   // CONTROL
   always @(posedge clk) begin
     if (rst) begin
       busy_reg <= 1'b0;
       step_reg <= 6'd0;
-      done     <= 1'b0;
+      done_reg <= 1'b0;
     end else begin
-      done <= 1'b0;
+      done_reg <= 1'b0;
       if (start) begin
         busy_reg <= 1'b1;
         step_reg <= 6'd0;
@@ -40,7 +45,7 @@ module pk_dba_div (
         step_reg <= step_reg + 6'd1;
         if (step_reg == LAST_STEP) begin
           busy_reg <= 1'b0;
-          done     <= 1'b1;
+          done_reg <= 1'b1;
         end
       end
     end
@@ -52,11 +57,11 @@ module pk_dba_div (
       dividend_reg <= {numer, {(`PK_SHARE_W - `PK_WORD_W) {1'b0}}};
       denom_reg    <= denom;
       rem_reg      <= {REM_W{1'b0}};
-      quot         <= {`PK_SHARE_W{1'b0}};
+      quot_reg     <= {`PK_SHARE_W{1'b0}};
     end else if (busy_reg) begin
       dividend_reg <= {dividend_reg[`PK_SHARE_W-2:0], 1'b0};
       rem_reg      <= fits ? rem_diff[REM_W-1:0] : rem_shift[REM_W-1:0];
-      quot         <= {quot[`PK_SHARE_W-2:0], fits};
+      quot_reg     <= {quot_reg[`PK_SHARE_W-2:0], fits};
     end
   end
 

@@ -28,32 +28,79 @@ module pk_dba_pass (
     input  wire                     sla_rd_valid,
     input  wire [            127:0] sla_rd_data,
     input  wire [            127:0] ctx_rd_data,
-    output reg                      crd_rd_en,
-    output reg  [  `PK_ALLOC_W-1:0] crd_rd_addr,
+    output wire                     crd_rd_en,
+    output wire [  `PK_ALLOC_W-1:0] crd_rd_addr,
     input  wire [             63:0] crd_rd_data,
-    output reg                      ctx_wr_en,
-    output reg  [  `PK_ALLOC_W-1:0] ctx_wr_addr,
-    output reg  [            127:0] ctx_wr_data,
-    output reg                      crd_wr_en,
-    output reg  [  `PK_ALLOC_W-1:0] crd_wr_addr,
-    output reg  [             63:0] crd_wr_data,
-    output reg                      gnt_valid,
-    output reg  [    `PK_ONU_W-1:0] gnt_onu,
-    output reg  [  `PK_ALLOC_W-1:0] gnt_alloc,
-    output reg  [  `PK_GRANT_W-1:0] gnt_words,
-    output reg  [   `PK_PROF_W-1:0] gnt_prof,
-    output reg                      gnt_first,
-    output reg                      gnt_last,
-    output reg                      ev_stale,
-    output reg                      cut_valid,
-    output reg  [    `PK_ONU_W-1:0] cut_onu,
+    output wire                     ctx_wr_en,
+    output wire [  `PK_ALLOC_W-1:0] ctx_wr_addr,
+    output wire [            127:0] ctx_wr_data,
+    output wire                     crd_wr_en,
+    output wire [  `PK_ALLOC_W-1:0] crd_wr_addr,
+    output wire [             63:0] crd_wr_data,
+    output wire                     gnt_valid,
+    output wire [    `PK_ONU_W-1:0] gnt_onu,
+    output wire [  `PK_ALLOC_W-1:0] gnt_alloc,
+    output wire [  `PK_GRANT_W-1:0] gnt_words,
+    output wire [   `PK_PROF_W-1:0] gnt_prof,
+    output wire                     gnt_first,
+    output wire                     gnt_last,
+    output wire                     ev_stale,
+    output wire                     cut_valid,
+    output wire [    `PK_ONU_W-1:0] cut_onu,
     output wire [   `PK_WORD_W-1:0] cap_left,
-    output reg  [             27:0] sum_room,
-    output reg  [   `PK_WSUM_W-1:0] sum_weight_all,
-    output reg  [   `PK_WSUM_W-1:0] sum_weight_open,
-    output reg  [             17:0] sum_ovh,
+    output wire [             27:0] sum_room,
+    output wire [   `PK_WSUM_W-1:0] sum_weight_all,
+    output wire [   `PK_WSUM_W-1:0] sum_weight_open,
+    output wire [             17:0] sum_ovh,
     output wire                     idle
 );
+
+  // OUTPUT REGISTERS
+  reg                   crd_rd_en_reg;
+  reg [`PK_ALLOC_W-1:0] crd_rd_addr_reg;
+  reg                   ctx_wr_en_reg;
+  reg [`PK_ALLOC_W-1:0] ctx_wr_addr_reg;
+  reg [          127:0] ctx_wr_data_reg;
+  reg                   crd_wr_en_reg;
+  reg [`PK_ALLOC_W-1:0] crd_wr_addr_reg;
+  reg [           63:0] crd_wr_data_reg;
+  reg                   gnt_valid_reg;
+  reg [  `PK_ONU_W-1:0] gnt_onu_reg;
+  reg [`PK_ALLOC_W-1:0] gnt_alloc_reg;
+  reg [`PK_GRANT_W-1:0] gnt_words_reg;
+  reg [ `PK_PROF_W-1:0] gnt_prof_reg;
+  reg                   gnt_first_reg;
+  reg                   gnt_last_reg;
+  reg                   ev_stale_reg;
+  reg                   cut_valid_reg;
+  reg [  `PK_ONU_W-1:0] cut_onu_reg;
+  reg [           27:0] sum_room_reg;
+  reg [ `PK_WSUM_W-1:0] sum_weight_all_reg;
+  reg [ `PK_WSUM_W-1:0] sum_weight_open_reg;
+  reg [           17:0] sum_ovh_reg;
+
+  assign crd_rd_en = crd_rd_en_reg;
+  assign crd_rd_addr = crd_rd_addr_reg;
+  assign ctx_wr_en = ctx_wr_en_reg;
+  assign ctx_wr_addr = ctx_wr_addr_reg;
+  assign ctx_wr_data = ctx_wr_data_reg;
+  assign crd_wr_en = crd_wr_en_reg;
+  assign crd_wr_addr = crd_wr_addr_reg;
+  assign crd_wr_data = crd_wr_data_reg;
+  assign gnt_valid = gnt_valid_reg;
+  assign gnt_onu = gnt_onu_reg;
+  assign gnt_alloc = gnt_alloc_reg;
+  assign gnt_words = gnt_words_reg;
+  assign gnt_prof = gnt_prof_reg;
+  assign gnt_first = gnt_first_reg;
+  assign gnt_last = gnt_last_reg;
+  assign ev_stale = ev_stale_reg;
+  assign cut_valid = cut_valid_reg;
+  assign cut_onu = cut_onu_reg;
+  assign sum_room = sum_room_reg;
+  assign sum_weight_all = sum_weight_all_reg;
+  assign sum_weight_open = sum_weight_open_reg;
+  assign sum_ovh = sum_ovh_reg;
 
   localparam integer PW = 43;  // weight x share product
   localparam integer PART_W = 39;  // nibble x share
@@ -76,12 +123,12 @@ module pk_dba_pass (
       q1_meta_reg[META_W-1] <= 1'b0;
       q2_meta_reg[META_W-1] <= 1'b0;
       q3_meta_reg[META_W-1] <= 1'b0;
-      crd_rd_en <= 1'b0;
+      crd_rd_en_reg <= 1'b0;
     end else begin
       q1_meta_reg[META_W-1] <= slot_valid;
       q2_meta_reg[META_W-1] <= q1_meta_reg[META_W-1];
       q3_meta_reg[META_W-1] <= q2_meta_reg[META_W-1];
-      crd_rd_en <= slot_valid && !slot_end;
+      crd_rd_en_reg <= slot_valid && !slot_end;
     end
   end
 
@@ -89,7 +136,7 @@ module pk_dba_pass (
     q1_meta_reg[META_W-2:0] <= {slot_end, slot_head, slot_alloc, slot_onu, slot_prof, slot_ovh};
     q2_meta_reg[META_W-2:0] <= q1_meta_reg[META_W-2:0];
     q3_meta_reg[META_W-2:0] <= q2_meta_reg[META_W-2:0];
-    crd_rd_addr <= slot_alloc;
+    crd_rd_addr_reg <= slot_alloc;
     q2_opened_reg <= opened_reg[q1_meta_reg[`PK_ONU_W+`PK_PROF_W+9:`PK_PROF_W+10]];
     q3_opened_reg <= q2_opened_reg;
   end
@@ -287,11 +334,11 @@ module pk_dba_pass (
     if (rst) begin
       c_valid_reg  <= 1'b0;
       c_act_reg    <= 1'b0;
-      ev_stale <= 1'b0;
+      ev_stale_reg <= 1'b0;
     end else begin
       c_valid_reg <= b_valid_reg;
       c_act_reg <= b_act_reg;
-      ev_stale <= b_act_reg && pass1 && b_stale_reg && (b_ctx_reg[`PK_ACX_EST] != {`PK_EST_W{1'b0}});
+      ev_stale_reg <= b_act_reg && pass1 && b_stale_reg && (b_ctx_reg[`PK_ACX_EST] != {`PK_EST_W{1'b0}});
     end
   end
 
@@ -589,12 +636,12 @@ module pk_dba_pass (
   always @(posedge clk) begin
     if (rst) begin
       f_valid_reg <= 1'b0;
-      f_act_reg   <= 1'b0;
-      cut_valid   <= 1'b0;
+      f_act_reg <= 1'b0;
+      cut_valid_reg <= 1'b0;
     end else begin
       f_valid_reg <= l_valid_reg;
-      f_act_reg   <= l_act_reg;
-      cut_valid   <= l_cut_reg;
+      f_act_reg <= l_act_reg;
+      cut_valid_reg <= l_cut_reg;
     end
   end
 
@@ -603,7 +650,7 @@ module pk_dba_pass (
     f_opened_end_reg   <= l_opened_end_reg;
     f_alloc_reg        <= l_alloc_reg;
     f_onu_reg          <= l_onu_reg;
-    cut_onu            <= l_onu_reg;
+    cut_onu_reg        <= l_onu_reg;
     f_prof_reg         <= l_prof_reg;
     f_ovh_reg          <= l_ovh_reg;
     f_ctx_reg          <= l_ctx_reg;
@@ -661,22 +708,22 @@ module pk_dba_pass (
   always @(posedge clk) begin
     if (rst) begin
       g_valid_reg <= 1'b0;
-      g_act_reg   <= 1'b0;
-      ctx_wr_en   <= 1'b0;
-      crd_wr_en   <= 1'b0;
+      g_act_reg <= 1'b0;
+      ctx_wr_en_reg <= 1'b0;
+      crd_wr_en_reg <= 1'b0;
     end else begin
       g_valid_reg <= f_valid_reg;
-      g_act_reg   <= f_act_reg;
-      ctx_wr_en   <= f_act_reg;
-      crd_wr_en   <= f_act_reg;
+      g_act_reg <= f_act_reg;
+      ctx_wr_en_reg <= f_act_reg;
+      crd_wr_en_reg <= f_act_reg;
     end
   end
 
   always @(posedge clk) begin
-    ctx_wr_addr      <= f_alloc_reg;
-    ctx_wr_data      <= f_ctx_next_reg;
-    crd_wr_addr      <= f_alloc_reg;
-    crd_wr_data      <= f_crd_next_reg;
+    ctx_wr_addr_reg  <= f_alloc_reg;
+    ctx_wr_data_reg  <= f_ctx_next_reg;
+    crd_wr_addr_reg  <= f_alloc_reg;
+    crd_wr_data_reg  <= f_crd_next_reg;
     g_end_reg        <= f_end_reg;
     g_opened_end_reg <= f_opened_end_reg;
     g_ovh_reg        <= f_ovh_reg;
@@ -702,13 +749,13 @@ module pk_dba_pass (
     if (rst || run_init) begin
       hold_valid_reg  <= 1'b0;
       onu_started_reg <= 1'b0;
-      gnt_valid       <= 1'b0;
-      gnt_first       <= 1'b0;
-      gnt_last        <= 1'b0;
+      gnt_valid_reg   <= 1'b0;
+      gnt_first_reg   <= 1'b0;
+      gnt_last_reg    <= 1'b0;
     end else begin
-      gnt_valid <= beat_slot && hold_valid_reg;
-      gnt_first <= beat_slot && hold_valid_reg && hold_first_reg;
-      gnt_last  <= beat_slot && hold_valid_reg && f_end_reg;
+      gnt_valid_reg <= beat_slot && hold_valid_reg;
+      gnt_first_reg <= beat_slot && hold_valid_reg && hold_first_reg;
+      gnt_last_reg  <= beat_slot && hold_valid_reg && f_end_reg;
       if (beat_slot) begin
         hold_valid_reg  <= f_act_reg;
         onu_started_reg <= f_act_reg;
@@ -717,10 +764,10 @@ module pk_dba_pass (
   end
 
   always @(posedge clk) begin
-    gnt_onu   <= hold_onu_reg;
-    gnt_alloc <= hold_alloc_reg;
-    gnt_words <= hold_words_reg;
-    gnt_prof  <= hold_prof_reg;
+    gnt_onu_reg   <= hold_onu_reg;
+    gnt_alloc_reg <= hold_alloc_reg;
+    gnt_words_reg <= hold_words_reg;
+    gnt_prof_reg  <= hold_prof_reg;
     if (f_act_reg) begin
       hold_first_reg <= !onu_started_reg;
       hold_onu_reg   <= f_onu_reg;
@@ -792,25 +839,25 @@ module pk_dba_pass (
 
   always @(posedge clk) begin
     if (rst || run_init) begin
-      sum_room           <= 28'd0;
-      sum_weight_all     <= {`PK_WSUM_W{1'b0}};
-      sum_weight_open    <= {`PK_WSUM_W{1'b0}};
-      sum_ovh            <= 18'd0;
-      onu_classified_reg <= 1'b0;
+      sum_room_reg        <= 28'd0;
+      sum_weight_all_reg  <= {`PK_WSUM_W{1'b0}};
+      sum_weight_open_reg <= {`PK_WSUM_W{1'b0}};
+      sum_ovh_reg         <= 18'd0;
+      onu_classified_reg  <= 1'b0;
     end else if (pass2 && i_valid_reg) begin
       if (i_act_reg && i_classified_reg) begin
         onu_classified_reg <= 1'b1;
-        sum_weight_all     <= sum_weight_all + {10'd0, i_weight_reg};
+        sum_weight_all_reg <= sum_weight_all_reg + {10'd0, i_weight_reg};
         if (i_limited_reg) begin
-          sum_room <= sum_room + {11'd0, i_room_reg};
+          sum_room_reg <= sum_room_reg + {11'd0, i_room_reg};
         end else begin
-          sum_weight_open <= sum_weight_open + {10'd0, i_weight_reg};
+          sum_weight_open_reg <= sum_weight_open_reg + {10'd0, i_weight_reg};
         end
       end
       if (i_end_reg) begin
         onu_classified_reg <= 1'b0;
         if (onu_classified_reg && !i_opened_end_reg) begin
-          sum_ovh <= sum_ovh + {8'd0, i_ovh_reg};
+          sum_ovh_reg <= sum_ovh_reg + {8'd0, i_ovh_reg};
         end
       end
     end
