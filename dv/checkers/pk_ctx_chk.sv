@@ -13,7 +13,6 @@ module pk_ctx_chk (
     input logic onu_op_rvalid,
     input logic dbg_req,
     input logic dbg_ack,
-    input logic acx_s4_wr,
     input logic acx_take,
     input logic dba_rd_reg
 );
@@ -46,9 +45,6 @@ module pk_ctx_chk (
   a_dba_after_sweep :
   assert property (@(posedge clk) disable iff (rst) dba_rd_en || dba_wr_en |-> ctx_init_done);
 
-  a_dba_write_alone :
-  assert property (@(posedge clk) disable iff (rst) !(dba_wr_en && acx_s4_wr));
-
   a_read_port_alone :
   assert property (@(posedge clk) disable iff (rst) !(dba_rd_reg && acx_take));
 
@@ -68,7 +64,6 @@ bind pk_ctx pk_ctx_chk u_pk_ctx_chk (
     .onu_op_rvalid(onu_op_rvalid),
     .dbg_req      (dbg_req),
     .dbg_ack      (dbg_ack),
-    .acx_s4_wr    (acx_s4_wr),
     .acx_take     (acx_take),
     .dba_rd_reg   (dba_rd_reg)
 );

@@ -111,14 +111,24 @@ module pk_ctx (
   wire [`PK_ALLOC_W-1:0] acx_ext_wr_addr = sweep_reg ? sweep_addr_reg : dba_wr_addr;
   wire [ACX_W-1:0] acx_ext_wr_data = sweep_reg ? {ACX_W{1'b0}} : dba_wr_data;
 
-  wire [ACX_INFO_W-1:0] acx_early_info;
-  wire [ACX_W-1:0] acx_early_data;
   wire acx_mod_valid;
   wire [ACX_INFO_W-1:0] acx_mod_info;
   wire [ACX_W-1:0] acx_mod_data;
   reg [ACX_W-1:0] acx_mod_result;
+
+  // The early step reads only the history, the tag and the occupancy.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ACX_INFO_W-1:0] acx_early_info;
+  wire [ACX_W-1:0] acx_early_data;
+  wire acx_early_valid;
+  wire [`PK_ALLOC_W-1:0] acx_mod_addr;
+  wire acx_mod_write;
   wire acx_res_valid;
+  wire [`PK_ALLOC_W-1:0] acx_res_addr;
   wire acx_res_write;
+  wire [ACX_INFO_W-1:0] acx_res_info;
+  wire [ACX_W-1:0] acx_res_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   pk_rmw #(
       .DEPTH(`PK_NUM_ALLOC),
@@ -137,26 +147,25 @@ module pk_ctx (
       .ext_wr_en  (acx_ext_wr_en),
       .ext_wr_addr(acx_ext_wr_addr),
       .ext_wr_data(acx_ext_wr_data),
-      .early_valid(),
+      .early_valid(acx_early_valid),
       .early_info (acx_early_info),
       .early_data (acx_early_data),
       .mod_valid  (acx_mod_valid),
-      .mod_addr   (),
-      .mod_write  (),
+      .mod_addr   (acx_mod_addr),
+      .mod_write  (acx_mod_write),
       .mod_info   (acx_mod_info),
       .mod_data   (acx_mod_data),
       .mod_result (acx_mod_result),
       .res_valid  (acx_res_valid),
-      .res_addr   (),
+      .res_addr   (acx_res_addr),
       .res_write  (acx_res_write),
-      .res_info   (),
-      .res_data   ()
+      .res_info   (acx_res_info),
+      .res_data   (acx_res_data)
   );
 
-  wire acx_s4_wr = acx_res_valid && acx_res_write;
-
   // ALLOCATION CONTEXT EARLY STEP
-  // History grants counted against the report
+  // A report never changes the history, so the early step may use the entry
+  // of a report still ahead on the same entry.
   wire [`PK_TAG_W-1:0] rpt_tag = acx_early_info[26:24];
   wire [`PK_HIST_W-1:0] hist0 = acx_early_data[`PK_ACX_H0];
   wire [`PK_HIST_W-1:0] hist1 = acx_early_data[`PK_ACX_H1];
@@ -202,8 +211,6 @@ module pk_ctx (
   wire [DIFF_W-1:0] acx_diff = ~acx_sum;
   wire [`PK_EST_W-1:0] acx_est = acx_diff[DIFF_W-1] ? {`PK_EST_W{1'b0}} : acx_diff[`PK_EST_W-1:0];
 
-  // A report never changes the history, so the early step may use the entry
-  // of a report still ahead on the same entry.
   wire acx_s3_dbg = acx_mod_info[ACX_INFO_W-1];
   wire [`PK_OP_W-1:0] acx_s3_code = acx_mod_info[ACX_ARG_W+:`PK_OP_W];
 
@@ -233,6 +240,17 @@ module pk_ctx (
   wire ocx_res_valid;
   wire [OCX_INFO_W-1:0] ocx_res_info;
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OCX_W-1:0] ocx_rd_data;
+  wire ocx_early_valid;
+  wire [OCX_INFO_W-1:0] ocx_early_info;
+  wire [OCX_W-1:0] ocx_early_data;
+  wire [`PK_ONU_W-1:0] ocx_mod_addr;
+  wire ocx_mod_write;
+  wire [`PK_ONU_W-1:0] ocx_res_addr;
+  wire ocx_res_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   pk_rmw #(
       .DEPTH(`PK_NUM_ONU),
       .WIDTH(OCX_W),
@@ -246,22 +264,22 @@ module pk_ctx (
       .op_info    ({ocx_dbg_take, ocx_take_code, onu_op_arg}),
       .ext_rd_en  (1'b0),
       .ext_rd_addr({`PK_ONU_W{1'b0}}),
-      .rd_data    (),
+      .rd_data    (ocx_rd_data),
       .ext_wr_en  (sweep_onu),
       .ext_wr_addr(sweep_addr_reg[`PK_ONU_W-1:0]),
       .ext_wr_data({OCX_W{1'b0}}),
-      .early_valid(),
-      .early_info (),
-      .early_data (),
+      .early_valid(ocx_early_valid),
+      .early_info (ocx_early_info),
+      .early_data (ocx_early_data),
       .mod_valid  (ocx_mod_valid),
-      .mod_addr   (),
-      .mod_write  (),
+      .mod_addr   (ocx_mod_addr),
+      .mod_write  (ocx_mod_write),
       .mod_info   (ocx_mod_info),
       .mod_data   (ocx_mod_data),
       .mod_result (ocx_mod_result),
       .res_valid  (ocx_res_valid),
-      .res_addr   (),
-      .res_write  (),
+      .res_addr   (ocx_res_addr),
+      .res_write  (ocx_res_write),
       .res_info   (ocx_res_info),
       .res_data   (onu_op_rdata)
   );
