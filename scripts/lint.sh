@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
-# Verilator -Wall and slang on one build of the block.
+# Verilator -Wall, slang and the Verible format check on one build of the block.
 set -euo pipefail
 build=$1
 out=$2
 mkdir -p "$out"
 
-for tool in verilator slang; do
+for tool in verilator slang verible-verilog-format; do
   command -v "$tool" >/dev/null || { echo "FAIL lint: $tool not found"; exit 1; }
 done
 
@@ -27,6 +27,38 @@ if slang --top pk_top -f "rtl/pk_$build.f" >"$out/slang.log" 2>&1; then
 else
   cat "$out/slang.log"
   echo "FAIL lint slang ($build)"
+  status=1
+fi
+
+# FORMAT
+# Every Verilog file the build reads, following nested file lists. Verible
+# checks one file per call.
+rtl_files() {
+  local list=$1 line
+  while read -r line || [ -n "$line" ]; do
+    case "$line" in
+      -f\ *) rtl_files "${line#-f }" ;;
+      *.v) echo "$line" ;;
+    esac
+  done <"$list"
+}
+
+: >"$out/format.log"
+files=$( (rtl_files "rtl/pk_$build.f"; echo rtl/pk_top.v) | sort -u)
+off=0
+for f in $files; do
+  if [ ! -f "$f" ]; then
+    echo "$f: listed but missing"
+    off=1
+  elif ! verible-verilog-format --verify "$f" >>"$out/format.log" 2>&1; then
+    echo "$f: not in Verible format (run verible-verilog-format --inplace $f)"
+    off=1
+  fi
+done
+if [ $off -eq 0 ] && [ -n "$files" ]; then
+  echo "PASS lint format ($build, $(echo "$files" | wc -l) files)"
+else
+  echo "FAIL lint format ($build)"
   status=1
 fi
 
