@@ -30,7 +30,15 @@ grep -vE '\bif\b|\bcase\b|state|valid|ready|start|done|_en\b|\?' "$candidates" >
 
 n_control=$((count / 2))
 n_data=$((count - n_control))
-next_id=$(($(grep -c '^M[0-9]' "$table" || true) + 1))
+
+# Rows leave the table when their line is gone, so a new id follows the
+# highest one in use rather than the row count.
+max_id() {
+  local max
+  max=$(grep -oE '^M[0-9]+' "$table" | tr -d M | sed 's/^0*//' | sort -n | tail -n 1 || true)
+  echo "${max:-0}"
+}
+next_id=$(($(max_id) + 1))
 
 # DRAW
 draw() {
@@ -48,6 +56,6 @@ draw() {
   done
 }
 draw "$control" "$n_control" control
-next_id=$(($(grep -c '^M[0-9]' "$table" || true) + 1))
+next_id=$(($(max_id) + 1))
 draw "$data" "$n_data" data
 rm -f "$candidates" "$control" "$data"
