@@ -41,7 +41,7 @@ Units
    * - pk_rpt
      - report FIFO, validation, hold at the cutoff and drain before the run
    * - pk_ctx
-     - allocation and ONU contexts, each with a read-modify-write pipeline
+     - allocation and ONU contexts, each behind its own pk_rmw pipeline
    * - pk_dba
      - the three passes, the share divider, credits and rotation
    * - pk_plan
@@ -75,11 +75,11 @@ Memories
      - pk_csr
    * - allocation context
      - 1,024 x 128
-     - pk_ram_1r1w
+     - pk_rmw
      - pk_ctx
    * - ONU context
      - 256 x 64
-     - pk_ram_1r1w
+     - pk_rmw
      - pk_ctx
    * - DBA credits
      - 1,024 x 64
