@@ -9,7 +9,7 @@ registers of ``pk_top``. It is written so that the reference model and the tests
 can be built from it without reading the RTL. Where this document and the RTL
 disagree, this document decides which one is fixed.
 
-Parts of the block that are not built yet (the notice queue, the arrival monitor,
+Parts of the block that are not built yet (the arrival monitor,
 the statistics, discovery and ranging windows) are specified here at the level
 of their formats and registers, and marked *not built*. Their ports exist and
 behave as stated for the current build.
@@ -113,10 +113,10 @@ Build parameters
 ``pk_top`` has three parameters, ``NOTICE_EN``, ``STAT_EN`` and ``ROGUE_EN``,
 each 1 by default. The min build sets all three to 0. The ports stay the same in
 every build. The CAPABILITY register tells firmware which options are present.
-In the current release the notice queue, the statistics and the rogue-energy
-counter are not built, so CAPABILITY reads 0 in bits 2:0 in every build, the
-notice port accepts every beat and discards it, and the statistics window is
-absent.
+CAPABILITY bit 0 is 1 exactly when the notice queue is built (``NOTICE_EN`` =
+1). Without it the notice port accepts every beat after READY and discards it.
+In the current release the statistics and the rogue-energy counter are not
+built, so CAPABILITY bits 2:1 read 0 and the statistics window is absent.
 
 Reset and the RAM sweep
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -290,8 +290,8 @@ estimate as given under Backlog estimate.
 The report FIFO holds 512 reports. When it is full ``s_rpt_tready`` is low and
 no report is lost.
 
-Notice format (not built)
--------------------------
+Notice format
+-------------
 
 .. list-table::
    :header-rows: 1
@@ -306,6 +306,218 @@ Notice format (not built)
      - demand in words
    * - 15:12, 63:49
      - reserved, must be zero
+
+Notices
+-------
+
+A notice asks for a pinned grant of its allocation in one future frame. The
+notice queue keeps the demand of every pinned slot for the next 16 frames in a
+store of 16 x 32 cells, one cell per (target frame mod 16, slot). At each cutoff
+it reads the 32 cells of the frame being planned, turns them into pinned grants
+at the slots' offsets, and clears them. Notices that cannot become grants are
+counted by cause.
+
+Acceptance
+~~~~~~~~~~
+
+A beat is **accepted** when ``s_ntc_tvalid`` and ``s_ntc_tready`` are both high
+at a rising edge of ``clk``. ``s_ntc_tready`` is 0 until READY, and after READY
+it is 1 in every cycle except the 32 cycles of frame cycles CUTOFF to
+CUTOFF + 31 of every frame, during which the cells are read out. Every accepted
+beat counts once in NTC_ACCEPTED.
+
+Let N be the frame number and c the frame cycle of the acceptance cycle. The
+**first frame still open for planning** is O = N + 2 when c is below CUTOFF and
+O = N + 3 otherwise. The target frame is taken relative to O from its low 16
+bits, as ``d = (target - O) mod 65,536``:
+
+- d from 0 to 15 names frame O + d, which is inside the **horizon**;
+- d from 16 to 32,767 lies beyond the horizon;
+- d from 32,768 to 65,535 names a frame before O, whose cutoff has passed.
+
+The notice's slot is the lowest-numbered pinned slot of the active table with
+EN set and ALLOC equal to the notice's allocation. An accepted notice is checked
+in this order and the first failing rule decides its fate:
+
+1. a reserved bit is set, the allocation is 1,024 or above, or no slot owns it:
+   NTC_NO_SLOT;
+2. d is 32,768 or above: NTC_LATE;
+3. d is 16 or above: NTC_HORIZON;
+4. otherwise the notice is stored in cell (F mod 16, s), where F = O + d and s is
+   its slot.
+
+Store
+~~~~~
+
+Each cell holds a demand (17 bits), an allocation and a tag, the low 5 bits of
+the frame it was written for. A cell with demand 0 is empty. All cells are empty
+after the RAM sweep. A notice for frame F and allocation a meets its cell as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell before
+     - Cell after
+     - Counted
+   * - empty
+     - demand, a, F
+     -
+   * - tag F mod 32 and allocation a
+     - demand added, saturating at 131,071
+     -
+   * - tag F mod 32 and another allocation
+     - demand, a, F
+     - NTC_REASSIGNED (the old content)
+   * - another tag
+     - demand, a, F
+     - NTC_EXPIRED (the old content)
+
+Cells are updated in acceptance order, one notice per cycle, and a notice always
+sees every earlier one, also in the next cycle. A notice with demand 0 counts
+in NTC_ACCEPTED and changes nothing but an expired or reassigned cell, which it
+empties after counting.
+
+Read-out at the cutoff
+~~~~~~~~~~~~~~~~~~~~~~
+
+In frame cycles CUTOFF to CUTOFF + 31 of frame N the 32 cells of frame
+T = N + 2 are read and emptied, in the slot order that the commit check keeps
+with the active bank (enabled slots by increasing OFFSET, then the disabled
+ones). The read-out comes after every notice accepted before the cutoff. The
+active pinned-slot table, the SLA table and the grant-enable vector latched at
+the cutoff are used. A non-empty cell of slot s gives exactly one of these:
+
+1. tag not T mod 32: NTC_EXPIRED;
+2. slot s not enabled, or its ALLOC not the cell's allocation: NTC_REASSIGNED;
+3. the ONU of the allocation (its SLA ONU field) not in the grant-enable
+   vector: NTC_DISABLED;
+4. otherwise a **pinned grant** of ``w = min(demand, SIZE)`` words. A demand
+   above SIZE also counts in NTC_TRUNCATED, and the rest of it is lost.
+
+An empty cell gives nothing and counts nothing. Read-out events are counted by
+frame cycle CUTOFF + 48.
+
+Pinned grants in the map
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pinned grant of slot s to allocation a of ONU o, whose profile p has overhead
+``ovh(p)``, is a **pinned burst** of ``ovh(p) + w`` words starting exactly at
+word OFFSET of slot s. Before pass 1 every pinned burst is compared with the
+quiet windows of frame T. A pinned burst that shares a word with a quiet window
+is dropped and counted in NTC_QW_DROP, and the quiet window stays. A pinned
+burst that is kept gives two records, placed among the bursts of the map by
+start word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Type
+     - ONU
+     - Profile
+     - Allocation
+     - Start word
+     - Length
+   * - pinned burst
+     - 3 (burst)
+     - o
+     - p
+     -
+     - OFFSET
+     - ovh(p) + w
+   * - pinned grant
+     - 4
+     - o
+     -
+     - a
+     - OFFSET + ovh(p)
+     - w
+
+The pinned burst gives strobes like any other burst (Burst layout and strobes).
+For the run of frame T, the kept pinned bursts set the capacity (Capacity and
+the take rule):
+
+- FREE is 100,000 less the words of the kept pinned bursts (overhead included)
+  and the words of the quiet windows;
+- K counts the kept pinned bursts and the quiet windows;
+- ``recs`` starts at 512 less the kept pinned grants less K.
+
+A pinned grant also counts for its allocation in the DBA run:
+
+- in pass 1, after staleness and before step 2, ``est = max(0, est - w)``;
+- the history entry of frame T is set to ``tot + w`` instead of ``tot``, and
+  LGF becomes the low 16 bits of T when ``tot + w`` is above 0;
+- w does not count in ``tot``, so it takes nothing from MAXR, and the
+  allocation's grant record (type 2) still carries ``tot`` alone.
+
+An ONU with a pinned burst and DBA grants in the same frame gets separate
+bursts. Its DBA grants form one burst placed in sweep order as under Packing,
+which is split around the pinned burst like around any other obstacle, and the
+take rule charges ``ovh(o)`` for its first DBA grant as usual. The pinned burst
+is never merged with DBA grants.
+
+Misses
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Offset
+     - Event
+   * - NTC_ACCEPTED
+     - 0x0C0
+     - a notice was accepted
+   * - NTC_LATE
+     - 0x0C4
+     - a notice named a frame before the first frame still open
+   * - NTC_HORIZON
+     - 0x0C8
+     - a notice named a frame 16 or more frames after the first frame still open
+   * - NTC_NO_SLOT
+     - 0x0CC
+     - a notice had reserved bits set, or no enabled slot owned its allocation
+   * - NTC_REASSIGNED
+     - 0x0D0
+     - a cell was found owned by another allocation, by a later notice or at
+       the read-out
+   * - NTC_DISABLED
+     - 0x0D4
+     - a cell's ONU was not in the grant-enable vector at the read-out
+   * - NTC_EXPIRED
+     - 0x0D8
+     - a cell was found holding another frame's tag, by a later notice or at
+       the read-out
+   * - NTC_TRUNCATED
+     - 0x0DC
+     - a cell's demand exceeded its slot's SIZE at the read-out
+   * - NTC_QW_DROP
+     - 0x0E0
+     - a pinned burst met a quiet window and was dropped
+
+Every event except NTC_ACCEPTED is a **miss**. Each miss also counts in
+NOTICE_MISS (0x07C) and sets the NOTICE_MISS flag (bit 12). A truncated grant
+that is then dropped by a quiet window is two misses. A notice accepted before
+its frame's cutoff, inside the horizon, whose slot, owner and ONU are unchanged
+at the read-out and whose demand fits SIZE becomes a grant and is never a
+miss.
+
+The pinned grants of a run discarded by a slip leave no record and are not
+misses. A cutoff that a slip skips leaves its cells unread, and they count as
+expired when a later notice or read-out finds them.
+
+Resets and the min build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst`` empties the store and clears every count, so notices accepted before it
+and not yet granted are lost without being counted. The port holds
+``s_ntc_tready`` low until READY, and a beat presented in the first cycle after
+``rst`` falls waits until then.
+
+With ``NOTICE_EN`` = 0, ``s_ntc_tready`` is 1 from READY on, every beat is
+discarded, no NTC counter counts, and no map carries a pinned burst or a pinned
+grant. Pinned slots then only count in the commit check.
 
 Map format
 ----------
@@ -332,7 +544,7 @@ carries TLAST. Bits 63:60 of every beat hold its type.
      - grant
      - 59:52 ONU, 49:40 allocation, 33:17 start word, 16:0 length in words
    * - 4
-     - pinned grant (not built)
+     - pinned grant
      - as grant
    * - 5
      - ranging window (not built)
@@ -520,8 +732,8 @@ brackets:
 
 Pinned slot s (PINs_A at 0x200 + 8s, PINs_B at 0x204 + 8s): PINs_A holds OFFSET
 (16:0, word of the slot's burst start) and EN (31), PINs_B holds SIZE (16:0,
-payload words) and ALLOC (29:20). Pinned slots are used by the notice queue (not
-built). Their sizes already count in the commit check.
+payload words) and ALLOC (29:20). Pinned slots are used by the notice queue
+(Notices). Their sizes already count in the commit check.
 
 ONU modes
 ~~~~~~~~~
@@ -1120,5 +1332,24 @@ Meeting requests
        cycle
    * - A slip during a map's delivery
      - the map is closed with the abort mark
-   * - Notice at the cutoff read-out (not built)
-     - counts for the frame only if accepted before the cutoff
+   * - A notice offered in the cutoff cycle
+     - not accepted while the read-out runs; accepted from frame cycle CUTOFF
+       + 32 on, when a target of N + 2 is late
+   * - A notice accepted in frame cycle CUTOFF - 1 for frame N + 2
+     - stored and read out at this cutoff, so it is granted
+   * - Two notices to one cell in consecutive cycles
+     - the demands add; the second sees the first
+   * - A commit that reassigns or disables a slot between a notice and its
+       cutoff
+     - the read-out counts the cell in NTC_REASSIGNED and grants nothing
+   * - A notice for the old and one for the new owner of a slot, same frame
+     - the later one replaces the cell, the old content counts in
+       NTC_REASSIGNED
+   * - A notice for O + 15, and one for O + 16
+     - the first is stored, the second counts in NTC_HORIZON
+   * - ``rst`` with notices stored or in flight
+     - all are lost and uncounted, the store is emptied by the sweep
+   * - A notice beat in the first cycle after ``rst`` falls
+     - waits for READY and is then accepted
+   * - A pinned burst and a quiet window on one word
+     - the pinned burst is dropped and counted in NTC_QW_DROP
