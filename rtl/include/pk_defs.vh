@@ -198,4 +198,27 @@
 `define PK_DROP_TAG         5
 `define PK_DROP_N           6
 
+// NOTICE QUEUE
+`define PK_NTC_ROWS         16           // target frames kept, horizon 15
+`define PK_NTC_ROW_W        4
+`define PK_NTC_CELLS        512
+`define PK_NTC_CELL_AW      9
+`define PK_NTC_CELL_W       32
+`define PK_CELL_DEMAND      16:0
+`define PK_CELL_ALLOC       26:17
+`define PK_CELL_TAG         31:27
+`define PK_NTC_TAG_W        5
+`define PK_NTC_DEMAND_W     17
+`define PK_PIN_BEAT_W       55           // last, offset, words, allocation, ONU, profile
+
+// NOTICE MISS CAUSES
+`define PK_NTC_LATE         0
+`define PK_NTC_HORIZON      1
+`define PK_NTC_NO_SLOT      2
+`define PK_NTC_REASSIGNED   3
+`define PK_NTC_DISABLED     4
+`define PK_NTC_EXPIRED      5
+`define PK_NTC_TRUNCATED    6
+`define PK_NTC_MISS_N       7
+
 `endif

@@ -1,0 +1,405 @@
+// pk_notice against a transaction model of the notice store and its read-out.
+`timescale 1ns / 1ps
+`include "pk_defs.vh"
+
+module tb_notice;
+
+  localparam int FRAME_LEN = 400;
+  localparam int CUTOFF = 300;
+  localparam int SHORT_END = CUTOFF - 10;  // a frame cut short here skips its cutoff
+  localparam int QUIET = 30;  // idle cycles before each count check
+  localparam int FRAMES = 160;
+  localparam int WATCHDOG = FRAMES * FRAME_LEN + 20000;
+  localparam int SWEEP = 520;
+  localparam logic [63:0] RSVD = `PK_NTC_RSVD_MASK;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic rst = 1'b1;
+  logic sys_ready = 1'b0;
+  logic notice_init_done;
+  logic s_ntc_tvalid = 1'b0;
+  logic s_ntc_tready;
+  logic [63:0] s_ntc_tdata = '0;
+  logic [31:0] tb_frame = 32'h0001_FFE0;
+  logic [16:0] tb_fcyc = '0;
+  logic tb_cutoff;
+  logic [2047:0] cfg_pinned = '0;
+  logic [159:0] cfg_pin_order = '0;
+  logic [255:0] cfg_pin_onu = '0;
+  logic [63:0] cfg_pin_prof = '0;
+  logic [255:0] grant_en = '0;
+  logic pin_valid;
+  logic pin_ready = 1'b0;
+  logic [16:0] pin_offset;
+  logic [16:0] pin_words;
+  logic [9:0] pin_alloc;
+  logic [7:0] pin_onu;
+  logic [1:0] pin_prof;
+  logic pin_last;
+  logic ev_ntc_accepted;
+  logic [6:0] ev_ntc_miss;
+
+  pk_notice dut (
+      .clk             (clk),
+      .rst             (rst),
+      .sys_ready       (sys_ready),
+      .notice_init_done(notice_init_done),
+      .s_ntc_tvalid    (s_ntc_tvalid),
+      .s_ntc_tready    (s_ntc_tready),
+      .s_ntc_tdata     (s_ntc_tdata),
+      .tb_frame        (tb_frame),
+      .tb_fcyc         (tb_fcyc),
+      .tb_cutoff       (tb_cutoff),
+      .cfg_cutoff      (17'(CUTOFF)),
+      .cfg_pinned      (cfg_pinned),
+      .cfg_pin_order   (cfg_pin_order),
+      .cfg_pin_onu     (cfg_pin_onu),
+      .cfg_pin_prof    (cfg_pin_prof),
+      .grant_en        (grant_en),
+      .pin_valid       (pin_valid),
+      .pin_ready       (pin_ready),
+      .pin_offset      (pin_offset),
+      .pin_words       (pin_words),
+      .pin_alloc       (pin_alloc),
+      .pin_onu         (pin_onu),
+      .pin_prof        (pin_prof),
+      .pin_last        (pin_last),
+      .ev_ntc_accepted (ev_ntc_accepted),
+      .ev_ntc_miss     (ev_ntc_miss)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  // TIME BASE
+  int frame_end = FRAME_LEN - 1;
+  assign tb_cutoff = (tb_fcyc == 17'(CUTOFF));
+
+  // PINNED TABLE
+  bit en[32];
+  int unsigned owner[32];
+  int unsigned size[32];
+  int unsigned offset[32];
+  int unsigned onu[32];
+  int unsigned prof[32];
+  int order[32];
+
+  function automatic void pack_table();
+    int idx[$];
+    for (int s = 0; s < 32; s++) begin
+      cfg_pinned[s*64+:64] = '0;
+      cfg_pinned[s*64+:17] = 17'(offset[s]);
+      cfg_pinned[s*64+31] = en[s];
+      cfg_pinned[s*64+32+:17] = 17'(size[s]);
+      cfg_pinned[s*64+52+:10] = 10'(owner[s]);
+      cfg_pin_onu[s*8+:8] = 8'(onu[s]);
+      cfg_pin_prof[s*2+:2] = 2'(prof[s]);
+      idx.push_back(s);
+    end
+    // Enabled slots by offset, then the disabled ones, as the commit check sorts them.
+    idx.sort() with ((en[item] ? 0 : (1 << 24)) + offset[item] * 32 + item);
+    for (int k = 0; k < 32; k++) begin
+      order[k] = idx[k];
+      cfg_pin_order[k*5+:5] = 5'(idx[k]);
+    end
+  endfunction
+
+  function automatic void random_slot(input int s);
+    en[s] = ($urandom_range(0, 99) < 80);
+    owner[s] = $urandom_range(0, 1023);
+    size[s] = $urandom_range(0, 99) < 5 ? 0 : $urandom_range(1, 3000);
+    offset[s] = $urandom_range(0, 99_000);
+    onu[s] = $urandom_range(0, 255);
+    prof[s] = $urandom_range(0, 3);
+  endfunction
+
+  // MODEL
+  int unsigned cell_demand[512];
+  int unsigned cell_alloc[512];
+  int unsigned cell_tag[512];
+  logic [54:0] expect_q[$];
+  int exp_accepted, obs_accepted;
+  int exp_miss[7], obs_miss[7];
+  logic [255:0] run_grant_en;
+  int last_cell = -1;
+  int last_cell_cycle = -10;
+
+  // Coverage of the cases the specification names.
+  int cov_gap1, cov_gap2, cov_saturated, cov_edge15, cov_edge16, cov_last_cycle, cov_granted;
+  int cov_ro_reassigned, cov_ro_expired, cov_rst_ready;
+
+  function automatic void model_reset();
+    for (int i = 0; i < 512; i++) begin
+      cell_demand[i] = 0;
+      cell_alloc[i] = 0;
+      cell_tag[i] = 0;
+    end
+    expect_q.delete();
+    exp_accepted = 0;
+    obs_accepted = 0;
+    for (int b = 0; b < 7; b++) begin
+      exp_miss[b] = 0;
+      obs_miss[b] = 0;
+    end
+    last_cell = -1;
+  endfunction
+
+  function automatic int owner_slot(input int unsigned alloc);
+    for (int s = 0; s < 32; s++) if (en[s] && owner[s] == alloc) return s;
+    return -1;
+  endfunction
+
+  function automatic void model_notice(input logic [63:0] beat, input int unsigned frame16,
+                                       input int unsigned fcyc);
+    int unsigned alloc = beat[11:0];
+    int unsigned target = beat[31:16];
+    int unsigned demand = beat[48:32];
+    int unsigned open = (frame16 + ((fcyc >= CUTOFF) ? 3 : 2)) & 16'hFFFF;
+    int unsigned distance = (target - open) & 16'hFFFF;
+    int slot = (alloc < 1024) ? owner_slot(alloc) : -1;
+    int place;
+    exp_accepted++;
+    if (((beat & RSVD) != 0) || slot < 0) begin
+      exp_miss[`PK_NTC_NO_SLOT]++;
+      return;
+    end
+    if (distance >= 32768) begin
+      exp_miss[`PK_NTC_LATE]++;
+      return;
+    end
+    if (distance >= 16) begin
+      exp_miss[`PK_NTC_HORIZON]++;
+      if (distance == 16) cov_edge16++;
+      return;
+    end
+    if (distance == 15) cov_edge15++;
+    if (distance == 0 && fcyc == CUTOFF - 1) cov_last_cycle++;
+    place = (target % 16) * 32 + slot;
+    if (place == last_cell && cycle - last_cell_cycle == 1) cov_gap1++;
+    if (place == last_cell && cycle - last_cell_cycle == 2) cov_gap2++;
+    last_cell = place;
+    last_cell_cycle = cycle;
+    if (cell_demand[place] != 0 && cell_tag[place] != target % 32) begin
+      exp_miss[`PK_NTC_EXPIRED]++;
+      cell_demand[place] = demand;
+    end else if (cell_demand[place] != 0 && cell_alloc[place] != alloc) begin
+      exp_miss[`PK_NTC_REASSIGNED]++;
+      cell_demand[place] = demand;
+    end else if (cell_demand[place] != 0) begin
+      cell_demand[place] += demand;
+      if (cell_demand[place] > 131071) begin
+        cell_demand[place] = 131071;
+        cov_saturated++;
+      end
+    end else begin
+      cell_demand[place] = demand;
+    end
+    cell_alloc[place] = alloc;
+    cell_tag[place] = target % 32;
+  endfunction
+
+  function automatic void model_readout(input int unsigned frame);
+    int unsigned t = frame + 2;
+    for (int k = 0; k < 32; k++) begin
+      int s = order[k];
+      int place = (t % 16) * 32 + s;
+      int unsigned d = cell_demand[place];
+      int unsigned w;
+      if (d == 0) continue;
+      if (cell_tag[place] != t % 32) begin
+        exp_miss[`PK_NTC_EXPIRED]++;
+        cov_ro_expired++;
+      end else if (!en[s] || owner[s] != cell_alloc[place]) begin
+        exp_miss[`PK_NTC_REASSIGNED]++;
+        cov_ro_reassigned++;
+      end else if (!run_grant_en[onu[s]]) begin
+        exp_miss[`PK_NTC_DISABLED]++;
+      end else begin
+        w = (d > size[s]) ? size[s] : d;
+        if (d > size[s]) exp_miss[`PK_NTC_TRUNCATED]++;
+        if (w != 0) begin
+          expect_q.push_back({1'b0, 17'(offset[s]), 17'(w), 10'(cell_alloc[place]), 8'(onu[s]),
+                              2'(prof[s])});
+          cov_granted++;
+        end
+      end
+      cell_demand[place] = 0;
+    end
+    expect_q.push_back({1'b1, 54'd0});
+  endfunction
+
+  // STIMULUS HELPERS
+  int hot[3];
+
+  function automatic logic [63:0] new_beat();
+    logic [63:0] beat = '0;
+    int unsigned alloc;
+    int unsigned open = tb_frame[15:0] + ((tb_fcyc >= CUTOFF) ? 3 : 2);
+    int roll = $urandom_range(0, 99);
+    int delta;
+    if (roll < 45) alloc = owner[hot[$urandom_range(0, 2)]];
+    else if (roll < 80) alloc = owner[$urandom_range(0, 31)];
+    else if (roll < 95) alloc = $urandom_range(0, 1023);
+    else alloc = $urandom_range(1024, 4095);
+    roll = $urandom_range(0, 99);
+    if (roll < 40) delta = $urandom_range(0, 1);
+    else if (roll < 85) delta = $urandom_range(0, 15);
+    else if (roll < 92) delta = $urandom_range(15, 18);
+    else delta = -$urandom_range(1, 3);
+    beat[11:0] = 12'(alloc);
+    beat[31:16] = 16'(open + delta);
+    roll = $urandom_range(0, 99);
+    if (roll < 3) beat[48:32] = 0;
+    else if (roll < 6) beat[48:32] = 17'($urandom_range(90_000, 131_071));
+    else beat[48:32] = 17'($urandom_range(1, 2500));
+    if ($urandom_range(0, 99) < 2) begin
+      case ($urandom_range(0, 2))
+        0: beat[$urandom_range(12, 15)] = 1'b1;
+        1: beat[$urandom_range(49, 63)] = 1'b1;
+        default: beat[63] = 1'b1;
+      endcase
+    end
+    return beat;
+  endfunction
+
+  // MAIN LOOP
+  int frames_done = 0;
+  int rst_at = -1;
+  int ready_at = -1;
+  bit quiet;
+  logic [54:0] seen;
+  logic [54:0] want;
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int s = 0; s < 32; s++) random_slot(s);
+    // A second slot for one allocation: the lower-numbered one owns it.
+    en[7] = 1'b1;
+    en[20] = 1'b1;
+    owner[20] = owner[7];
+    hot = '{3, 7, 11};
+    en[3] = 1'b1;
+    en[11] = 1'b1;
+    pack_table();
+    grant_en = {8{$urandom()}} | {8{$urandom()}};
+    model_reset();
+    rst_at = 0;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+
+    // Time base and frame-start changes of table and enables.
+    if (tb_fcyc == 17'(frame_end)) begin
+      tb_fcyc <= '0;
+      tb_frame <= tb_frame + 1;
+      frames_done <= frames_done + 1;
+      frame_end <= ($urandom_range(0, 99) < 4) ? SHORT_END : FRAME_LEN - 1;
+      if ($urandom_range(0, 99) < 30) begin
+        for (int n = 0; n < 3; n++) random_slot($urandom_range(0, 31));
+        pack_table();
+      end
+      grant_en <= {8{$urandom()}} | {8{$urandom()}} | {8{$urandom()}};
+
+      // Counts match once the pipeline has drained in the quiet tail.
+      if (!rst) begin
+        if (obs_accepted != exp_accepted)
+          fail($sformatf("accepted %0d, expected %0d", obs_accepted, exp_accepted));
+        for (int b = 0; b < 7; b++)
+        if (obs_miss[b] != exp_miss[b])
+          fail($sformatf("miss cause %0d counted %0d, expected %0d", b, obs_miss[b], exp_miss[b]));
+      end
+    end else begin
+      tb_fcyc <= tb_fcyc + 1;
+    end
+
+    // Reset and the sweep.
+    if (rst) begin
+      model_reset();
+      if (cycle - rst_at >= 3) rst <= 1'b0;
+      sys_ready <= 1'b0;
+      ready_at <= cycle + SWEEP;
+    end else begin
+      if (cycle == ready_at) sys_ready <= 1'b1;
+      if ((frames_done == 50 && tb_fcyc == 17'(CUTOFF + 20)) ||
+          (frames_done == 110 && tb_fcyc == 17'(120))) begin
+        rst <= 1'b1;
+        rst_at <= cycle;
+      end
+    end
+
+    // Ready as specified.
+    if (!rst) begin
+      if (!sys_ready && s_ntc_tready) fail("ready before READY");
+      if (sys_ready && notice_init_done && s_ntc_tready == (tb_fcyc >= CUTOFF && tb_fcyc < CUTOFF + 32))
+        fail("ready outside the read-out rule");
+      if (sys_ready && !notice_init_done) fail("sweep longer than the RAM sweep allows");
+    end
+
+    // Model events, observed and expected.
+    if (!rst) begin
+      if (ev_ntc_accepted) obs_accepted++;
+      for (int b = 0; b < 7; b++) if (ev_ntc_miss[b]) obs_miss[b]++;
+      if (s_ntc_tvalid && s_ntc_tready) begin
+        model_notice(s_ntc_tdata, tb_frame[15:0], tb_fcyc);
+        if (cycle == ready_at + 1 && s_ntc_tvalid) cov_rst_ready++;
+      end
+      if (tb_cutoff) begin
+        run_grant_en = grant_en;
+        model_readout(tb_frame);
+      end
+      if (pin_valid && pin_ready) begin
+        seen = {pin_last, pin_offset, pin_words, pin_alloc, pin_onu, pin_prof};
+        if (expect_q.size() == 0) fail($sformatf("unexpected pinned beat %h", seen));
+        else begin
+          want = expect_q.pop_front();
+          if (seen !== want) fail($sformatf("pinned beat %h, expected %h", seen, want));
+        end
+      end
+    end
+
+    // Notice stimulus: a beat waits for ready, and the tail of each frame is quiet.
+    quiet = (int'(tb_fcyc) >= frame_end - QUIET) || (frames_done >= FRAMES);
+    if (s_ntc_tvalid && !s_ntc_tready) begin
+      s_ntc_tvalid <= 1'b1;
+    end else if (!quiet && $urandom_range(0, 99) < 92) begin
+      s_ntc_tvalid <= 1'b1;
+      s_ntc_tdata  <= new_beat();
+    end else begin
+      s_ntc_tvalid <= 1'b0;
+    end
+    pin_ready <= ($urandom_range(0, 99) < 70);
+
+    // End of test.
+    if (frames_done == FRAMES + 1) begin
+      if (expect_q.size() != 0) fail($sformatf("%0d pinned beats never seen", expect_q.size()));
+      $display("coverage: gap1 %0d gap2 %0d saturated %0d edge15 %0d edge16 %0d last_cycle %0d",
+               cov_gap1, cov_gap2, cov_saturated, cov_edge15, cov_edge16, cov_last_cycle);
+      $display("coverage: granted %0d readout_reassigned %0d readout_expired %0d first_ready %0d",
+               cov_granted, cov_ro_reassigned, cov_ro_expired, cov_rst_ready);
+      if (cov_gap1 == 0 || cov_gap2 == 0 || cov_saturated == 0 || cov_edge15 == 0 ||
+          cov_edge16 == 0 || cov_last_cycle == 0 || cov_granted == 0 || cov_ro_reassigned == 0 ||
+          cov_ro_expired == 0 || cov_rst_ready == 0)
+        fail("a named case was never reached");
+      for (int b = 0; b < 7; b++) if (exp_miss[b] == 0) fail($sformatf("miss cause %0d never seen", b));
+      if (errors == 0) $display("PASS unit_notice");
+      else $display("FAIL unit_notice: %0d errors", errors);
+      $finish;
+    end
+    if (cycle > WATCHDOG) begin
+      $display("FAIL unit_notice: watchdog");
+      $finish;
+    end
+  end
+
+endmodule

@@ -1,0 +1,461 @@
+// Advance-notice store and the pinned grants of each planned frame.
+`include "pk_defs.vh"
+
+module pk_notice (
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      sys_ready,
+    output wire                      notice_init_done,
+    input  wire                      s_ntc_tvalid,
+    output wire                      s_ntc_tready,
+    input  wire [  `PK_STREAM_W-1:0] s_ntc_tdata,
+    input  wire [   `PK_FRAME_W-1:0] tb_frame,
+    input  wire [    `PK_FCYC_W-1:0] tb_fcyc,
+    input  wire                      tb_cutoff,
+    input  wire [    `PK_FCYC_W-1:0] cfg_cutoff,
+    input  wire [            2047:0] cfg_pinned,
+    input  wire [             159:0] cfg_pin_order,
+    input  wire [             255:0] cfg_pin_onu,
+    input  wire [              63:0] cfg_pin_prof,
+    input  wire [   `PK_NUM_ONU-1:0] grant_en,
+    output wire                      pin_valid,
+    input  wire                      pin_ready,
+    output wire [    `PK_WORD_W-1:0] pin_offset,
+    output wire [   `PK_GRANT_W-1:0] pin_words,
+    output wire [   `PK_ALLOC_W-1:0] pin_alloc,
+    output wire [     `PK_ONU_W-1:0] pin_onu,
+    output wire [    `PK_PROF_W-1:0] pin_prof,
+    output wire                      pin_last,
+    output reg                       ev_ntc_accepted,
+    output reg  [`PK_NTC_MISS_N-1:0] ev_ntc_miss
+);
+
+  localparam [4:0] RO_LAST = 5'd31;
+  localparam [`PK_NTC_DEMAND_W-1:0] DEMAND_MAX = {`PK_NTC_DEMAND_W{1'b1}};
+
+  // RAM SWEEP
+  reg [`PK_NTC_CELL_AW-1:0] init_addr_reg;
+  reg init_done_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      init_addr_reg <= {`PK_NTC_CELL_AW{1'b0}};
+      init_done_reg <= 1'b0;
+    end else if (!init_done_reg) begin
+      init_addr_reg <= init_addr_reg + 1'b1;
+      init_done_reg <= (init_addr_reg == {`PK_NTC_CELL_AW{1'b1}});
+    end
+  end
+
+  assign notice_init_done = init_done_reg;
+
+  // READ-OUT SEQUENCE
+  wire ro_start = tb_cutoff && init_done_reg;
+
+  // The 32 read-out steps take the acceptance slot of the cutoff cycle and the
+  // 31 after it, so they follow every earlier notice down the same pipeline.
+  reg ro_active_reg;
+  reg [4:0] ro_count_reg;
+  reg [`PK_NTC_TAG_W-1:0] run_tag_reg;
+  reg [`PK_NUM_ONU-1:0] run_grant_en_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ro_active_reg <= 1'b0;
+      ro_count_reg  <= 5'd0;
+    end else if (ro_start) begin
+      ro_active_reg <= 1'b1;
+      ro_count_reg  <= 5'd1;
+    end else if (ro_active_reg) begin
+      ro_count_reg <= ro_count_reg + 1'b1;
+      if (ro_count_reg == RO_LAST) begin
+        ro_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tb_cutoff) begin
+      run_tag_reg <= tb_frame[`PK_NTC_TAG_W-1:0] + 5'd2;
+      run_grant_en_reg <= grant_en;
+    end
+  end
+
+  wire ro_step = ro_start || ro_active_reg;
+  wire [4:0] ro_index = tb_cutoff ? 5'd0 : ro_count_reg;
+
+  assign s_ntc_tready = sys_ready && init_done_reg && !tb_cutoff && !ro_active_reg;
+
+  // STAGE A: ACCEPT
+  wire accept = s_ntc_tvalid && s_ntc_tready;
+  wire past_cutoff = (tb_fcyc >= cfg_cutoff);
+
+  reg a_valid_reg;
+  reg a_ro_reg;
+  reg a_last_reg;
+  reg [`PK_PIN_W-1:0] a_slot_reg;
+  reg [`PK_STREAM_W-1:0] a_data_reg;
+  reg [`PK_FR16_W-1:0] a_open_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      a_valid_reg <= 1'b0;
+      a_ro_reg <= 1'b0;
+      ev_ntc_accepted <= 1'b0;
+    end else begin
+      a_valid_reg <= accept;
+      a_ro_reg <= ro_step;
+      ev_ntc_accepted <= accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    a_last_reg <= (ro_index == RO_LAST);
+    a_slot_reg <= cfg_pin_order[ro_index*`PK_PIN_W+:`PK_PIN_W];
+    a_data_reg <= s_ntc_tdata;
+    a_open_reg <= tb_frame[`PK_FR16_W-1:0] + (past_cutoff ? 16'd3 : 16'd2);
+  end
+
+  // STAGE B: SLOT MATCH AND DISTANCE
+  wire [`PK_ALLOC_ID_W-1:0] a_alloc_id = a_data_reg[`PK_NTC_ALLOC];
+  wire [`PK_FR16_W-1:0] a_dist = a_data_reg[`PK_NTC_FRAME] - a_open_reg;
+
+  reg b_valid_reg;
+  reg b_ro_reg;
+  reg b_last_reg;
+  reg [`PK_PIN_W-1:0] b_slot_reg;
+  reg [`PK_NUM_PINNED-1:0] b_match_reg;
+  reg b_bad_reg;
+  reg b_late_reg;
+  reg b_beyond_reg;
+  reg [`PK_NTC_TAG_W-1:0] b_tag_reg;
+  reg [`PK_ALLOC_W-1:0] b_alloc_reg;
+  reg [`PK_NTC_DEMAND_W-1:0] b_demand_reg;
+
+  integer s;
+  always @(posedge clk) begin
+    for (s = 0; s < `PK_NUM_PINNED; s = s + 1) begin
+      b_match_reg[s] <= cfg_pinned[s*64+`PK_PIN_EN] &&
+                        (cfg_pinned[s*64+52+:`PK_ALLOC_W] == a_alloc_id[`PK_ALLOC_W-1:0]);
+    end
+    b_bad_reg <= ((a_data_reg & `PK_NTC_RSVD_MASK) != 64'd0) ||
+                 (a_alloc_id[`PK_ALLOC_ID_W-1:`PK_ALLOC_W] != 2'd0);
+    b_late_reg <= a_dist[`PK_FR16_W-1];
+    b_beyond_reg <= !a_dist[`PK_FR16_W-1] && (a_dist[`PK_FR16_W-2:`PK_NTC_ROW_W] != 11'd0);
+    b_tag_reg <= a_data_reg[16+:`PK_NTC_TAG_W];
+    b_alloc_reg <= a_alloc_id[`PK_ALLOC_W-1:0];
+    b_demand_reg <= a_data_reg[`PK_NTC_DEMAND];
+    b_slot_reg <= a_slot_reg;
+    b_last_reg <= a_last_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg <= 1'b0;
+      b_ro_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= a_valid_reg;
+      b_ro_reg <= a_ro_reg;
+    end
+  end
+
+  // STAGE C: CLASSIFY AND ISSUE
+  reg [`PK_PIN_W-1:0] b_owner;
+  integer k;
+  always @(*) begin
+    b_owner = {`PK_PIN_W{1'b0}};
+    for (k = `PK_NUM_PINNED - 1; k >= 0; k = k - 1) begin
+      if (b_match_reg[k]) begin
+        b_owner = k[`PK_PIN_W-1:0];
+      end
+    end
+  end
+
+  wire b_no_slot = b_bad_reg || (b_match_reg == {`PK_NUM_PINNED{1'b0}});
+  wire b_late = b_late_reg;
+  wire b_beyond = b_beyond_reg;
+  wire b_store = b_valid_reg && !b_no_slot && !b_late && !b_beyond;
+  wire [`PK_PIN_W-1:0] c_slot = b_ro_reg ? b_slot_reg : b_owner;
+
+  reg i_valid_reg;
+  reg i_ro_reg;
+  reg i_last_reg;
+  reg [`PK_NTC_CELL_AW-1:0] i_addr_reg;
+  reg [`PK_NTC_TAG_W-1:0] i_tag_reg;
+  reg [`PK_ALLOC_W-1:0] i_alloc_reg;
+  reg [`PK_NTC_DEMAND_W-1:0] i_demand_reg;
+  reg i_en_reg;
+  reg [`PK_ALLOC_W-1:0] i_owner_reg;
+  reg [`PK_GRANT_W-1:0] i_size_reg;
+  reg [`PK_WORD_W-1:0] i_offset_reg;
+  reg [`PK_ONU_W-1:0] i_onu_reg;
+  reg [`PK_PROF_W-1:0] i_prof_reg;
+  reg [2:0] c_miss_reg;  // late, beyond the horizon, no slot
+
+  always @(posedge clk) begin
+    if (rst) begin
+      i_valid_reg <= 1'b0;
+      i_ro_reg <= 1'b0;
+      c_miss_reg <= 3'd0;
+    end else begin
+      i_valid_reg <= b_store || b_ro_reg;
+      i_ro_reg <= b_ro_reg;
+      c_miss_reg <= {
+        b_valid_reg && !b_no_slot && !b_late && b_beyond,
+        b_valid_reg && !b_no_slot && b_late,
+        b_valid_reg && b_no_slot
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    i_last_reg <= b_ro_reg && b_last_reg;
+    if (b_ro_reg) begin
+      i_addr_reg <= {run_tag_reg[`PK_NTC_ROW_W-1:0], c_slot};
+      i_tag_reg  <= run_tag_reg;
+    end else begin
+      i_addr_reg <= {b_tag_reg[`PK_NTC_ROW_W-1:0], c_slot};
+      i_tag_reg  <= b_tag_reg;
+    end
+    i_alloc_reg <= b_alloc_reg;
+    i_demand_reg <= b_demand_reg;
+    i_en_reg <= cfg_pinned[c_slot*64+`PK_PIN_EN];
+    i_owner_reg <= cfg_pinned[c_slot*64+52+:`PK_ALLOC_W];
+    i_size_reg <= cfg_pinned[c_slot*64+32+:`PK_GRANT_W];
+    i_offset_reg <= cfg_pinned[c_slot*64+:`PK_WORD_W];
+    i_onu_reg <= cfg_pin_onu[c_slot*`PK_ONU_W+:`PK_ONU_W];
+    i_prof_reg <= cfg_pin_prof[c_slot*`PK_PROF_W+:`PK_PROF_W];
+  end
+
+  // STORE
+  wire x_write;
+  wire [`PK_NTC_CELL_AW-1:0] x_addr;
+  wire [`PK_NTC_CELL_W-1:0] x_cell_next;
+  wire [`PK_NTC_CELL_W-1:0] cell_rd_data;
+
+  pk_ram_1r1w #(
+      .DEPTH(`PK_NTC_CELLS),
+      .WIDTH(`PK_NTC_CELL_W)
+  ) u_store (
+      .clk(clk),
+      .wr_en(!init_done_reg || x_write),
+      .wr_addr(init_done_reg ? x_addr : init_addr_reg),
+      .wr_data(init_done_reg ? x_cell_next : {`PK_NTC_CELL_W{1'b0}}),
+      .rd_en(i_valid_reg),
+      .rd_addr(i_addr_reg),
+      .rd_data(cell_rd_data)
+  );
+
+  // STAGE M: READ IN FLIGHT
+  reg m_valid_reg;
+  reg m_ro_reg;
+  reg m_last_reg;
+  reg [`PK_NTC_CELL_AW-1:0] m_addr_reg;
+  reg [`PK_NTC_TAG_W-1:0] m_tag_reg;
+  reg [`PK_ALLOC_W-1:0] m_alloc_reg;
+  reg [`PK_NTC_DEMAND_W-1:0] m_demand_reg;
+  reg m_en_reg;
+  reg [`PK_ALLOC_W-1:0] m_owner_reg;
+  reg [`PK_GRANT_W-1:0] m_size_reg;
+  reg [`PK_WORD_W-1:0] m_offset_reg;
+  reg [`PK_ONU_W-1:0] m_onu_reg;
+  reg [`PK_PROF_W-1:0] m_prof_reg;
+  reg m_onu_on_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_valid_reg <= 1'b0;
+      m_ro_reg <= 1'b0;
+      m_last_reg <= 1'b0;
+    end else begin
+      m_valid_reg <= i_valid_reg;
+      m_ro_reg <= i_ro_reg;
+      m_last_reg <= i_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    m_addr_reg <= i_addr_reg;
+    m_tag_reg <= i_tag_reg;
+    m_alloc_reg <= i_alloc_reg;
+    m_demand_reg <= i_demand_reg;
+    m_en_reg <= i_en_reg;
+    m_owner_reg <= i_owner_reg;
+    m_size_reg <= i_size_reg;
+    m_offset_reg <= i_offset_reg;
+    m_onu_reg <= i_onu_reg;
+    m_prof_reg <= i_prof_reg;
+    m_onu_on_reg <= run_grant_en_reg[i_onu_reg];
+  end
+
+  // STAGE X: CELL UPDATE
+  reg x_valid_reg;
+  reg x_ro_reg;
+  reg x_last_reg;
+  reg [`PK_NTC_CELL_AW-1:0] x_addr_reg;
+  reg [`PK_NTC_TAG_W-1:0] x_tag_reg;
+  reg [`PK_ALLOC_W-1:0] x_alloc_reg;
+  reg [`PK_NTC_DEMAND_W-1:0] x_demand_reg;
+  reg x_en_reg;
+  reg [`PK_ALLOC_W-1:0] x_owner_reg;
+  reg [`PK_GRANT_W-1:0] x_size_reg;
+  reg [`PK_WORD_W-1:0] x_offset_reg;
+  reg [`PK_ONU_W-1:0] x_onu_reg;
+  reg [`PK_PROF_W-1:0] x_prof_reg;
+  reg x_onu_on_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      x_valid_reg <= 1'b0;
+      x_ro_reg <= 1'b0;
+      x_last_reg <= 1'b0;
+    end else begin
+      x_valid_reg <= m_valid_reg;
+      x_ro_reg <= m_ro_reg;
+      x_last_reg <= m_last_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    x_addr_reg <= m_addr_reg;
+    x_tag_reg <= m_tag_reg;
+    x_alloc_reg <= m_alloc_reg;
+    x_demand_reg <= m_demand_reg;
+    x_en_reg <= m_en_reg;
+    x_owner_reg <= m_owner_reg;
+    x_size_reg <= m_size_reg;
+    x_offset_reg <= m_offset_reg;
+    x_onu_reg <= m_onu_reg;
+    x_prof_reg <= m_prof_reg;
+    x_onu_on_reg <= m_onu_on_reg;
+  end
+
+  // Writes of the last two cycles are forwarded, because the RAM read of a
+  // younger op to the same cell was issued before or with them.
+  reg f1_valid_reg;
+  reg f2_valid_reg;
+  reg [`PK_NTC_CELL_AW-1:0] f1_addr_reg;
+  reg [`PK_NTC_CELL_AW-1:0] f2_addr_reg;
+  reg [`PK_NTC_CELL_W-1:0] f1_cell_reg;
+  reg [`PK_NTC_CELL_W-1:0] f2_cell_reg;
+
+  wire f1_hit = f1_valid_reg && (f1_addr_reg == x_addr_reg);
+  wire f2_hit = f2_valid_reg && (f2_addr_reg == x_addr_reg);
+  wire [`PK_NTC_CELL_W-1:0] x_cell = f1_hit ? f1_cell_reg : f2_hit ? f2_cell_reg : cell_rd_data;
+
+  wire [`PK_NTC_DEMAND_W-1:0] old_demand = x_cell[`PK_CELL_DEMAND];
+  wire [`PK_ALLOC_W-1:0] old_alloc = x_cell[`PK_CELL_ALLOC];
+  wire [`PK_NTC_TAG_W-1:0] old_tag = x_cell[`PK_CELL_TAG];
+
+  wire x_full = (old_demand != {`PK_NTC_DEMAND_W{1'b0}});
+  wire x_expired = x_valid_reg && x_full && (old_tag != x_tag_reg);
+  wire x_other = x_ro_reg ? (!x_en_reg || (x_owner_reg != old_alloc)) : (x_alloc_reg != old_alloc);
+  wire x_reassigned = x_valid_reg && x_full && (old_tag == x_tag_reg) && x_other;
+  wire x_merge = x_full && (old_tag == x_tag_reg) && !x_other;
+  wire x_disabled = x_ro_reg && x_merge && !x_onu_on_reg;
+  wire x_grant = x_valid_reg && x_ro_reg && x_merge && x_onu_on_reg;
+  wire x_truncated = x_grant && (old_demand > x_size_reg);
+  wire [`PK_GRANT_W-1:0] x_words = x_truncated ? x_size_reg : old_demand;
+
+  wire [`PK_NTC_DEMAND_W:0] x_sum = {1'b0, old_demand} + {1'b0, x_demand_reg};
+  wire [`PK_NTC_DEMAND_W-1:0] x_sum_sat = x_sum[`PK_NTC_DEMAND_W] ? DEMAND_MAX
+                                                                 : x_sum[`PK_NTC_DEMAND_W-1:0];
+  wire [`PK_NTC_DEMAND_W-1:0] x_demand_next = x_merge ? x_sum_sat : x_demand_reg;
+
+  assign x_write = x_valid_reg;
+  assign x_addr = x_addr_reg;
+  assign x_cell_next = x_ro_reg ? {`PK_NTC_CELL_W{1'b0}} : {x_tag_reg, x_alloc_reg, x_demand_next};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      f1_valid_reg <= 1'b0;
+      f2_valid_reg <= 1'b0;
+    end else begin
+      f1_valid_reg <= x_valid_reg;
+      f2_valid_reg <= f1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    f1_addr_reg <= x_addr_reg;
+    f1_cell_reg <= x_cell_next;
+    f2_addr_reg <= f1_addr_reg;
+    f2_cell_reg <= f1_cell_reg;
+  end
+
+  // EVENTS
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_ntc_miss <= {`PK_NTC_MISS_N{1'b0}};
+    end else begin
+      ev_ntc_miss[`PK_NTC_LATE] <= c_miss_reg[1];
+      ev_ntc_miss[`PK_NTC_HORIZON] <= c_miss_reg[2];
+      ev_ntc_miss[`PK_NTC_NO_SLOT] <= c_miss_reg[0];
+      ev_ntc_miss[`PK_NTC_REASSIGNED] <= x_reassigned;
+      ev_ntc_miss[`PK_NTC_DISABLED] <= x_valid_reg && x_disabled;
+      ev_ntc_miss[`PK_NTC_EXPIRED] <= x_expired;
+      ev_ntc_miss[`PK_NTC_TRUNCATED] <= x_truncated;
+    end
+  end
+
+  // PINNED GRANT LIST
+  // Each read-out ends with a beat of zero words marked last, so the planner
+  // can tell an empty list from a late one. A cutoff inside the sweep finds
+  // the store empty and gives that beat alone.
+  reg p_valid_reg;
+  reg p_end_reg;
+  reg [`PK_PIN_BEAT_W-1:0] p_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p_valid_reg <= 1'b0;
+      p_end_reg   <= 1'b0;
+    end else begin
+      p_valid_reg <= (x_grant && (x_words != {`PK_GRANT_W{1'b0}})) || p_end_reg;
+      p_end_reg   <= (x_valid_reg && x_ro_reg && x_last_reg) || (tb_cutoff && !init_done_reg);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p_end_reg) begin
+      p_data_reg <= {1'b1, {(`PK_PIN_BEAT_W - 1) {1'b0}}};
+    end else begin
+      p_data_reg <= {1'b0, x_offset_reg, x_words, old_alloc, x_onu_reg, x_prof_reg};
+    end
+  end
+
+  wire [`PK_PIN_BEAT_W-1:0] list_data;
+  wire list_in_ready;
+  wire [5:0] list_count;
+
+  pk_fifo #(
+      .DEPTH(40),
+      .WIDTH(`PK_PIN_BEAT_W)
+  ) u_list (
+      .clk(clk),
+      .rst(rst),
+      .in_valid(p_valid_reg),
+      .in_data(p_data_reg),
+      .in_ready(list_in_ready),
+      .out_valid(pin_valid),
+      .out_data(list_data),
+      .out_ready(pin_ready),
+      .count(list_count)
+  );
+
+  assign pin_last = list_data[54];
+  assign pin_offset = list_data[53:37];
+  assign pin_words = list_data[36:20];
+  assign pin_alloc = list_data[19:10];
+  assign pin_onu = list_data[9:2];
+  assign pin_prof = list_data[1:0];
+
+  // The list holds one frame, at most 33 beats, so it never fills.
+  wire unused_bits = ^{
+      list_in_ready,
+      list_count,
+      tb_frame[`PK_FRAME_W-1:`PK_FR16_W],
+      a_dist[`PK_NTC_ROW_W-1:0]
+  };
+
+endmodule
