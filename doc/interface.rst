@@ -393,7 +393,8 @@ the cutoff are used. A non-empty cell of slot s gives exactly one of these:
 3. the ONU of the allocation (its SLA ONU field) not in the grant-enable
    vector: NTC_DISABLED;
 4. otherwise a **pinned grant** of ``w = min(demand, SIZE)`` words. A demand
-   above SIZE also counts in NTC_TRUNCATED, and the rest of it is lost.
+   above SIZE also counts in NTC_TRUNCATED, and the rest of it is lost. A slot
+   with SIZE 0 therefore only counts the truncation and places nothing.
 
 An empty cell gives nothing and counts nothing. Read-out events are counted by
 frame cycle CUTOFF + 48.
@@ -1351,5 +1352,8 @@ Meeting requests
      - all are lost and uncounted, the store is emptied by the sweep
    * - A notice beat in the first cycle after ``rst`` falls
      - waits for READY and is then accepted
+   * - A notice accepted within one cycle of a swap
+     - its slot may be looked up in either table (the order is free); the
+       read-out always uses the table active at the cutoff
    * - A pinned burst and a quiet window on one word
      - the pinned burst is dropped and counted in NTC_QW_DROP
