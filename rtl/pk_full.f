@@ -34,9 +34,11 @@ rtl/units/pk_ctx.v
 rtl/units/pk_dba.v
 rtl/units/pk_dba_div.v
 rtl/units/pk_dba_pass.v
+rtl/units/pk_dba_pin.v
 rtl/units/pk_dba_sweep.v
 rtl/units/pk_map.v
 rtl/units/pk_map_crc.v
+rtl/units/pk_notice.v
 rtl/units/pk_notice_off.v
 rtl/units/pk_plan.v
 rtl/units/pk_plan_desc.v

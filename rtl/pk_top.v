@@ -187,16 +187,80 @@ module pk_top #(
   wire [`PK_ONU_W-1:0] range_eqd_onu;
   wire [`PK_EQD_W-1:0] range_eqd_value;
 
-  // NOTICE PORT
-  // The notice queue is not built yet, so the port accepts and discards in every build.
-  pk_notice_off u_notice_off (
-      .clk(clk),
-      .rst(rst),
-      .sys_ready(sys_ready),
-      .s_ntc_tvalid(s_ntc_tvalid),
-      .s_ntc_tready(s_ntc_tready),
-      .s_ntc_tdata(s_ntc_tdata)
-  );
+  // NOTICE
+  wire notice_init_done;
+  wire ntc_pin_valid;
+  wire [`PK_WORD_W-1:0] ntc_pin_offset;
+  wire [`PK_GRANT_W-1:0] ntc_pin_words;
+  wire [`PK_ALLOC_W-1:0] ntc_pin_alloc;
+  wire [`PK_ONU_W-1:0] ntc_pin_onu;
+  wire [`PK_PROF_W-1:0] ntc_pin_prof;
+  wire ntc_pin_last;
+  wire ev_ntc_accepted;
+  wire [`PK_NTC_MISS_N-1:0] ev_ntc_miss;
+  wire [255:0] cfg_pin_onu;
+  wire [63:0] cfg_pin_prof;
+  wire pin_kept_valid;
+  wire [`PK_ALLOC_W-1:0] pin_kept_alloc;
+  wire [`PK_GRANT_W-1:0] pin_kept_words;
+
+  assign cfg_pin_onu  = 256'd0;
+  assign cfg_pin_prof = 64'd0;
+  wire unused_notice = ^{ev_ntc_accepted, ev_ntc_miss, notice_init_done};
+
+  generate
+    if (NOTICE_EN) begin : g_notice
+      pk_notice u_notice (
+          .clk(clk),
+          .rst(rst),
+          .sys_ready(sys_ready),
+          .notice_init_done(notice_init_done),
+          .s_ntc_tvalid(s_ntc_tvalid),
+          .s_ntc_tready(s_ntc_tready),
+          .s_ntc_tdata(s_ntc_tdata),
+          .tb_frame(tb_frame),
+          .tb_fcyc(tb_fcyc),
+          .tb_cutoff(tb_cutoff),
+          .cfg_cutoff(cfg_cutoff),
+          .cfg_pinned(cfg_pinned),
+          .cfg_pin_order(cfg_pin_order),
+          .cfg_pin_onu(cfg_pin_onu),
+          .cfg_pin_prof(cfg_pin_prof),
+          .grant_en(grant_en),
+          .pin_valid(ntc_pin_valid),
+          .pin_ready(plan_pin_ready),
+          .pin_offset(ntc_pin_offset),
+          .pin_words(ntc_pin_words),
+          .pin_alloc(ntc_pin_alloc),
+          .pin_onu(ntc_pin_onu),
+          .pin_prof(ntc_pin_prof),
+          .pin_last(ntc_pin_last),
+          .ev_ntc_accepted(ev_ntc_accepted),
+          .ev_ntc_miss(ev_ntc_miss)
+      );
+    end else begin : g_notice_off
+      pk_notice_off u_notice_off (
+          .clk(clk),
+          .rst(rst),
+          .sys_ready(sys_ready),
+          .s_ntc_tvalid(s_ntc_tvalid),
+          .s_ntc_tready(s_ntc_tready),
+          .s_ntc_tdata(s_ntc_tdata)
+      );
+
+      assign notice_init_done = 1'b1;
+      assign ntc_pin_valid = 1'b0;
+      assign ntc_pin_offset = {`PK_WORD_W{1'b0}};
+      assign ntc_pin_words = {`PK_GRANT_W{1'b0}};
+      assign ntc_pin_alloc = {`PK_ALLOC_W{1'b0}};
+      assign ntc_pin_onu = {`PK_ONU_W{1'b0}};
+      assign ntc_pin_prof = {`PK_PROF_W{1'b0}};
+      assign ntc_pin_last = 1'b0;
+      assign ev_ntc_accepted = 1'b0;
+      assign ev_ntc_miss = {`PK_NTC_MISS_N{1'b0}};
+      wire unused_pin_list = ^{cfg_pin_onu, cfg_pin_prof, cfg_pin_order, plan_pin_ready};
+    end
+  endgenerate
 
   // CSR
   pk_csr #(
@@ -416,6 +480,9 @@ module pk_top #(
       .cap_free_words(cap_free_words),
       .cap_obstacles(cap_obstacles),
       .cap_pinned(cap_pinned),
+      .pin_kept_valid(pin_kept_valid),
+      .pin_kept_alloc(pin_kept_alloc),
+      .pin_kept_words(pin_kept_words),
       .gnt_valid(gnt_valid),
       .gnt_onu(gnt_onu),
       .gnt_alloc(gnt_alloc),
@@ -430,7 +497,9 @@ module pk_top #(
   );
 
   // PLAN
-  pk_plan u_plan (
+  pk_plan #(
+      .PIN_WAIT(NOTICE_EN)
+  ) u_plan (
       .clk(clk),
       .rst(rst),
       .tb_frame(tb_frame),
@@ -439,14 +508,14 @@ module pk_top #(
       .run_start(rpt_drained),
       .cfg_profiles(cfg_profiles),
       .cfg_ovh_max(cfg_ovh_max),
-      .pin_valid(1'b0),
+      .pin_valid(ntc_pin_valid),
       .pin_ready(plan_pin_ready),
-      .pin_offset({`PK_WORD_W{1'b0}}),
-      .pin_words({`PK_GRANT_W{1'b0}}),
-      .pin_alloc({`PK_ALLOC_W{1'b0}}),
-      .pin_onu({`PK_ONU_W{1'b0}}),
-      .pin_prof({`PK_PROF_W{1'b0}}),
-      .pin_last(1'b0),
+      .pin_offset(ntc_pin_offset),
+      .pin_words(ntc_pin_words),
+      .pin_alloc(ntc_pin_alloc),
+      .pin_onu(ntc_pin_onu),
+      .pin_prof(ntc_pin_prof),
+      .pin_last(ntc_pin_last),
       .qw_valid(1'b0),
       .qw_ready(plan_qw_ready),
       .qw_start({`PK_WORD_W{1'b0}}),
@@ -476,7 +545,10 @@ module pk_top #(
       .map_tag(map_tag),
       .map_frame(map_frame),
       .map_close(map_close),
-      .ev_pin_drop(ev_pin_drop)
+      .ev_pin_drop(ev_pin_drop),
+      .pin_kept_valid(pin_kept_valid),
+      .pin_kept_alloc(pin_kept_alloc),
+      .pin_kept_words(pin_kept_words)
   );
 
   // MAP

@@ -69,6 +69,31 @@ module pk_notice_chk (
       pin_beat
   ));
 
+  // Grants of one list come by increasing offset, ended by a zero-word last beat.
+  logic        list_open;
+  logic [16:0] list_offset;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      list_open <= 1'b0;
+    end else if (pin_valid && pin_ready) begin
+      list_open   <= !pin_beat[54];
+      list_offset <= pin_beat[53:37];
+    end
+  end
+
+  a_list_order :
+  assert property (@(posedge clk) disable iff (rst)
+    pin_valid && pin_ready && !pin_beat[54] && list_open |-> pin_beat[53:37] > list_offset);
+
+  a_list_end_empty :
+  assert property (@(posedge clk) disable iff (rst)
+    pin_valid && pin_beat[54] |-> (pin_beat[36:20] == 17'd0));
+
+  a_list_grant_words :
+  assert property (@(posedge clk) disable iff (rst)
+    pin_valid && !pin_beat[54] |-> (pin_beat[36:20] != 17'd0));
+
   // EVENTS
   a_accept_event :
   assert property (@(posedge clk) disable iff (rst)

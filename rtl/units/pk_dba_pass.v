@@ -18,6 +18,10 @@ module pk_dba_pass (
     input  wire [  `PK_SHARE_W-1:0] share_prev,
     input  wire [  `PK_SHARE_W-1:0] share,
     input  wire                     all_open,
+    input  wire                     pin_clear,
+    input  wire                     pin_load_valid,
+    input  wire [  `PK_ALLOC_W-1:0] pin_load_alloc,
+    input  wire [  `PK_GRANT_W-1:0] pin_load_words,
     input  wire                     slot_valid,
     input  wire                     slot_end,
     input  wire                     slot_head,
@@ -259,6 +263,12 @@ module pk_dba_pass (
     b_prod_new_reg  <= {4'd0, a_new_lo_reg} + {a_new_hi_reg, 4'd0};
   end
 
+  // PINNED GRANTS
+  // The early lookup lands in stage B for the pass 1 estimate, the late one in
+  // stage F for the history of pass 3.
+  wire [`PK_GRANT_W-1:0] pin_early_words;
+  wire [`PK_GRANT_W-1:0] pin_late_words;
+
   // STAGE C: STALE ESTIMATE, SURPLUS CLASS, DEFICIT SUM
   reg c_valid_reg, c_end_reg, c_head_reg, c_act_reg, c_opened_reg;
   reg  [ `PK_ALLOC_W-1:0] c_alloc_reg;
@@ -282,6 +292,7 @@ module pk_dba_pass (
   reg  [            33:0] c_deficit_sum_reg;
 
   wire                    b_limited = {8'd0, b_room_reg, 18'd0} < b_prod_prev_reg;
+  wire [     `PK_EST_W:0] b_est_pinned = {1'b0, b_ctx_reg[`PK_ACX_EST]} - {8'd0, pin_early_words};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -304,7 +315,11 @@ module pk_dba_pass (
     c_prof_reg   <= b_prof_reg;
     c_ovh_reg    <= b_ovh_reg;
     c_ctx_reg    <= b_ctx_reg;
-    if (pass1 && b_stale_reg) c_ctx_reg[`PK_ACX_EST] <= {`PK_EST_W{1'b0}};
+    if (pass1 && b_stale_reg) begin
+      c_ctx_reg[`PK_ACX_EST] <= {`PK_EST_W{1'b0}};
+    end else if (pass1) begin
+      c_ctx_reg[`PK_ACX_EST] <= b_est_pinned[`PK_EST_W] ? {`PK_EST_W{1'b0}} : b_est_pinned[`PK_EST_W-1:0];
+    end
     c_crd_reg <= b_crd_reg;
     c_maxr_reg <= b_maxr_reg;
     c_weight_reg <= b_weight_reg;
@@ -446,6 +461,19 @@ module pk_dba_pass (
     e_open_reg          <= d_open_reg;
     e_deficit_reg       <= d_deficit_reg;
   end
+
+  pk_dba_pin u_pin (
+      .clk(clk),
+      .rst(rst),
+      .clear(pin_clear),
+      .load_valid(pin_load_valid),
+      .load_alloc(pin_load_alloc),
+      .load_words(pin_load_words),
+      .early_alloc(r_alloc_reg),
+      .early_words(pin_early_words),
+      .late_alloc(e_alloc_reg),
+      .late_words(pin_late_words)
+  );
 
   // STAGE L: TAKE LOOP
   // Capacity, records, polls and the ONU's opened flag carry from one slot to
@@ -630,7 +658,8 @@ module pk_dba_pass (
   reg [PW-1:0] g_prod_prev_reg;
 
   wire f_est_zero = f_est_reg == {`PK_EST_W{1'b0}};
-  wire [`PK_HIST_W-1:0] f_hist = {frame_t16[`PK_TAG_W-1:0], f_tot_reg};
+  wire [`PK_GRANT_W-1:0] f_tot_pinned = pass3 ? f_tot_reg + pin_late_words : f_tot_reg;
+  wire [`PK_HIST_W-1:0] f_hist = {frame_t16[`PK_TAG_W-1:0], f_tot_pinned};
   wire [`PK_RATE_W-1:0] f_assured_next =
       f_est_zero ? {{(`PK_RATE_W - `PK_RATE_FRAC) {1'b0}}, f_credit_frac_reg} :
       (f_short_reg && (f_credit_left_reg > {1'b0, f_assured_reg})) ? f_assured_reg :
@@ -649,7 +678,7 @@ module pk_dba_pass (
       2'd1:    f_ctx_next_reg[`PK_ACX_H1] = f_hist;
       default: f_ctx_next_reg[`PK_ACX_H2] = f_hist;
     endcase
-    if (pass3 && (f_tot_reg != {`PK_GRANT_W{1'b0}})) begin
+    if (pass3 && (f_tot_pinned != {`PK_GRANT_W{1'b0}})) begin
       f_ctx_next_reg[`PK_ACX_LGF] = frame_t16;
     end
     f_crd_next_reg = f_crd_reg;

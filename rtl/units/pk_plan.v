@@ -1,7 +1,9 @@
 // Burst merging and placement of one frame, with the map records in time order.
 `include "pk_defs.vh"
 
-module pk_plan (
+module pk_plan #(
+    parameter PIN_WAIT = 0
+) (
     input  wire                    clk,
     input  wire                    rst,
     input  wire [ `PK_FRAME_W-1:0] tb_frame,
@@ -47,7 +49,10 @@ module pk_plan (
     output wire [   `PK_TAG_W-1:0] map_tag,
     output wire [ `PK_FRAME_W-1:0] map_frame,
     output wire                    map_close,
-    output wire                    ev_pin_drop
+    output wire                    ev_pin_drop,
+    output wire                    pin_kept_valid,
+    output wire [ `PK_ALLOC_W-1:0] pin_kept_alloc,
+    output wire [ `PK_GRANT_W-1:0] pin_kept_words
 );
 
   // STATES
@@ -128,7 +133,8 @@ module pk_plan (
   wire [5:0] obs_pinned;
 
   pk_plan_obs #(
-      .QW_MAX(4)
+      .QW_MAX  (4),
+      .PIN_WAIT(PIN_WAIT)
   ) u_obs (
       .clk(clk),
       .rst(rst),
@@ -153,7 +159,10 @@ module pk_plan (
       .free_words(obs_free),
       .obstacles(obs_count),
       .pinned(obs_pinned),
-      .ev_pin_drop(ev_pin_drop)
+      .ev_pin_drop(ev_pin_drop),
+      .kept_valid(pin_kept_valid),
+      .kept_alloc(pin_kept_alloc),
+      .kept_words(pin_kept_words)
   );
 
   assign cap_valid = obs_done;

@@ -2,7 +2,8 @@
 `include "pk_defs.vh"
 
 module pk_plan_obs #(
-    parameter QW_MAX = 4
+    parameter QW_MAX   = 4,
+    parameter PIN_WAIT = 0
 ) (
     input  wire                   clk,
     input  wire                   rst,
@@ -27,7 +28,10 @@ module pk_plan_obs #(
     output reg  [ `PK_WORD_W-1:0] free_words,
     output reg  [            5:0] obstacles,
     output reg  [            5:0] pinned,
-    output reg                    ev_pin_drop
+    output reg                    ev_pin_drop,
+    output reg                    kept_valid,
+    output reg  [`PK_ALLOC_W-1:0] kept_alloc,
+    output reg  [`PK_GRANT_W-1:0] kept_words
 );
 
   // STATES
@@ -107,12 +111,14 @@ module pk_plan_obs #(
       done <= 1'b0;
       obs_push <= 1'b0;
       ev_pin_drop <= 1'b0;
+      kept_valid <= 1'b0;
       p_last_reg <= 1'b0;
       p_drop_reg <= 1'b0;
     end else begin
       done <= 1'b0;
       obs_push <= 1'b0;
       ev_pin_drop <= 1'b0;
+      kept_valid <= 1'b0;
       case (state_reg)
         S_IDLE: begin
           if (start) begin
@@ -149,12 +155,18 @@ module pk_plan_obs #(
           end
         end
 
+        // A beat of zero words carries no grant and may only end the list.
         S_PIN_WAIT: begin
-          if (take_pin) begin
+          if (take_pin && (pin_words == {`PK_GRANT_W{1'b0}})) begin
+            first_reg <= 1'b0;
+            if (pin_last) begin
+              state_reg <= S_TAIL;
+            end
+          end else if (take_pin) begin
             first_reg  <= 1'b0;
             p_last_reg <= pin_last;
             state_reg  <= S_PIN_LEN;
-          end else if (first_reg) begin
+          end else if (first_reg && (PIN_WAIT == 0)) begin
             wait_reg <= wait_reg + 1'b1;
             if (wait_reg == GRACE) begin
               state_reg <= S_TAIL;
@@ -182,6 +194,7 @@ module pk_plan_obs #(
               ev_pin_drop <= 1'b1;
             end else begin
               obs_push <= 1'b1;
+              kept_valid <= 1'b1;
               obstacles <= obstacles + 1'b1;
               pinned <= pinned + 1'b1;
               used_reg <= used_reg + p_len_reg;
@@ -229,6 +242,9 @@ module pk_plan_obs #(
       p_onu_reg   <= pin_onu;
       p_prof_reg  <= pin_prof;
     end
+
+    kept_alloc <= p_alloc_reg;
+    kept_words <= p_words_reg;
 
     if (state_reg == S_PIN_LEN) begin
       p_len_reg <= {7'd0, p_ovh} + p_words_reg;

@@ -39,6 +39,7 @@ package pk_dba_model_pkg;
     int             records;
 
     int             trace_alloc          = -1;
+    int             pin_words    [int];  // pinned grant of the frame by allocation
 
     // run locals
     longint         cap;
@@ -162,6 +163,7 @@ package pk_dba_model_pkg;
           if (est != 0) stale_count++;
           est = 0;
         end
+        if (pin_words.exists(a)) est = max2(0, est - pin_words[a]);
         f = fc[a] + sla[a][22:0];
         want = f >> 6;
         fc[a] = f % 64;
@@ -241,7 +243,7 @@ package pk_dba_model_pkg;
       foreach (list_alloc[i]) begin
         int a;
         int o;
-        longint est, room, weight, want, g;
+        longint est, room, weight, want, g, hist;
         bit    limited;
         beat_t b;
         a = list_alloc[i];
@@ -269,11 +271,12 @@ package pk_dba_model_pkg;
           );
         if (est == 0) dc[a] = 0;
         ctx[a][23:0] = est[23:0];
-        if (tot[a] > 0) ctx[a][55:40] = t16[15:0];
+        hist = tot[a] + (pin_words.exists(a) ? pin_words[a] : 0);
+        if (hist > 0) ctx[a][55:40] = t16[15:0];
         case (t_mod3)
-          0: ctx[a][75:56] = {3'(t16), 17'(tot[a])};
-          1: ctx[a][95:76] = {3'(t16), 17'(tot[a])};
-          default: ctx[a][115:96] = {3'(t16), 17'(tot[a])};
+          0: ctx[a][75:56] = {3'(t16), 17'(hist)};
+          1: ctx[a][95:76] = {3'(t16), 17'(hist)};
+          default: ctx[a][115:96] = {3'(t16), 17'(hist)};
         endcase
         b.onu   = o;
         b.alloc = a;

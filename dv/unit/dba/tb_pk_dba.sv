@@ -43,6 +43,9 @@ module tb_pk_dba;
   logic [ `PK_WORD_W-1:0] cap_free_words = '0;
   logic [            5:0] cap_obstacles = '0;
   logic [            5:0] cap_pinned = '0;
+  logic                   pin_kept_valid = 1'b0;
+  logic [`PK_ALLOC_W-1:0] pin_kept_alloc = '0;
+  logic [`PK_GRANT_W-1:0] pin_kept_words = '0;
   logic                   gnt_valid;
   logic [  `PK_ONU_W-1:0] gnt_onu;
   logic [`PK_ALLOC_W-1:0] gnt_alloc;
@@ -91,6 +94,9 @@ module tb_pk_dba;
       .cap_free_words(cap_free_words),
       .cap_obstacles(cap_obstacles),
       .cap_pinned(cap_pinned),
+      .pin_kept_valid(pin_kept_valid),
+      .pin_kept_alloc(pin_kept_alloc),
+      .pin_kept_words(pin_kept_words),
       .gnt_valid(gnt_valid),
       .gnt_onu(gnt_onu),
       .gnt_alloc(gnt_alloc),
@@ -403,6 +409,22 @@ module tb_pk_dba;
     run_start = 1'b1;
     @(negedge clk);
     run_start   = 1'b0;
+
+    // Pinned grants kept by the planner, one allocation each.
+    model.pin_words.delete();
+    for (int k = 0; k < pinned && k < 32; k++) begin
+      int a;
+      a = $urandom_range(0, 1023);
+      if (model.pin_words.exists(a)) continue;
+      model.pin_words[a] = $urandom_range(1, 3000);
+      pin_kept_valid = 1'b1;
+      pin_kept_alloc = a[9:0];
+      pin_kept_words = 17'(model.pin_words[a]);
+      @(negedge clk);
+    end
+    pin_kept_valid = 1'b0;
+    pin_kept_alloc = $urandom;
+    pin_kept_words = $urandom;
     start_cycle = 0;
     repeat ($urandom_range(
         0, 8
