@@ -63,6 +63,12 @@ Unit tests
    * - unit_brx
      - strobes on their words and lanes, leads across a frame boundary, dead
        frames skipped, slip
+   * - unit_notice
+     - notices at nine in ten cycles against a model of the store and the
+       read-out: every miss cause, back-to-back notices to one cell, demand
+       saturation, the horizon edges, a notice in the cycle before the cutoff,
+       slots reassigned by table changes, skipped cutoffs, ``rst`` in the
+       read-out and in mid-traffic, the ready rule and the pinned grant list
 
 Directed cases of the second review
 -----------------------------------
