@@ -52,6 +52,9 @@ Units
      - read-ahead of the ring and the strobe queues
    * - pk_range
      - ONU state from the table modes, grant-enable vector, EqD update queue
+   * - pk_notice
+     - notice store by target frame and slot, read-out into pinned grants at
+       the cutoff
    * - pk_notice_off
      - notice port sink while the notice queue is absent
 
@@ -93,6 +96,10 @@ Memories
      - 512 x 27 and 256 x 32
      - pk_fifo
      - pk_plan
+   * - notice store
+     - 512 x 32
+     - pk_ram_1r1w
+     - pk_notice
    * - frame ring records and bursts
      - 4 x 1,024 x 64 and 4 x 512 x 64
      - pk_ram_1r1w
@@ -186,6 +193,28 @@ can be 0), ``gnt_prof`` (the ONU's profile), ``gnt_first`` on the ONU's first
 visited allocation and ``gnt_last`` on its last. There is no backpressure.
 ``dba_done`` pulses once after the last beat.
 
+Pinned grants
+~~~~~~~~~~~~~
+
+pk_notice sends the pinned grants of frame T on the ``pin_*`` port of pk_plan,
+one beat per grant in offset order, after the read-out that starts at
+``tb_cutoff``. Every list ends with a beat of zero words and ``pin_last``, so an
+empty list is that beat alone. With ``PIN_WAIT`` set (the notice queue built)
+pk_plan waits for that beat however late it comes, and without it pk_plan
+treats a list that shows no beat within 4 cycles as empty. pk_plan passes every
+pinned burst it keeps (one that meets no quiet window) to pk_dba on
+``pin_kept_valid`` with the allocation and the words, before ``cap_valid``.
+pk_dba keeps those in a 32-entry table and looks each visited allocation up
+twice: in pass 1 the words come off the estimate, and in pass 3 they are added
+to the history entry.
+
+The notice pipeline has six stages: accept, slot match, classify, RAM read
+issue, RAM read, cell update. The cell update writes in the cycle it reads
+the RAM output, and the writes of the two cycles before are forwarded, which
+covers every younger op to the same cell. The 32 read-out steps enter the
+accept stage in the cutoff cycle and the 31 after it, while ``s_ntc_tready`` is
+low, so they follow every earlier notice and no notice can fall between them.
+
 Records and bursts
 ~~~~~~~~~~~~~~~~~~
 
@@ -229,7 +258,7 @@ Configuration buses
 ``cfg_profiles`` holds profile p in bits ``64p+63:64p`` with the ``PK_PRF_``
 fields, and ``cfg_pinned`` slot s in bits ``64s+63:64s`` with the ``PK_PIN_``
 fields. ``cfg_pin_order`` lists the enabled slots in increasing OFFSET, 5 bits
-each, and ``cfg_pin_count`` their number.
+each, then the disabled ones, and ``cfg_pin_count`` the number of enabled ones.
 
 Common cells
 ------------
