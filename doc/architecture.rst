@@ -208,8 +208,8 @@ pk_dba keeps those in a 32-entry table and looks each visited allocation up
 twice: in pass 1 the words come off the estimate, and in pass 3 they are added
 to the history entry.
 
-The notice pipeline has six stages: accept, slot match, classify, RAM read
-issue, RAM read, cell update. The cell update writes in the cycle it reads
+The notice pipeline has five register stages: accept, slot match, classify
+and RAM read issue, RAM read, cell update. The cell update writes in the cycle it reads
 the RAM output, and the writes of the two cycles before are forwarded, which
 covers every younger op to the same cell. The 32 read-out steps enter the
 accept stage in the cutoff cycle and the 31 after it, while ``s_ntc_tready`` is
