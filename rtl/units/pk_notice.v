@@ -57,7 +57,6 @@ module pk_notice (
   reg ro_active_reg;
   reg [4:0] ro_count_reg;
   reg [`PK_NTC_TAG_W-1:0] run_tag_reg;
-  reg [`PK_NUM_ONU-1:0] run_grant_en_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -77,7 +76,6 @@ module pk_notice (
   always @(posedge clk) begin
     if (tb_cutoff) begin
       run_tag_reg <= tb_frame[`PK_NTC_TAG_W-1:0] + 5'd2;
-      run_grant_en_reg <= grant_en;
     end
   end
 
@@ -285,7 +283,8 @@ module pk_notice (
     m_offset_reg <= i_offset_reg;
     m_onu_reg <= i_onu_reg;
     m_prof_reg <= i_prof_reg;
-    m_onu_on_reg <= run_grant_en_reg[i_onu_reg];
+    // pk_range latches grant_en at the cutoff, so it holds through the read-out.
+    m_onu_on_reg <= grant_en[i_onu_reg];
   end
 
   // STAGE X: CELL UPDATE

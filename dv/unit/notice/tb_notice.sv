@@ -128,6 +128,7 @@ module tb_notice;
   logic [54:0] expect_q[$];
   int exp_accepted, obs_accepted;
   int exp_miss[7], obs_miss[7];
+  int all_miss[7];  // over the whole test, across resets
   logic [255:0] run_grant_en;
   int last_cell = -1;
   int last_cell_cycle = -10;
@@ -304,12 +305,11 @@ module tb_notice;
       tb_fcyc <= '0;
       tb_frame <= tb_frame + 1;
       frames_done <= frames_done + 1;
-      frame_end <= ($urandom_range(0, 99) < 4) ? SHORT_END : FRAME_LEN - 1;
+      frame_end <= ($urandom_range(0, 99) < 8) ? SHORT_END : FRAME_LEN - 1;
       if ($urandom_range(0, 99) < 30) begin
         for (int n = 0; n < 3; n++) random_slot($urandom_range(0, 31));
         pack_table();
       end
-      grant_en <= {8{$urandom()}} | {8{$urandom()}} | {8{$urandom()}};
 
       // Counts match once the pipeline has drained in the quiet tail.
       if (!rst) begin
@@ -349,13 +349,20 @@ module tb_notice;
     // Model events, observed and expected.
     if (!rst) begin
       if (ev_ntc_accepted) obs_accepted++;
-      for (int b = 0; b < 7; b++) if (ev_ntc_miss[b]) obs_miss[b]++;
+      for (int b = 0; b < 7; b++) begin
+        if (ev_ntc_miss[b]) begin
+          obs_miss[b]++;
+          all_miss[b]++;
+        end
+      end
       if (s_ntc_tvalid && s_ntc_tready) begin
         model_notice(s_ntc_tdata, tb_frame[15:0], tb_fcyc);
         if (cycle == ready_at + 1 && s_ntc_tvalid) cov_rst_ready++;
       end
       if (tb_cutoff) begin
-        run_grant_en = grant_en;
+        // The grant-enable vector changes at the cutoff, as pk_range latches it.
+        run_grant_en = {8{$urandom()}} | {8{$urandom()}} | {8{$urandom()}};
+        grant_en <= run_grant_en;
         model_readout(tb_frame);
       end
       if (pin_valid && pin_ready) begin
@@ -391,7 +398,7 @@ module tb_notice;
           cov_edge16 == 0 || cov_last_cycle == 0 || cov_granted == 0 || cov_ro_reassigned == 0 ||
           cov_ro_expired == 0 || cov_rst_ready == 0)
         fail("a named case was never reached");
-      for (int b = 0; b < 7; b++) if (exp_miss[b] == 0) fail($sformatf("miss cause %0d never seen", b));
+      for (int b = 0; b < 7; b++) if (all_miss[b] == 0) fail($sformatf("miss cause %0d never seen", b));
       if (errors == 0) $display("PASS unit_notice");
       else $display("FAIL unit_notice: %0d errors", errors);
       $finish;
