@@ -31,7 +31,7 @@ module pk_dba_pin (
   end
 
   always @(posedge clk) begin
-    if (load_valid) begin
+    if (load_valid && !used_reg[fill_reg]) begin
       alloc_reg[fill_reg] <= load_alloc;
       words_reg[fill_reg] <= load_words;
     end

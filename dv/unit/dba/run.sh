@@ -19,7 +19,7 @@ if ! verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style -
   "$root"/rtl/common/pk_ram_1r1w.v "$root"/rtl/common/pk_ram_tile_1r1w.v \
   "$root"/rtl/common/macros/fakeregfile_*.v "$root/rtl/common/pk_fifo.v" \
   "$root"/rtl/units/pk_dba_*.v "$root/rtl/units/pk_dba.v" \
-  "$root/dv/checkers/pk_dba_chk.sv" \
+  "$root/dv/checkers/pk_dba_chk.sv" "$root/dv/checkers/pk_dba_pin_chk.sv" \
   "$here/pk_dba_model_pkg.sv" "$here/tb_pk_dba.sv" >"$obj/build.log" 2>&1; then
   echo "FAIL $test: build failed, see $obj/build.log"
   exit 1
