@@ -72,3 +72,8 @@ Weaknesses
 - A request of the AXI crossing can be taken a second time after a reset of
   the ``clk`` side alone. The second take is answered SLVERR while the sweep
   runs and is not applied.
+- Pinned grants carry ONU 0 and profile 0, and the read-out checks the
+  grant-enable bit of ONU 0, until pk_csr provides the ONU and profile of each
+  pinned slot (``cfg_pin_onu`` and ``cfg_pin_prof``). Until then the notice
+  counters are not readable, because the events of pk_notice are not yet
+  connected to pk_csr.
