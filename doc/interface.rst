@@ -504,9 +504,10 @@ its frame's cutoff, inside the horizon, whose slot, owner and ONU are unchanged
 at the read-out and whose demand fits SIZE becomes a grant and is never a
 miss.
 
-The pinned grants of a run discarded by a slip leave no record and are not
-misses. A cutoff that a slip skips leaves its cells unread, and they count as
-expired when a later notice or read-out finds them.
+A slip does not change the read-out or its counts, and the pinned grants of a
+run discarded by the slip leave no record without being counted again. A cutoff
+that a slip skips leaves its cells unread, and they count as expired when a
+later notice or read-out finds them.
 
 Resets and the min build
 ~~~~~~~~~~~~~~~~~~~~~~~~
