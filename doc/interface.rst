@@ -504,8 +504,9 @@ its frame's cutoff, inside the horizon, whose slot, owner and ONU are unchanged
 at the read-out and whose demand fits SIZE becomes a grant and is never a
 miss.
 
-A slip does not change the read-out or its counts, and the pinned grants of a
-run discarded by the slip leave no record without being counted again. A cutoff
+A slip does not change the read-out or its counts. The pinned grants of a run
+discarded by a slip leave no record and count as nothing more, except that a
+pinned burst meeting a quiet window still counts in NTC_QW_DROP. A cutoff
 that a slip skips leaves its cells unread, and they count as expired when a
 later notice or read-out finds them.
 
