@@ -77,3 +77,9 @@ Weaknesses
   pinned slot (``cfg_pin_onu`` and ``cfg_pin_prof``). Until then the notice
   counters are not readable, because the events of pk_notice are not yet
   connected to pk_csr.
+- Mutant M42 (the reset value of the read-out mark in the update stage of
+  pk_notice) survives unit_notice and is listed in ``dv/mutants_open.list``.
+  The mark is read only together with the stage's valid, which the same reset
+  clears, so it is believed equivalent. An eqy proof with the update stage left
+  unmatched did not close, because the partitions that hold the RAM write port
+  see the sweep's done flag as a free input.
