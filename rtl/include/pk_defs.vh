@@ -198,4 +198,21 @@
 `define PK_DROP_TAG         5
 `define PK_DROP_N           6
 
+// BURST DESCRIPTOR
+`define PK_BURST_W          99
+`define PK_BD_OFS_W         18           // two's complement words from word 0
+`define PK_BD_RESET         17:0
+`define PK_BD_OPEN          35:18
+`define PK_BD_CLOSE         53:36
+`define PK_BD_PROF          55:54
+`define PK_BD_ONU           63:56
+`define PK_BD_DELIM         81:64
+`define PK_BD_FIRST         91:82
+`define PK_BD_COUNT         96:92
+`define PK_BD_KIND          98:97
+`define PK_KIND_BURST       2'd0
+`define PK_KIND_PINNED      2'd1
+`define PK_KIND_RANGING     2'd2
+`define PK_KIND_DISCOVERY   2'd3
+
 `endif
