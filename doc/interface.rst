@@ -762,6 +762,184 @@ dropped and counted in NOTICE_MISS. A burst is split only when at least one
 payload word fits before the obstacle; otherwise it starts after the obstacle.
 At most 4 quiet windows are taken per frame.
 
+Arrival monitor
+---------------
+
+The arrival monitor compares every delimiter that the PHY reports with the
+burst the block expected there. It keeps a drift accumulator per ONU and
+corrects the ONU's EqD through the EqD update queue, it suspends an ONU whose
+arrival leaves the drift window or whose bursts go missing, and it counts
+energy in words where no ONU should transmit.
+
+Expected bursts
+~~~~~~~~~~~~~~~
+
+Every burst and every ranging or discovery window of a sent frame is an
+**expected burst**. A frame not sent or discarded by a slip has none. Each
+expected burst carries the times of its strobes as given under Burst layout
+and strobes, with its frame:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Time
+     - Burst
+     - Ranging or discovery window
+   * - R, reset
+     - D - RESET_LEAD(p)
+     - the reset strobe of the window
+   * - O, lock open
+     - D - OPEN_LEAD(p)
+     - the lock-open strobe of the window
+   * - C, lock close
+     - D + CLOSE_LAG(p)
+     - the lock-close strobe of the window
+   * - D, delimiter
+     - S + g + pre
+     - as planned for the window
+   * - L, last word
+     - S + length - 1
+     - the last word of the quiet window
+
+The **lock window** of an expected burst is the words O to C, both included.
+Its **extent** is the words R to the later of C and L. Times are compared
+with their frames, so a window may cross a frame boundary. A slip drops every
+expected burst known at that time, and only frames planned after the slip are
+monitored again.
+
+Measurements
+~~~~~~~~~~~~
+
+In a cycle with ``phy_meas_valid`` high, ``phy_meas_word`` (A, 0 to 99,999)
+is the word that holds the first bit of a delimiter and ``phy_meas_bit`` (b, 0
+to 31) the position of that bit in the word. ``phy_meas_lane`` is not used,
+because the word gives its own lane. The PHY reports a delimiter 0 to 256
+cycles after the cycle holding its word, so A lies in the frame of that cycle
+when A is at or before the cycle's last word, and in the frame before
+otherwise. The monitor takes one measurement in every cycle and never stalls
+the PHY.
+
+A measurement is **matched** to the earliest expected burst (by O) whose lock
+window holds A and which can still take it. A burst takes one delimiter, its
+first. A ranging or discovery window takes any number. A burst stops taking
+delimiters when it is decided missing (below), so a delimiter reported later
+than 256 cycles after its word is never matched.
+
+A measurement that is not matched is **unmatched**: it counts in
+MON_UNMATCHED and sets the UNMATCHED flag.
+
+A measurement matched to a ranging or discovery window is left to ranging and
+discovery and has no effect here. For a measurement matched to a burst:
+
+- the burst is **received**. The statistics count its grants as received
+  words, and the ONU's run of missing bursts is cleared to 0;
+- the arrival error in bits is ``err = (32 x A + b) - 32 x D``, with A - D
+  counted across frames. A positive error means the ONU answered late;
+- if ``err > DRIFT_WINDOW`` or ``err < -DRIFT_WINDOW`` the ONU is suspended
+  with cause 1 (window) and the error is not accumulated;
+- otherwise the error is a drift sample of the ONU.
+
+Drift accumulator
+~~~~~~~~~~~~~~~~~
+
+Each ONU has a drift sum (16 bits, two's complement, wrapping), a sample
+count and a hold bit, all 0 after reset. With ``k`` = DRIFT_THRESH[19:16]
+(values above 7 act as 7) and ``N = 2^k``:
+
+- A drift sample of an ONU that is not held adds ``err`` to its sum and 1 to
+  its count. A sample of a held ONU is discarded.
+- The sample that brings the count to N closes a block. Its mean is
+  ``m = floor(sum / N)``, and sum and count start again from 0. Samples are thus averaged in consecutive blocks
+  of N, in the order the measurements arrive.
+- If ``m > T`` or ``m < -T``, with T = DRIFT_THRESH[15:0], a **correction**
+  is made. The ONU's EqD E (as held in the ONU context when the block
+  closed) is replaced by ``E - m``, limited to 0 to 4,194,303, and this value
+  is queued as an EqD update exactly as for ranging. It goes out in the next
+  map with room and applies from that map's frame on. The ONU is then held.
+- The hold ends, and sum and count return to 0, when the frame of a
+  delivered map carrying an EqD update for that ONU begins. This
+  happens for any EqD update of the ONU (correction, ranging or preset), held
+  or not.
+
+The sum cannot wrap when ``DRIFT_WINDOW x 2^k`` stays below 32,768, which
+firmware must ensure (the reset values give 8,192). A correction that finds
+four corrections already waiting for the update queue is dropped, the ONU is
+not held, and its accumulator goes on with the next block.
+
+The ONU context (table 5 of the table window) shows the sum in bits 47:32,
+the missing run in 55:48, the sample count in 63:56 and the hold bit in bit
+31.
+
+Missing bursts
+~~~~~~~~~~~~~~
+
+A burst whose lock window closes without a delimiter is decided **missing**
+257 cycles after the cycle holding C, in the first cycle whose lane-0 word
+lies after C + 384. Ranging and discovery windows are never missing. A
+missing burst counts in MON_MISSING, sets the MISS_BURST flag and adds one to
+its ONU's missing run (saturating at 255). When the run reaches MISS_LIMIT
+exactly, and MISS_LIMIT is not 0, the ONU is suspended with cause 2
+(missing).
+
+Suspension
+~~~~~~~~~~
+
+A suspension event counts in MON_SUSPEND, sets the SUSPEND flag and loads
+MON_ONU with the ONU in bits 7:0 and the cause in bits 9:8. Every event is
+counted, including those of an ONU already suspended. The ONU's grant-enable
+bit clears and its state becomes suspended (4), so maps planned from the next
+cutoff on grant it nothing. Frames already planned keep its bursts, which
+still get their strobes and are still monitored. An ONU leaves the suspended
+state only through a new swap of its ONU table entry.
+
+Rogue energy
+~~~~~~~~~~~~
+
+``phy_energy[l]`` high reports energy in the word of lane l of the same
+cycle, lane 0 first. In a one-word cycle ``phy_energy[1]`` is not used. A
+word with energy is **rogue** when it lies outside the extent of every
+expected burst. Each rogue word counts in ROGUE_TOTAL (so it may step by 2 in
+one cycle) and sets the ROGUE flag. ROGUE_FRAME holds the rogue words of the
+last complete frame. It is loaded when word 0 of the next frame passes, with
+the words 0 to 99,999 of that frame, and is 0 until the first frame has
+completed. With ``ROGUE_EN = 0`` none of this is built: ROGUE_TOTAL and
+ROGUE_FRAME read 0 and the ROGUE flag is never set.
+
+Monitor registers
+~~~~~~~~~~~~~~~~~
+
+The configuration registers take effect at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x0B4
+     - DRIFT_WINDOW
+     - 512
+     - 15:0 largest arrival error in bits that does not suspend
+   * - 0x0B8
+     - DRIFT_THRESH
+     - 0x0004_0010
+     - 15:0 mean drift threshold T in bits, 19:16 k, log2 of the samples
+       averaged
+   * - 0x0BC
+     - MISS_LIMIT
+     - 4
+     - 7:0 run of missing bursts that suspends, 0 never
+   * - 0x350
+     - MON_ONU
+     - 0
+     - 7:0 ONU of the last suspension, 9:8 its cause (1 window, 2 missing)
+
+Flags 11 (SUSPEND), 13 (ROGUE), 17 (UNMATCHED) and 18 (MISS_BURST) and the
+counters MON_UNMATCHED (0x0EC), MON_MISSING (0x0F0), MON_SUSPEND (0x0F4),
+ROGUE_TOTAL (0x0F8) and ROGUE_FRAME (0x0FC, read only) follow the rules of
+Flags and Counters.
+
 Register access
 ---------------
 
@@ -959,8 +1137,8 @@ Allocation context entry (read through the window): 23:0 estimate, 39:24 last
 report frame, 55:40 last grant frame, then three history entries at 75:56, 95:76
 and 115:96, each with the grant in its bits 16:0 and the frame tag in 19:17.
 ONU context entry: 21:0 EqD in bits, 26:24 state (0 off, 1 unranged, 2 EqD
-pending, 3 in service, 4 suspended, 5 ranging failed), 47:32 drift, 55:48
-missing bursts, 63:56 correction frame.
+pending, 3 in service, 4 suspended, 5 ranging failed), 31 drift hold, 47:32
+drift sum, 55:48 missing run, 63:56 drift sample count.
 
 Flags
 ~~~~~
@@ -1122,3 +1300,19 @@ Meeting requests
      - the map is closed with the abort mark
    * - Notice at the cutoff read-out (not built)
      - counts for the frame only if accepted before the cutoff
+   * - Two measurements in the lock window of one burst
+     - the first is matched; the second is matched to a later burst whose lock
+       window also holds it, or else is unmatched
+   * - A measurement in the overlap of two lock windows
+     - matched to the earlier burst if it has no delimiter yet, else to the
+       later one
+   * - A drift sample and the start of the frame that ends the ONU's hold in
+     the same cycle
+     - order is free: the sample is either discarded or counted in the new
+       block
+   * - A drift sample that closes a block while an earlier correction of the
+     ONU is still waiting
+     - cannot happen, the ONU is held from the correction on
+   * - An arrival beyond the drift window and the missing run reaching
+     MISS_LIMIT for one ONU at once
+     - two suspension events, both counted, MON_ONU holds the one decided last
