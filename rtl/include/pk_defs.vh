@@ -199,7 +199,7 @@
 `define PK_DROP_N           6
 
 // BURST DESCRIPTOR
-`define PK_BURST_W          99
+`define PK_BURST_W          117
 `define PK_BD_OFS_W         18           // two's complement words from word 0
 `define PK_BD_RESET         17:0
 `define PK_BD_OPEN          35:18
@@ -210,6 +210,7 @@
 `define PK_BD_FIRST         91:82
 `define PK_BD_COUNT         96:92
 `define PK_BD_KIND          98:97
+`define PK_BD_LAST          116:99       // last word of the burst or window
 `define PK_KIND_BURST       2'd0
 `define PK_KIND_PINNED      2'd1
 `define PK_KIND_RANGING     2'd2
