@@ -17,7 +17,7 @@ module pk_brx (
     output wire                   ring_rd_en,
     output wire [            1:0] ring_rd_slot,
     output wire [            8:0] ring_rd_index,
-    input  wire [           63:0] ring_rd_data,
+    input  wire [`PK_BURST_W-1:0] ring_rd_data,
     output wire                   brx_reset,
     output wire                   brx_reset_lane,
     output wire [ `PK_PROF_W-1:0] brx_profile,
@@ -25,7 +25,11 @@ module pk_brx (
     output wire                   brx_lock_open_lane,
     output wire                   brx_lock_close,
     output wire                   brx_lock_close_lane,
-    output wire                   ev_late
+    output wire                   ev_late,
+    output wire                   exp_valid,
+    output wire [`PK_BURST_W-1:0] exp_data,
+    output wire [  `PK_TAG_W-1:0] exp_tag,
+    output wire [            1:0] exp_slot
 );
 
   localparam integer KINDS = 3;
@@ -258,6 +262,27 @@ module pk_brx (
     else ev_late_reg <= |late_req;
   end
 
+  // EXPECTED BURSTS
+  // Every burst passes the lock-open reader once, so its reads feed the monitor.
+  reg                   exp_valid_reg;
+  reg [`PK_BURST_W-1:0] exp_data_reg;
+  reg [  `PK_TAG_W-1:0] exp_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst || flush) exp_valid_reg <= 1'b0;
+    else exp_valid_reg <= data_valid_reg && (data_kind_reg == KIND_OPEN);
+  end
+
+  always @(posedge clk) begin
+    exp_data_reg <= ring_rd_data;
+    exp_tag_reg  <= data_tag_reg;
+  end
+
+  assign exp_valid = exp_valid_reg;
+  assign exp_data = exp_data_reg;
+  assign exp_tag = exp_tag_reg;
+  assign exp_slot = exp_tag_reg[1:0];
+
   // OUTPUTS
   assign brx_reset = fire[KIND_RESET];
   assign brx_reset_lane = fire_lane[KIND_RESET];
@@ -268,7 +293,7 @@ module pk_brx (
   assign brx_lock_close_lane = fire_lane[KIND_CLOSE];
   assign ev_late = ev_late_reg;
 
-  wire unused_ok = ^{tb_frame[`PK_FRAME_W-1:`PK_TAG_W], ring_rd_data[63:56], fire_profile[1],
+  wire unused_ok = ^{tb_frame[`PK_FRAME_W-1:`PK_TAG_W], fire_profile[1],
                      fire_profile[2], offset_plus[OFFSET_W-1:`PK_WORD_W],
                      offset_minus[OFFSET_W-1:`PK_WORD_W]};
 

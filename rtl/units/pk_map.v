@@ -19,7 +19,7 @@ module pk_map (
     input  wire                    rec_valid,
     input  wire [`PK_STREAM_W-1:0] rec_data,
     input  wire                    burst_valid,
-    input  wire [            63:0] burst_data,
+    input  wire [ `PK_BURST_W-1:0] burst_data,
     output wire                    m_map_tvalid,
     input  wire                    m_map_tready,
     output wire [`PK_STREAM_W-1:0] m_map_tdata,
@@ -27,7 +27,12 @@ module pk_map (
     input  wire                    ring_rd_en,
     input  wire [             1:0] ring_rd_slot,
     input  wire [             8:0] ring_rd_index,
-    output wire [            63:0] ring_rd_data,
+    output wire [ `PK_BURST_W-1:0] ring_rd_data,
+    input  wire                    stat_ring_rd_en,
+    input  wire [             1:0] stat_ring_rd_slot,
+    input  wire [             9:0] stat_ring_rd_index,
+    output wire                    stat_ring_rd_gnt,
+    output wire [            63:0] stat_ring_rd_data,
     output wire [             7:0] slot_state,
     output wire [            11:0] slot_tag,
     output wire [            39:0] slot_bursts,
@@ -165,7 +170,10 @@ module pk_map (
   );
 
   // RING MEMORIES
+  // The statistics reader takes the record port in cycles the serializer
+  // leaves free.
   wire [63:0] rec_rd_data;
+  wire stat_gnt = stat_ring_rd_en && !rd_issue;
 
   pk_ram_1r1w #(
       .DEPTH(4096),
@@ -175,14 +183,17 @@ module pk_map (
       .wr_en(rec_valid),
       .wr_addr({wr_slot_reg, wr_rec_reg[9:0]}),
       .wr_data(rec_data),
-      .rd_en(rd_issue),
-      .rd_addr({ser_slot_reg, rd_index_reg[9:0]}),
+      .rd_en(rd_issue || stat_gnt),
+      .rd_addr(rd_issue ? {ser_slot_reg, rd_index_reg[9:0]} : {stat_ring_rd_slot, stat_ring_rd_index}),
       .rd_data(rec_rd_data)
   );
 
+  assign stat_ring_rd_gnt  = stat_gnt;
+  assign stat_ring_rd_data = rec_rd_data;
+
   pk_ram_1r1w #(
       .DEPTH(2048),
-      .WIDTH(64)
+      .WIDTH(`PK_BURST_W)
   ) u_burst_ram (
       .clk(clk),
       .wr_en(burst_valid),

@@ -42,7 +42,7 @@ module pk_plan (
     output wire                    rec_valid,
     output wire [`PK_STREAM_W-1:0] rec_data,
     output wire                    burst_valid,
-    output wire [            63:0] burst_data,
+    output wire [ `PK_BURST_W-1:0] burst_data,
     output wire                    map_open,
     output wire [   `PK_TAG_W-1:0] map_tag,
     output wire [ `PK_FRAME_W-1:0] map_frame,
@@ -526,8 +526,10 @@ module pk_plan (
       .in_prof(desc_prof_reg),
       .in_onu(desc_onu_reg),
       .out_valid(desc_out_valid),
-      .out_data(burst_data)
+      .out_data(burst_data[63:0])
   );
+
+  assign burst_data[`PK_BURST_W-1:64] = {(`PK_BURST_W - 64) {1'b0}};
 
   // The FIFOs are sized for a whole frame and the DBA applies the split
   // reserve, so these are watched only by the checker.
