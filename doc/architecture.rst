@@ -21,8 +21,10 @@ words.
                pk_csr (AXI, tables, flags)              +------------------+ bursts
                  |                                                         v
                pk_range (ONU state, grant enable, EqD updates) ------> pk_map --> map stream
-                                                                           |
-                                                                  ring --> pk_brx --> strobes
+                 ^                                                         |
+                 | EqD corrections, suspensions                   ring --> pk_brx --> strobes
+                 |                                                         |
+               pk_mon <--measurements, energy         expected bursts -----+
 
 Units
 -----
@@ -154,8 +156,9 @@ ONU context
 ~~~~~~~~~~~
 
 pk_range issues ``PK_OP_WRITE`` (``arg`` is the whole entry), ``PK_OP_SET_EQD``
-(``arg[21:0]``), ``PK_OP_SET_STATE`` (``arg[2:0]``) and ``PK_OP_READ`` with the
-same handshake. Each op returns the entry after its modify on ``onu_op_rdata``
+(``arg[21:0]``), ``PK_OP_SET_STATE`` (``arg[2:0]``) and ``PK_OP_READ``, and
+pk_mon issues ``PK_OP_MON``, both through ``pk_ctx_arb`` with the same
+handshake. Each op returns the entry after its modify on ``onu_op_rdata``
 with ``onu_op_rvalid``, in op order.
 
 Debug reads
@@ -197,9 +200,34 @@ pulses after the last record. There is no backpressure. EqD updates are pulled
 from pk_range with ``eqd_valid`` and ``eqd_ready`` right after ``map_open``,
 at most 8, and become the first records.
 
-Burst descriptor: ``[17:0]`` reset word, ``[35:18]`` lock open word,
-``[53:36]`` lock close word, each a two's complement word offset from word 0 of
-frame T, ``[55:54]`` profile, ``[63:56]`` ONU.
+The burst descriptor is ``PK_BURST_W`` (117) bits wide. Word fields are
+18-bit two's complement offsets from word 0 of frame T.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 17:0
+     - reset word
+   * - 35:18
+     - lock open word
+   * - 53:36
+     - lock close word
+   * - 55:54
+     - profile
+   * - 63:56
+     - ONU
+   * - 81:64
+     - expected delimiter word D
+   * - 91:82
+     - index of the burst's first grant record in the slot
+   * - 96:92
+     - number of grant records
+   * - 98:97
+     - kind (0 burst, 1 pinned burst, 2 ranging window, 3 discovery window)
+   * - 116:99
+     - last word of the burst or window
 
 Frame ring
 ~~~~~~~~~~
@@ -211,6 +239,89 @@ tag and ``slot_bursts`` the burst count of each slot. A slot is freed when frame
 T + 2 begins. pk_brx reads burst descriptor ``ring_rd_index`` of slot
 ``ring_rd_slot`` on ``ring_rd_data`` exactly 2 cycles after ``ring_rd_en``.
 ``done_valid`` pulses once per map with ``done_tag`` and ``done_aborted``.
+
+The record half of the ring has a second read port for pk_stat. pk_stat holds
+``stat_ring_rd_en`` with ``stat_ring_rd_slot`` and ``stat_ring_rd_index`` until
+``stat_ring_rd_gnt``, and the record is on ``stat_ring_rd_data`` exactly 2
+cycles after the grant, for that one cycle. The serializer has priority, so a request can wait for as long as the
+serializer reads in every cycle (at most the length of one map).
+
+Arrival monitor
+~~~~~~~~~~~~~~~
+
+pk_brx hands every burst descriptor that its lock-open reader takes from the
+ring to pk_mon on ``exp_valid``, ``exp_data``, ``exp_tag`` and ``exp_slot``.
+That reader covers every burst of every delivered frame once and in time order,
+up to 16 bursts ahead of the lock-open strobe, and it is flushed by a slip, so
+the feed needs no reader of its own and leaves the strobe timing alone. There
+is no backpressure.
+
+pk_mon converts the offsets into frame tag and word and keeps the bursts in a
+list of 32 entries in flops, in time order. Each entry holds the reset, lock
+open, lock close, delimiter, decision (close plus 384 words) and extent end
+times with the ONU, frame tag, slot, grant list and kind. The list relies on
+the commit check for its order: the reset, close and extent end times of
+successive bursts never decrease, so entries are decided and retired only at
+the two ends.
+
+Measurement and energy pass one pipeline, one input a cycle:
+
+- stage 0 registers the inputs with the time of their cycle;
+- stage 1 gives the measured word its frame tag;
+- stage 2 compares the measured time with every lock window and each energy
+  word with every extent, in parallel, and registers the hit vectors;
+- stage 3 takes the earliest eligible entry from the head (a burst without a
+  delimiter yet, or a window), marks it, and decides the oldest undecided entry
+  against the lane-0 time of the same input cycle, so a delimiter reported
+  within 256 cycles is always seen before its burst is decided;
+- stages 4 and 5 form the error in bits and compare it with the drift window.
+
+A missing burst and a received burst decided in the same cycle are queued as
+ONU context ops in that order (the missing one is the earlier burst). The
+monitor keeps its per-ONU state in the ONU context through ``pk_ctx_arb``,
+which merges its ops with those of pk_range onto the one op port of pk_ctx in
+round robin and routes each answer back in order.
+
+``PK_OP_MON`` (7) is the only op of the monitor. Its argument holds the error
+in bits 15:0, k in 18:16 and the flags SAMPLE (24), MISS_INC (25), MISS_CLR (26)
+and RESET (27). The ONU context fields used are DRIFT (47:32), MISS (55:48),
+COUNT (63:56), HELD (31) and BLOCK (30). The modify step is the combinational
+module ``pk_mon_op``, which pk_ctx instantiates for this op code:
+
+.. code-block:: text
+
+   result = entry
+   result.BLOCK = 0
+   if SAMPLE and not entry.HELD:
+       sum   = entry.DRIFT + arg.ERR               (16 bits, wrapping)
+       count = entry.COUNT + 1                     (8 bits)
+       if count == 2^k:
+           result.DRIFT = sum >>> k                (arithmetic)
+           result.COUNT = 0
+           result.HELD  = 1
+           result.BLOCK = 1
+       else:
+           result.DRIFT = sum
+           result.COUNT = count
+   if MISS_INC and entry.MISS != 255: result.MISS = entry.MISS + 1
+   if MISS_CLR: result.MISS = 0
+   if RESET: result.DRIFT = 0, result.COUNT = 0, result.HELD = 0
+
+An answer with BLOCK set carries the mean of the block that just closed and
+the ONU's EqD. pk_mon then either queues the correction to pk_range
+(``mon_eqd_valid``, ``mon_eqd_ready``, ``mon_eqd_onu``, ``mon_eqd_value``, the
+new EqD) and leaves the entry held, or issues a RESET op. pk_range answers with
+``eqd_done_valid`` and ``eqd_done_onu`` when the frame of a delivered map
+carrying any EqD update of that ONU begins, and pk_mon resets the entry.
+Suspensions go to pk_range on ``mon_suspend_valid`` and ``mon_suspend_onu``,
+which clears the grant enable and sets the state to suspended. A held entry
+ignores samples, so the few cycles between a closed block and its RESET cannot
+start a new block.
+
+Received bursts go to pk_stat as ``rx_valid`` with ``rx_onu``, ``rx_tag``,
+``rx_slot``, ``rx_first`` and ``rx_count``, the burst's grant records in the
+ring. With ``ROGUE_EN = 0`` the energy compares and the rogue counters are not
+generated.
 
 ONU state
 ~~~~~~~~~

@@ -9,8 +9,8 @@ registers of ``pk_top``. It is written so that the reference model and the tests
 can be built from it without reading the RTL. Where this document and the RTL
 disagree, this document decides which one is fixed.
 
-Parts of the block that are not built yet (the notice queue, the arrival monitor,
-the statistics, discovery and ranging windows) are specified here at the level
+Parts of the block that are not built yet (the notice queue, the statistics,
+discovery and ranging windows) are specified here at the level
 of their formats and registers, and marked *not built*. Their ports exist and
 behave as stated for the current build.
 
@@ -82,12 +82,12 @@ AXI4-Lite slave and ``irq`` are synchronous to ``s_axil_aclk`` (200 MHz).
      - in
      - 1, 17, 5, 1
      - clk
-     - delimiter arrival measurement (used by the arrival monitor, not built)
+     - delimiter arrival measurement, see Arrival monitor
    * - ``phy_energy[1:0]``
      - in
      - 2
      - clk
-     - energy detect per lane of the cycle (not built)
+     - energy detect per lane of the cycle, see Arrival monitor
    * - ``brx_reset``, ``brx_reset_lane``, ``brx_profile[1:0]``
      - out
      - 1, 1, 2

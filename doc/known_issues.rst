@@ -72,3 +72,21 @@ Weaknesses
 - A request of the AXI crossing can be taken a second time after a reset of
   the ``clk`` side alone. The second take is answered SLVERR while the sweep
   runs and is not applied.
+- pk_ctx does not yet apply ``PK_OP_MON``: its modify step needs the
+  ``pk_mon_op`` module for op code 7. Until then the monitor's ops leave the
+  ONU context unchanged, so at the top no drift block closes, no correction is
+  made and the missing run never reaches MISS_LIMIT. The unit test of pk_mon
+  runs against a context model that applies the op.
+- pk_plan fills the delimiter, grant list, kind and last-word fields of the
+  burst descriptor with zeros until the window path produces them. At the top
+  every arrival is then measured against word 0 of its frame, and energy after
+  a burst's lock close word counts as rogue.
+- The monitor's events, its pk_range handshakes, the received-burst events and
+  the second record read port are not yet connected at the top, and the
+  monitor's configuration sits at its reset values.
+- pk_mon tracks 32 expected bursts. A descriptor reaches it when the lock-open
+  reader of pk_brx takes it, up to 16 bursts ahead, and it stays until the
+  later of its lock close plus 384 words and its last word. More than about 16
+  bursts within 640 words overflow the list (a checker assertion fires), and a
+  burst whose reset word comes more than 16 bursts before its lock open is not
+  yet known when its first words of energy arrive.

@@ -31,12 +31,17 @@ rtl/units/pk_csr_axil.v
 rtl/units/pk_csr_bank.v
 rtl/units/pk_csr_check.v
 rtl/units/pk_ctx.v
+rtl/units/pk_ctx_arb.v
 rtl/units/pk_dba.v
 rtl/units/pk_dba_div.v
 rtl/units/pk_dba_pass.v
 rtl/units/pk_dba_sweep.v
 rtl/units/pk_map.v
 rtl/units/pk_map_crc.v
+rtl/units/pk_mon.v
+rtl/units/pk_mon_list.v
+rtl/units/pk_mon_op.v
+rtl/units/pk_mon_queue.v
 rtl/units/pk_notice_off.v
 rtl/units/pk_plan.v
 rtl/units/pk_plan_desc.v

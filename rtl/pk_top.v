@@ -153,13 +153,13 @@ module pk_top #(
   wire rec_valid;
   wire [`PK_STREAM_W-1:0] rec_data;
   wire burst_valid;
-  wire [63:0] burst_data;
+  wire [`PK_BURST_W-1:0] burst_data;
   wire map_open;
   wire [`PK_TAG_W-1:0] map_tag;
   wire [`PK_FRAME_W-1:0] map_frame;
   wire map_close;
   wire ev_pin_drop;
-  wire [63:0] ring_rd_data;
+  wire [`PK_BURST_W-1:0] ring_rd_data;
   wire [7:0] slot_state;
   wire [11:0] slot_tag;
   wire [39:0] slot_bursts;
@@ -186,6 +186,58 @@ module pk_top #(
   wire range_eqd_valid;
   wire [`PK_ONU_W-1:0] range_eqd_onu;
   wire [`PK_EQD_W-1:0] range_eqd_value;
+
+  // MON NETS
+  // Configuration and the pk_range handshakes sit at their reset values until
+  // pk_csr and pk_range take them.
+  wire onu_op_valid;
+  wire onu_op_ready;
+  wire [`PK_ONU_W-1:0] onu_op_addr;
+  wire [`PK_OP_W-1:0] onu_op_code;
+  wire [63:0] onu_op_arg;
+  wire onu_op_rvalid;
+  wire [63:0] onu_op_rdata;
+  wire mon_ctx_valid;
+  wire mon_ctx_ready;
+  wire [`PK_ONU_W-1:0] mon_ctx_addr;
+  wire [`PK_OP_W-1:0] mon_ctx_code;
+  wire [63:0] mon_ctx_arg;
+  wire mon_ctx_rvalid;
+  wire [63:0] mon_ctx_rdata;
+  wire exp_valid;
+  wire [`PK_BURST_W-1:0] exp_data;
+  wire [`PK_TAG_W-1:0] exp_tag;
+  wire [1:0] exp_slot;
+  wire mon_init_done;
+  wire [15:0] cfg_drift_window = 16'd512;
+  wire [15:0] cfg_drift_thresh = 16'd16;
+  wire [3:0] cfg_drift_shift = 4'd4;
+  wire [7:0] cfg_miss_limit = 8'd4;
+  wire mon_eqd_valid;
+  wire mon_eqd_ready = 1'b0;
+  wire [`PK_ONU_W-1:0] mon_eqd_onu;
+  wire [`PK_EQD_W-1:0] mon_eqd_value;
+  wire eqd_done_valid = 1'b0;
+  wire [`PK_ONU_W-1:0] eqd_done_onu = {`PK_ONU_W{1'b0}};
+  wire mon_suspend_valid;
+  wire [`PK_ONU_W-1:0] mon_suspend_onu;
+  wire [1:0] mon_suspend_cause;
+  wire rx_valid;
+  wire [`PK_ONU_W-1:0] rx_onu;
+  wire [`PK_TAG_W-1:0] rx_tag;
+  wire [1:0] rx_slot;
+  wire [9:0] rx_first;
+  wire [4:0] rx_count;
+  wire ev_mon_unmatched;
+  wire ev_mon_missing;
+  wire ev_mon_suspend;
+  wire [1:0] ev_rogue;
+  wire [31:0] rogue_frame_count;
+  wire stat_ring_rd_en = 1'b0;
+  wire [1:0] stat_ring_rd_slot = 2'd0;
+  wire [9:0] stat_ring_rd_index = 10'd0;
+  wire stat_ring_rd_gnt;
+  wire [63:0] stat_ring_rd_data;
 
   // NOTICE PORT
   // The notice queue is not built yet, so the port accepts and discards in every build.
@@ -365,13 +417,13 @@ module pk_top #(
       .dba_wr_en(dba_ctx_wr_en),
       .dba_wr_addr(dba_ctx_wr_addr),
       .dba_wr_data(dba_ctx_wr_data),
-      .onu_op_valid(range_ctx_valid),
-      .onu_op_ready(range_ctx_ready),
-      .onu_op_addr(range_ctx_addr),
-      .onu_op_code(range_ctx_code),
-      .onu_op_arg(range_ctx_arg),
-      .onu_op_rvalid(range_ctx_rvalid),
-      .onu_op_rdata(range_ctx_rdata),
+      .onu_op_valid(onu_op_valid),
+      .onu_op_ready(onu_op_ready),
+      .onu_op_addr(onu_op_addr),
+      .onu_op_code(onu_op_code),
+      .onu_op_arg(onu_op_arg),
+      .onu_op_rvalid(onu_op_rvalid),
+      .onu_op_rdata(onu_op_rdata),
       .dbg_req(dbg_req),
       .dbg_sel(dbg_sel),
       .dbg_addr(dbg_addr),
@@ -507,6 +559,11 @@ module pk_top #(
       .ring_rd_slot(ring_rd_slot),
       .ring_rd_index(ring_rd_index),
       .ring_rd_data(ring_rd_data),
+      .stat_ring_rd_en(stat_ring_rd_en),
+      .stat_ring_rd_slot(stat_ring_rd_slot),
+      .stat_ring_rd_index(stat_ring_rd_index),
+      .stat_ring_rd_gnt(stat_ring_rd_gnt),
+      .stat_ring_rd_data(stat_ring_rd_data),
       .slot_state(slot_state),
       .slot_tag(slot_tag),
       .slot_bursts(slot_bursts),
@@ -544,7 +601,11 @@ module pk_top #(
       .brx_lock_open_lane(brx_lock_open_lane),
       .brx_lock_close(brx_lock_close),
       .brx_lock_close_lane(brx_lock_close_lane),
-      .ev_late(ev_brx_late)
+      .ev_late(ev_brx_late),
+      .exp_valid(exp_valid),
+      .exp_data(exp_data),
+      .exp_tag(exp_tag),
+      .exp_slot(exp_slot)
   );
 
   // RANGE
@@ -579,6 +640,87 @@ module pk_top #(
       .done_valid(done_valid),
       .done_tag(done_tag),
       .done_aborted(done_aborted)
+  );
+
+  // CTX ARB
+  pk_ctx_arb u_ctx_arb (
+      .clk(clk),
+      .rst(rst),
+      .range_op_valid(range_ctx_valid),
+      .range_op_ready(range_ctx_ready),
+      .range_op_addr(range_ctx_addr),
+      .range_op_code(range_ctx_code),
+      .range_op_arg(range_ctx_arg),
+      .range_op_rvalid(range_ctx_rvalid),
+      .range_op_rdata(range_ctx_rdata),
+      .mon_op_valid(mon_ctx_valid),
+      .mon_op_ready(mon_ctx_ready),
+      .mon_op_addr(mon_ctx_addr),
+      .mon_op_code(mon_ctx_code),
+      .mon_op_arg(mon_ctx_arg),
+      .mon_op_rvalid(mon_ctx_rvalid),
+      .mon_op_rdata(mon_ctx_rdata),
+      .onu_op_valid(onu_op_valid),
+      .onu_op_ready(onu_op_ready),
+      .onu_op_addr(onu_op_addr),
+      .onu_op_code(onu_op_code),
+      .onu_op_arg(onu_op_arg),
+      .onu_op_rvalid(onu_op_rvalid),
+      .onu_op_rdata(onu_op_rdata)
+  );
+
+  // MON
+  pk_mon #(
+      .ROGUE_EN(ROGUE_EN)
+  ) u_mon (
+      .clk(clk),
+      .rst(rst),
+      .mon_init_done(mon_init_done),
+      .tb_l0_tag(tb_l0_tag),
+      .tb_l0_word(tb_l0_word),
+      .tb_l1_valid(tb_l1_valid),
+      .tb_l1_tag(tb_l1_tag),
+      .tb_l1_word(tb_l1_word),
+      .tb_slip(tb_slip),
+      .phy_meas_valid(phy_meas_valid),
+      .phy_meas_word(phy_meas_word),
+      .phy_meas_bit(phy_meas_bit),
+      .phy_energy(phy_energy),
+      .exp_valid(exp_valid),
+      .exp_data(exp_data),
+      .exp_tag(exp_tag),
+      .exp_slot(exp_slot),
+      .cfg_drift_window(cfg_drift_window),
+      .cfg_drift_thresh(cfg_drift_thresh),
+      .cfg_drift_shift(cfg_drift_shift),
+      .cfg_miss_limit(cfg_miss_limit),
+      .ctx_op_valid(mon_ctx_valid),
+      .ctx_op_ready(mon_ctx_ready),
+      .ctx_op_addr(mon_ctx_addr),
+      .ctx_op_code(mon_ctx_code),
+      .ctx_op_arg(mon_ctx_arg),
+      .ctx_op_rvalid(mon_ctx_rvalid),
+      .ctx_op_rdata(mon_ctx_rdata),
+      .mon_eqd_valid(mon_eqd_valid),
+      .mon_eqd_ready(mon_eqd_ready),
+      .mon_eqd_onu(mon_eqd_onu),
+      .mon_eqd_value(mon_eqd_value),
+      .eqd_done_valid(eqd_done_valid),
+      .eqd_done_onu(eqd_done_onu),
+      .mon_suspend_valid(mon_suspend_valid),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_suspend_cause(mon_suspend_cause),
+      .rx_valid(rx_valid),
+      .rx_onu(rx_onu),
+      .rx_tag(rx_tag),
+      .rx_slot(rx_slot),
+      .rx_first(rx_first),
+      .rx_count(rx_count),
+      .ev_mon_unmatched(ev_mon_unmatched),
+      .ev_mon_missing(ev_mon_missing),
+      .ev_mon_suspend(ev_mon_suspend),
+      .ev_rogue(ev_rogue),
+      .rogue_frame_count(rogue_frame_count)
   );
 
 endmodule

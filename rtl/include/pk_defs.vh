@@ -216,4 +216,18 @@
 `define PK_KIND_RANGING     2'd2
 `define PK_KIND_DISCOVERY   2'd3
 
+// MONITOR
+`define PK_OP_MON           3'd7         // ONU context op of the arrival monitor
+`define PK_OCX_BLOCK        30           // the last monitor op closed a drift block
+`define PK_OCX_HELD         31
+`define PK_OCX_COUNT        63:56        // drift samples in the open block
+`define PK_MON_ERR          15:0         // monitor op argument fields
+`define PK_MON_SHIFT        18:16
+`define PK_MON_SAMPLE       24
+`define PK_MON_MISS_INC     25
+`define PK_MON_MISS_CLR     26
+`define PK_MON_RESET        27
+`define PK_SUSP_WINDOW      2'd1
+`define PK_SUSP_MISSING     2'd2
+
 `endif

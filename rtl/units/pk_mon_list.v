@@ -1,0 +1,244 @@
+// Expected bursts of the monitor, matched against measurements and energy.
+`include "pk_defs.vh"
+
+module pk_mon_list #(
+    parameter DEPTH  = 32,
+    parameter ENERGY = 1
+) (
+    input  wire                 clk,
+    input  wire                 rst,
+    input  wire                 flush,
+    input  wire                 load_valid,
+    input  wire [         19:0] load_reset,
+    input  wire [         19:0] load_open,
+    input  wire [         19:0] load_close,
+    input  wire [         19:0] load_decide,
+    input  wire [         19:0] load_extent,
+    input  wire [         19:0] load_delim,
+    input  wire [`PK_ONU_W-1:0] load_onu,
+    input  wire [`PK_TAG_W-1:0] load_tag,
+    input  wire [          1:0] load_slot,
+    input  wire [          9:0] load_first,
+    input  wire [          4:0] load_count,
+    input  wire [          1:0] load_kind,
+    output wire                 load_full,
+    input  wire                 probe_meas,
+    input  wire [         19:0] probe_meas_time,
+    input  wire [         19:0] probe_lane0_time,
+    input  wire [         19:0] probe_lane1_time,
+    input  wire [         19:0] now_time,
+    output wire                 match_valid,
+    output wire                 match_window,
+    output wire [         19:0] match_delim,
+    output wire [`PK_ONU_W-1:0] match_onu,
+    output wire [`PK_TAG_W-1:0] match_tag,
+    output wire [          1:0] match_slot,
+    output wire [          9:0] match_first,
+    output wire [          4:0] match_count,
+    output wire                 unmatched,
+    output wire                 miss_valid,
+    output wire [`PK_ONU_W-1:0] miss_onu,
+    output wire                 inside_lane0,
+    output wire                 inside_lane1
+);
+
+  localparam integer PW = $clog2(DEPTH);
+  localparam integer CW = $clog2(DEPTH + 1);
+  localparam [CW-1:0] FULL = DEPTH;
+
+  // Times are a frame tag over a word. Tags compare modulo 8, a later tag
+  // being one to three frames ahead.
+  function time_le;
+    input [19:0] a;
+    input [19:0] b;
+    reg [2:0] ahead;
+    begin
+      ahead   = b[19:17] - a[19:17];
+      time_le = (ahead == 3'd0) ? (a[16:0] <= b[16:0]) : ~ahead[2];
+    end
+  endfunction
+
+  // ENTRIES
+  reg     [DEPTH-1:0] valid_reg;
+  reg     [DEPTH-1:0] taken_reg;
+  reg     [DEPTH-1:0] decided_reg;
+  reg     [     19:0] reset_reg                                              [0:DEPTH-1];
+  reg     [     19:0] open_reg                                               [0:DEPTH-1];
+  reg     [     19:0] close_reg                                              [0:DEPTH-1];
+  reg     [     19:0] decide_reg                                             [0:DEPTH-1];
+  reg     [     19:0] extent_reg                                             [0:DEPTH-1];
+  reg     [     19:0] delim_reg                                              [0:DEPTH-1];
+  reg     [      7:0] onu_reg                                                [0:DEPTH-1];
+  reg     [      2:0] tag_reg                                                [0:DEPTH-1];
+  reg     [      1:0] slot_reg                                               [0:DEPTH-1];
+  reg     [      9:0] first_reg                                              [0:DEPTH-1];
+  reg     [      4:0] count_reg                                              [0:DEPTH-1];
+  reg     [      1:0] kind_reg                                               [0:DEPTH-1];
+
+  reg     [   PW-1:0] head_reg;  // oldest entry, next to retire
+  reg     [   PW-1:0] next_reg;  // oldest entry not yet decided
+  reg     [   PW-1:0] tail_reg;
+  reg     [   CW-1:0] used_reg;
+  reg     [   CW-1:0] open_count_reg;  // entries not yet decided
+
+  wire                push = load_valid & (used_reg != FULL) & ~flush;
+
+  // PROBE
+  reg     [DEPTH-1:0] hit_reg;
+  reg     [DEPTH-1:0] lane0_reg;
+  reg     [DEPTH-1:0] lane1_reg;
+  reg                 meas_reg;
+  reg     [DEPTH-1:0] fresh_reg;  // loaded after the probe compared the slot
+
+  integer             i;
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      hit_reg[i] <= time_le(open_reg[i], probe_meas_time) & time_le(probe_meas_time, close_reg[i]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) meas_reg <= 1'b0;
+    else meas_reg <= probe_meas;
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      fresh_reg[i] <= push & (tail_reg == i[PW-1:0]);
+    end
+  end
+
+  wire [DEPTH-1:0] live = valid_reg & ~fresh_reg;
+
+  generate
+    if (ENERGY != 0) begin : g_energy
+      always @(posedge clk) begin
+        for (i = 0; i < DEPTH; i = i + 1) begin
+          lane0_reg[i] <= time_le(
+              reset_reg[i], probe_lane0_time
+          ) & time_le(
+              probe_lane0_time, extent_reg[i]
+          );
+          lane1_reg[i] <= time_le(
+              reset_reg[i], probe_lane1_time
+          ) & time_le(
+              probe_lane1_time, extent_reg[i]
+          );
+        end
+      end
+    end else begin : g_no_energy
+      always @(posedge clk) begin
+        lane0_reg <= {DEPTH{1'b0}};
+        lane1_reg <= {DEPTH{1'b0}};
+      end
+      wire unused_ok = ^{probe_lane0_time, probe_lane1_time, reset_reg[0]};
+    end
+  endgenerate
+
+  assign inside_lane0 = |(lane0_reg & live);
+  assign inside_lane1 = |(lane1_reg & live);
+
+  // MATCH
+  // The earliest eligible entry wins, counting from the head. A burst takes
+  // one delimiter and a window any number.
+  reg [DEPTH-1:0] window_mask;
+  reg [DEPTH-1:0] from_head_mask;
+
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      window_mask[i]    = kind_reg[i][1];
+      from_head_mask[i] = (i >= head_reg);
+    end
+  end
+
+  wire [DEPTH-1:0] eligible = hit_reg & live & ~decided_reg & (window_mask | ~taken_reg);
+  wire [DEPTH-1:0] eligible_late = eligible & from_head_mask;
+
+  reg  [   PW-1:0] first_any;
+  reg  [   PW-1:0] first_late;
+
+  always @(*) begin
+    first_any  = {PW{1'b0}};
+    first_late = {PW{1'b0}};
+    for (i = DEPTH - 1; i >= 0; i = i - 1) begin
+      if (eligible[i]) first_any = i[PW-1:0];
+      if (eligible_late[i]) first_late = i[PW-1:0];
+    end
+  end
+
+  wire [PW-1:0] pick = (|eligible_late) ? first_late : first_any;
+  wire matched = meas_reg & (|eligible);
+
+  assign match_valid  = matched;
+  assign match_window = kind_reg[pick][1];
+  assign match_delim  = delim_reg[pick];
+  assign match_onu    = onu_reg[pick];
+  assign match_tag    = tag_reg[pick];
+  assign match_slot   = slot_reg[pick];
+  assign match_first  = first_reg[pick];
+  assign match_count  = count_reg[pick];
+  assign unmatched    = meas_reg & ~(|eligible);
+
+  // DECIDE
+  // The oldest undecided entry is decided once the time passes its decision
+  // point, and a burst that took no delimiter by then is missing.
+  wire decide = (open_count_reg != {CW{1'b0}}) & ~time_le(now_time, decide_reg[next_reg]);
+  wire next_taken = taken_reg[next_reg] | (matched & (pick == next_reg));
+
+  assign miss_valid = decide & ~kind_reg[next_reg][1] & ~next_taken;
+  assign miss_onu   = onu_reg[next_reg];
+
+  // RETIRE
+  wire retire = (used_reg != open_count_reg) & ~time_le(now_time, extent_reg[head_reg]);
+
+  always @(posedge clk) begin
+    if (rst || flush) begin
+      valid_reg      <= {DEPTH{1'b0}};
+      taken_reg      <= {DEPTH{1'b0}};
+      decided_reg    <= {DEPTH{1'b0}};
+      head_reg       <= {PW{1'b0}};
+      next_reg       <= {PW{1'b0}};
+      tail_reg       <= {PW{1'b0}};
+      used_reg       <= {CW{1'b0}};
+      open_count_reg <= {CW{1'b0}};
+    end else begin
+      if (matched && !match_window) taken_reg[pick] <= 1'b1;
+      if (decide) begin
+        decided_reg[next_reg] <= 1'b1;
+        next_reg <= next_reg + 1'b1;
+      end
+      if (retire) begin
+        valid_reg[head_reg] <= 1'b0;
+        head_reg <= head_reg + 1'b1;
+      end
+      if (push) begin
+        valid_reg[tail_reg]   <= 1'b1;
+        taken_reg[tail_reg]   <= 1'b0;
+        decided_reg[tail_reg] <= 1'b0;
+        tail_reg              <= tail_reg + 1'b1;
+      end
+      used_reg <= used_reg + {{(CW - 1) {1'b0}}, push} - {{(CW - 1) {1'b0}}, retire};
+      open_count_reg <= open_count_reg + {{(CW - 1) {1'b0}}, push} - {{(CW - 1) {1'b0}}, decide};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) begin
+      reset_reg[tail_reg]  <= load_reset;
+      open_reg[tail_reg]   <= load_open;
+      close_reg[tail_reg]  <= load_close;
+      decide_reg[tail_reg] <= load_decide;
+      extent_reg[tail_reg] <= load_extent;
+      delim_reg[tail_reg]  <= load_delim;
+      onu_reg[tail_reg]    <= load_onu;
+      tag_reg[tail_reg]    <= load_tag;
+      slot_reg[tail_reg]   <= load_slot;
+      first_reg[tail_reg]  <= load_first;
+      count_reg[tail_reg]  <= load_count;
+      kind_reg[tail_reg]   <= load_kind;
+    end
+  end
+
+  assign load_full = load_valid & (used_reg == FULL) & ~flush;
+
+endmodule
