@@ -56,13 +56,21 @@ Unit tests
        with and without pinned bursts and quiet windows
    * - unit_map
      - CRC-32, frame order, deadline, abort at the abort point, slot states,
-       slip, framer backpressure
+       slip, framer backpressure, descriptor and record reads of the ring
    * - unit_tbase
      - the three frame phases, lock, missing strobe, slip and realign, cutoff
        and deadline pulses, snapshot
    * - unit_brx
      - strobes on their words and lanes, leads across a frame boundary, dead
        frames skipped, slip
+   * - unit_mon
+     - pk_mon and pk_ctx_arb against a transaction model of the monitor over
+       eight frames of random bursts and windows: matching with overlapping
+       and frame-crossing lock windows, second and stray delimiters, drift
+       blocks, corrections and their release, window and missing-run
+       suspensions, received-burst events, rogue words in total and per frame,
+       a slip that drops bursts already fed, ranging ops sharing the context
+       port, and the same run with ``ROGUE_EN = 0``
 
 Directed cases of the second review
 -----------------------------------

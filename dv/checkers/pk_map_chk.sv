@@ -27,7 +27,9 @@ module pk_map_chk (
     input logic [ 8:0] ring_rd_index,
     input logic [39:0] slot_bursts,
     input logic [ 7:0] slot_state,
-    input logic [ 1:0] ring_rd_slot
+    input logic [ 1:0] ring_rd_slot,
+    input logic        stat_ring_rd_en,
+    input logic        stat_ring_rd_gnt
 );
 
   localparam logic [2:0] T_BODY = 3'd2;
@@ -54,6 +56,10 @@ module pk_map_chk (
       ring_rd_en && slot_state[2*ring_rd_slot+:2] == 2'd2 |->
       10'(ring_rd_index) < slot_bursts[10*ring_rd_slot+:10]);
   a_pf_room: assert property (@(posedge clk) disable iff (rst) pf_count <= 3'd4);
+  a_stat_gnt: assert property (@(posedge clk) disable iff (rst)
+      stat_ring_rd_gnt |-> stat_ring_rd_en && !rd_issue);
+  a_stat_served: assert property (@(posedge clk) disable iff (rst)
+      stat_ring_rd_en && !rd_issue |-> stat_ring_rd_gnt);
   a_rd_body: assert property (@(posedge clk) disable iff (rst) rd_issue |-> ser_state == T_BODY);
 
 endmodule
@@ -84,5 +90,7 @@ bind pk_map pk_map_chk u_pk_map_chk (
     .ring_rd_index(ring_rd_index),
     .slot_bursts(slot_bursts),
     .slot_state(slot_state),
-    .ring_rd_slot(ring_rd_slot)
+    .ring_rd_slot(ring_rd_slot),
+    .stat_ring_rd_en(stat_ring_rd_en),
+    .stat_ring_rd_gnt(stat_ring_rd_gnt)
 );

@@ -29,7 +29,7 @@ module tb_map;
   logic        rec_valid = 1'b0;
   logic [63:0] rec_data = '0;
   logic        burst_valid = 1'b0;
-  logic [63:0] burst_data = '0;
+  logic [`PK_BURST_W-1:0] burst_data = '0;
   logic        m_map_tvalid;
   logic        m_map_tready = 1'b0;
   logic [63:0] m_map_tdata;
@@ -37,7 +37,12 @@ module tb_map;
   logic        ring_rd_en = 1'b0;
   logic [ 1:0] ring_rd_slot = '0;
   logic [ 8:0] ring_rd_index = '0;
-  logic [63:0] ring_rd_data;
+  logic [`PK_BURST_W-1:0] ring_rd_data;
+  logic        stat_ring_rd_en = 1'b0;
+  logic [ 1:0] stat_ring_rd_slot = '0;
+  logic [ 9:0] stat_ring_rd_index = '0;
+  logic        stat_ring_rd_gnt;
+  logic [63:0] stat_ring_rd_data;
   logic [ 7:0] slot_state;
   logic [11:0] slot_tag;
   logic [39:0] slot_bursts;
@@ -78,6 +83,11 @@ module tb_map;
       .ring_rd_slot(ring_rd_slot),
       .ring_rd_index(ring_rd_index),
       .ring_rd_data(ring_rd_data),
+      .stat_ring_rd_en(stat_ring_rd_en),
+      .stat_ring_rd_slot(stat_ring_rd_slot),
+      .stat_ring_rd_index(stat_ring_rd_index),
+      .stat_ring_rd_gnt(stat_ring_rd_gnt),
+      .stat_ring_rd_data(stat_ring_rd_data),
       .slot_state(slot_state),
       .slot_tag(slot_tag),
       .slot_bursts(slot_bursts),
@@ -142,12 +152,13 @@ module tb_map;
 
   // MAP BOOK-KEEPING, BY FRAME NUMBER
   bit [63:0] recs[int][$];
-  bit [63:0] descs[int][$];
+  bit [`PK_BURST_W-1:0] descs[int][$];
   longint abort_word[int];
   bit opened[int], closed[int], delivered[int], dead[int], done_seen[int], aborted[int];
   bit slipped[int];
   int errors = 0;
   int n_sent = 0, n_abort = 0, n_deadline = 0, n_empty_abort = 0, n_reads = 0;
+  int n_stat_reads = 0;
   int stall_from = -1, stall_to = -1;
   int ready_pct = 100;
   int slow_close_frame = -1;
@@ -180,7 +191,7 @@ module tb_map;
       end
       if (d < n_desc && $urandom_range(0, 2) == 0) begin
         burst_valid = 1'b1;
-        burst_data  = {$urandom(), $urandom()};
+        burst_data  = {$urandom(), $urandom(), $urandom(), $urandom()};
         descs[frame].push_back(burst_data);
         d++;
       end
@@ -359,7 +370,7 @@ module tb_map;
 
   // RING READS
   bit [1:0] rd_pipe = 0;
-  bit [63:0] rd_want[3];
+  bit [`PK_BURST_W-1:0] rd_want[3];
   always @(negedge clk) begin
     ring_rd_en = 1'b0;
     if (!rst && $urandom_range(0, 3) == 0) begin
@@ -391,6 +402,47 @@ module tb_map;
       n_reads++;
       if (ring_rd_data != rd_want[2]) begin
         $display("ERROR ring read %h, expected %h", ring_rd_data, rd_want[2]);
+        errors++;
+      end
+    end
+  end
+
+  // RECORD READS OF THE STATISTICS
+  // A request is held until granted, and the record comes two cycles after
+  // the grant, for one cycle.
+  bit [2:0] stat_pipe = 0;
+  bit [63:0] stat_want[3];
+  always @(negedge clk) begin
+    if (!rst && !stat_ring_rd_en && $urandom_range(0, 2) == 0) begin
+      int s;
+      int f;
+      int c;
+      s = $urandom_range(0, 3);
+      f = -1;
+      for (int k = 0; k < 8; k++) begin
+        c = cur_frame - 5 + k;
+        if (c >= 0 && c % 4 == s && slot_tag[3*s+:3] == 3'(c) && recs.exists(c)) f = c;
+      end
+      if (f >= 0 && slot_state[2*s+:2] == 2 && recs[f].size() != 0) begin
+        int idx;
+        idx = $urandom_range(0, recs[f].size() - 1);
+        stat_ring_rd_en = 1'b1;
+        stat_ring_rd_slot = 2'(s);
+        stat_ring_rd_index = 10'(idx);
+        stat_want[0] = recs[f][idx];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    stat_pipe <= {stat_pipe[1:0], stat_ring_rd_en && stat_ring_rd_gnt};
+    stat_want[1] <= stat_want[0];
+    stat_want[2] <= stat_want[1];
+    if (stat_ring_rd_en && stat_ring_rd_gnt) stat_ring_rd_en <= 1'b0;
+    if (stat_pipe[1]) begin
+      n_stat_reads++;
+      if (stat_ring_rd_data != stat_want[2]) begin
+        $display("ERROR record read %h, expected %h", stat_ring_rd_data, stat_want[2]);
         errors++;
       end
     end
@@ -482,14 +534,14 @@ module tb_map;
     join
     while (cur_frame < FRAMES + 2) @(negedge clk);
     $display(
-        "maps sent %0d, aborted %0d (%0d before any record), deadline events %0d, ring reads %0d",
-        n_sent, n_abort, n_empty_abort, n_deadline, n_reads);
+        "maps sent %0d, aborted %0d (%0d before any record), deadline events %0d, ring reads %0d, record reads %0d",
+        n_sent, n_abort, n_empty_abort, n_deadline, n_reads, n_stat_reads);
     if (done_frame != FRAMES + 2) begin
       $display("ERROR %0d maps done, expected %0d", done_frame - 2, FRAMES);
       errors++;
     end
     if (n_abort < 3 || n_empty_abort < 1 || n_abort - n_empty_abort < 2 || n_deadline < 2 ||
-        n_reads == 0) begin
+        n_reads == 0 || n_stat_reads == 0) begin
       $display("ERROR scenario did not reach aborts, deadlines and ring reads");
       errors++;
     end
