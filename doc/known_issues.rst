@@ -87,6 +87,7 @@ Weaknesses
 - pk_mon tracks 32 expected bursts. A descriptor reaches it when the lock-open
   reader of pk_brx takes it, up to 16 bursts ahead, and it stays until the
   later of its lock close plus 384 words and its last word. More than about 16
-  bursts within 640 words overflow the list (a checker assertion fires), and a
-  burst whose reset word comes more than 16 bursts before its lock open is not
-  yet known when its first words of energy arrive.
+  bursts within 640 words overflow the list (a checker assertion fires). A
+  burst whose reset word lies before the lock open of the burst 16 places
+  earlier is not yet known when its first words arrive, so energy in those
+  words counts as rogue. Neither case is covered by a test.
