@@ -350,16 +350,17 @@ module pk_mon #(
   assign ev_mon_missing   = hit_miss_reg;
 
   // ARRIVAL ERROR, STAGE 4
-  // Words apart across at most one frame boundary, then bits.
+  // Words apart across at most one frame boundary, formed in parallel for
+  // the three cases. The bit offset fills the low bits of the error.
   wire [`PK_TAG_W-1:0] hit_frames = hit_meas_reg[TIME_W-1:`PK_WORD_W] -
       hit_delim_reg[TIME_W-1:`PK_WORD_W];
-  wire signed [19:0] hit_words = $signed(
-      {3'b000, hit_meas_reg[`PK_WORD_W-1:0]}
-  ) - $signed(
-      {3'b000, hit_delim_reg[`PK_WORD_W-1:0]}
-  );
-  wire signed [19:0] hit_apart = (hit_frames == 3'd1) ? hit_words + FRAME_WORDS_20 :
-      ((hit_frames == 3'd7) ? hit_words - FRAME_WORDS_20 : hit_words);
+  wire signed [19:0] hit_meas_word = $signed({3'b000, hit_meas_reg[`PK_WORD_W-1:0]});
+  wire signed [19:0] hit_delim_word = $signed({3'b000, hit_delim_reg[`PK_WORD_W-1:0]});
+  wire signed [19:0] hit_same = hit_meas_word - hit_delim_word;
+  wire signed [19:0] hit_later = hit_meas_word - hit_delim_word + FRAME_WORDS_20;
+  wire signed [19:0] hit_earlier = hit_meas_word - hit_delim_word - FRAME_WORDS_20;
+  wire signed [19:0] hit_apart = (hit_frames == 3'd1) ? hit_later :
+      ((hit_frames == 3'd7) ? hit_earlier : hit_same);
 
   reg err_valid_reg;
   reg signed [24:0] err_reg;
@@ -378,7 +379,7 @@ module pk_mon #(
   end
 
   always @(posedge clk) begin
-    err_reg          <= {hit_apart, 5'd0} + $signed({20'd0, hit_bit_reg});
+    err_reg          <= {hit_apart, hit_bit_reg};
     err_onu_reg      <= hit_onu_reg;
     err_miss_onu_reg <= hit_miss_onu_reg;
   end
