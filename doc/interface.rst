@@ -821,9 +821,9 @@ the PHY.
 
 A measurement is **matched** to the earliest expected burst (by O) whose lock
 window holds A and which can still take it. A burst takes one delimiter, its
-first. A ranging or discovery window takes any number. A burst stops taking
-delimiters when it is decided missing (below), so a delimiter reported later
-than 256 cycles after its word is never matched.
+first. A ranging or discovery window takes any number. No burst or window
+takes a delimiter once it has been decided (see Missing bursts), so a
+delimiter reported later than the PHY allows can find its burst gone.
 
 A measurement that is not matched is **unmatched**: it counts in
 MON_UNMATCHED and sets the UNMATCHED flag.
