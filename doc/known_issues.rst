@@ -76,3 +76,22 @@ Weaknesses
   clears, so it is believed equivalent. An eqy proof with the update stage left
   unmatched did not close, because the partitions that hold the RAM write port
   see the sweep's done flag as a free input.
+- pk_ctx does not yet apply ``PK_OP_MON``: its modify step needs the
+  ``pk_mon_op`` module for op code 7. Until then the monitor's ops leave the
+  ONU context unchanged, so at the top no drift block closes, no correction is
+  made and the missing run never reaches MISS_LIMIT. The unit test of pk_mon
+  runs against a context model that applies the op.
+- pk_plan fills the delimiter, grant list, kind and last-word fields of the
+  burst descriptor with zeros until the window path produces them. At the top
+  every arrival is then measured against word 0 of its frame, and energy after
+  a burst's lock close word counts as rogue.
+- The monitor's events, its pk_range handshakes, the received-burst events and
+  the second record read port are not yet connected at the top, and the
+  monitor's configuration sits at its reset values.
+- pk_mon tracks 32 expected bursts. A descriptor reaches it when the lock-open
+  reader of pk_brx takes it, up to 16 bursts ahead, and it stays until the
+  later of its lock close plus 384 words and its last word. More than about 16
+  bursts within 640 words overflow the list (a checker assertion fires). A
+  burst whose reset word lies before the lock open of the burst 16 places
+  earlier is not yet known when its first words arrive, so energy in those
+  words counts as rogue. Neither case is covered by a test.
