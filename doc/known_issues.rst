@@ -76,11 +76,6 @@ Weaknesses
   clears, so it is believed equivalent. An eqy proof with the update stage left
   unmatched did not close, because the partitions that hold the RAM write port
   see the sweep's done flag as a free input.
-- pk_ctx does not yet apply ``PK_OP_MON``: its modify step needs the
-  ``pk_mon_op`` module for op code 7. Until then the monitor's ops leave the
-  ONU context unchanged, so at the top no drift block closes, no correction is
-  made and the missing run never reaches MISS_LIMIT. The unit test of pk_mon
-  runs against a context model that applies the op.
 - pk_plan fills the delimiter, grant list, kind and last-word fields of the
   burst descriptor with zeros until the window path produces them. At the top
   every arrival is then measured against word 0 of its frame, and energy after

@@ -288,6 +288,13 @@ module pk_ctx (
   wire [`PK_OP_W-1:0] ocx_s3_code = ocx_mod_info[64+:`PK_OP_W];
   wire [63:0] ocx_s3_arg = ocx_mod_info[63:0];
   wire [15:0] ocx_drift = ocx_mod_data[`PK_OCX_DRIFT] + ocx_s3_arg[15:0];
+  wire [63:0] ocx_mon_result;
+
+  pk_mon_op u_mon_op (
+      .entry (ocx_mod_data),
+      .arg   (ocx_s3_arg),
+      .result(ocx_mon_result)
+  );
 
   always @(*) begin
     ocx_mod_result = ocx_mod_data;
@@ -296,6 +303,7 @@ module pk_ctx (
       `PK_OP_SET_EQD: ocx_mod_result[`PK_OCX_EQD] = ocx_s3_arg[`PK_EQD_W-1:0];
       `PK_OP_SET_STATE: ocx_mod_result[`PK_OCX_STATE] = ocx_s3_arg[2:0];
       `PK_OP_ADD_DRIFT: ocx_mod_result[`PK_OCX_DRIFT] = ocx_drift;
+      `PK_OP_MON: ocx_mod_result = ocx_mon_result;
       default: ocx_mod_result = ocx_mod_data;
     endcase
   end
