@@ -113,10 +113,8 @@ Build parameters
 ``pk_top`` has three parameters, ``NOTICE_EN``, ``STAT_EN`` and ``ROGUE_EN``,
 each 1 by default. The min build sets all three to 0. The ports stay the same in
 every build. The CAPABILITY register tells firmware which options are present.
-In the current release the notice queue, the statistics and the rogue-energy
-counter are not built, so CAPABILITY reads 0 in bits 2:0 in every build, the
-notice port accepts every beat and discards it, and the statistics window is
-absent.
+CAPABILITY bits 2:0 read the three parameters, so a unit is present exactly
+when its bit is 1.
 
 Reset and the RAM sweep
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -793,7 +791,7 @@ applied there.
      - CAPABILITY
      - RO
      - see text
-     - 0 notice queue, 1 statistics, 2 rogue counter, 23:16 log2 ONUs (8),
+     - 0 NOTICE_EN, 1 STAT_EN, 2 ROGUE_EN, 23:16 log2 ONUs (8),
        31:24 log2 allocations (10)
    * - 0x010
      - CTRL
@@ -814,12 +812,12 @@ applied there.
      - FLAGS
      - W1C
      - 0
-     - see Flags
+     - 18:0, see Flags
    * - 0x024
      - IRQ_EN
      - RW
      - 0
-     - one enable per flag, takes effect at once
+     - 18:0, one enable per flag, takes effect at once
    * - 0x030
      - TIME_FRAME
      - RO
@@ -885,6 +883,51 @@ applied there.
      - shadow
      - 0
      - 15:0 ranging response time in words
+   * - 0x0A4
+     - DISC_PERIOD
+     - shadow
+     - 0
+     - 15:0 frames between discovery windows, 0 for none
+   * - 0x0A8
+     - DISC_SPREAD
+     - shadow
+     - 0
+     - 16:0 random response spread in words
+   * - 0x0AC
+     - RANGE_RETRY
+     - shadow
+     - 3
+     - 3:0 ranging attempts before a ranging failure
+   * - 0x0B0
+     - RANGE_CMD
+     - RW, self-clearing
+     - 0
+     - 0 DISC_NOW: write 1 requests one discovery window, reads 0
+   * - 0x0B4
+     - DRIFT_WINDOW
+     - RW
+     - 512
+     - 15:0 bits, an arrival error beyond plus or minus this suspends the ONU
+   * - 0x0B8
+     - DRIFT_THRESH
+     - RW
+     - 0x0004_0010
+     - 15:0 mean-drift threshold in bits, 19:16 log2 of the samples averaged
+   * - 0x0BC
+     - MISS_LIMIT
+     - RW
+     - 4
+     - 7:0 missing bursts in a row that suspend the ONU, 0 never
+   * - 0x0C0 to 0x0F8
+     - counters
+     - RO, write clears
+     - 0
+     - see Counters
+   * - 0x0FC
+     - ROGUE_FRAME
+     - RO
+     - 0
+     - rogue words of the last complete frame, a write is ignored
    * - 0x100 to 0x11C
      - PROFp_A, PROFp_B
      - shadow
@@ -905,9 +948,68 @@ applied there.
      - RW
      - 0
      - staging words of a table entry
+   * - 0x320
+     - STAT_INDEX
+     - RW
+     - 0
+     - 9:0 allocation, 16 counter (0 granted, 1 received)
+   * - 0x324
+     - STAT_LO
+     - RO
+     - 0
+     - 31:0 of the selected counter, the read snapshots 47:32 into STAT_HI
+   * - 0x328
+     - STAT_HI
+     - RO
+     - 0
+     - 15:0 snapshot of bits 47:32
+   * - 0x32C
+     - STAT_CLEAR
+     - WO
+     - 0
+     - 9:0 allocation whose two counters are cleared, 31 clear all; reads 0
+   * - 0x330
+     - STAT_STATUS
+     - RO
+     - 0
+     - 0 clear-all sweep running
+   * - 0x340
+     - DISC_LOG
+     - RO, read pops
+     - 0
+     - 31 VALID, 21:17 bit offset, 16:0 arrival word (lane-free word of the frame)
+   * - 0x344
+     - DISC_LOG_LEVEL
+     - RO
+     - 0
+     - 5:0 entries in the discovery log (depth 32)
+   * - 0x350
+     - MON_ONU
+     - RO
+     - 0
+     - 7:0 ONU of the last suspension, 9:8 cause (1 drift window, 2 missing bursts)
+   * - 0x354
+     - RANGE_ONU
+     - RO
+     - 0
+     - 7:0 ONU of the last ranging failure
 
-Shadow registers read back the shadow value. The active copy is what the
-scheduler uses, and it changes only at a swap.
+Fields and bits not listed read 0 and ignore writes. Shadow registers read back
+the shadow value. The active copy is what the scheduler uses, and it changes
+only at a swap. RW registers of the ranging and monitor configuration
+(DRIFT_WINDOW, DRIFT_THRESH, MISS_LIMIT) take effect at once and are not
+refused while a commit is pending. A shadow write of DISC_PERIOD, DISC_SPREAD or
+RANGE_RETRY while a commit is pending is refused like every other shadow write.
+
+A DISC_LOG read returns the oldest entry and removes it from the log. With the
+log empty it returns VALID = 0 and removes nothing. MON_ONU and RANGE_ONU hold
+the ONU of the last event of their kind, and are only overwritten by the next
+one.
+
+CAPABILITY bits 2:0 read the build parameters NOTICE_EN, STAT_EN and ROGUE_EN.
+With STAT_EN = 0 the five statistics registers read 0 and ignore writes. With
+ROGUE_EN = 0, ROGUE_TOTAL and ROGUE_FRAME read 0 and the ROGUE flag never
+sets.
 
 Table window
 ~~~~~~~~~~~~
@@ -1007,26 +1109,42 @@ its flag.
      - the time base locked
    * - 10
      - RANGE_FAIL
-     - ranging failed (not built)
+     - ranging of an ONU failed (RANGE_ONU names it)
    * - 11
      - SUSPEND
-     - an ONU was suspended (not built)
+     - an ONU was suspended (MON_ONU names it)
    * - 12
      - NOTICE_MISS
-     - a notice or pinned grant was missed
+     - a notice or pinned grant was missed, for any cause of Counters
    * - 13
      - ROGUE
-     - rogue energy (not built)
+     - energy was seen in a word where no burst was expected
    * - 14
      - BRX_LATE
      - a strobe was dropped because its word had passed
+   * - 15
+     - DISC_OVF
+     - a discovery response was lost because the discovery log was full
+   * - 16
+     - RANGED
+     - ranging of an ONU succeeded
+   * - 17
+     - UNMATCHED
+     - a measured arrival matched no expected burst
+   * - 18
+     - MISS_BURST
+     - a lock window closed without a delimiter
+
+Bits 31:19 read 0. The interrupt is the OR of FLAGS and IRQ_EN, formed in
+``clk`` and synchronized to ``s_axil_aclk``.
 
 Counters
 ~~~~~~~~
 
 Every counter is 32 bits and saturates at 0xFFFFFFFF. A write of any value
 clears it. An event in the cycle of the clearing write is kept, so the counter
-then reads 1.
+then reads 1 (or the step of that cycle, for the counters that can step by more
+than 1).
 
 .. list-table::
    :header-rows: 1
@@ -1064,7 +1182,43 @@ then reads 1.
    * - 0x078
      - BRX_LATE
    * - 0x07C
-     - NOTICE_MISS
+     - NOTICE_MISS, steps by the number of causes in the cycle
+   * - 0x0C0
+     - NTC_ACCEPTED, notices accepted
+   * - 0x0C4
+     - NTC_LATE, notice accepted at or after its frame's cutoff
+   * - 0x0C8
+     - NTC_HORIZON, target frame outside the open horizon
+   * - 0x0CC
+     - NTC_NO_SLOT, allocation owns no pinned slot
+   * - 0x0D0
+     - NTC_REASSIGNED, slot no longer owned by the allocation at read-out
+   * - 0x0D4
+     - NTC_DISABLED, ONU not grant-enabled at the cutoff
+   * - 0x0D8
+     - NTC_EXPIRED, stored demand overwritten by a later frame's notice
+   * - 0x0DC
+     - NTC_TRUNCATED, demand above the slot size
+   * - 0x0E0
+     - NTC_QW_DROP, pinned grant dropped by a quiet window
+   * - 0x0E4
+     - RANGE_FAIL
+   * - 0x0E8
+     - DISC_OVF
+   * - 0x0EC
+     - MON_UNMATCHED
+   * - 0x0F0
+     - MON_MISSING
+   * - 0x0F4
+     - MON_SUSPEND
+   * - 0x0F8
+     - ROGUE_TOTAL, steps by the rogue words of the cycle (0 to 2)
+
+NOTICE_MISS counts every cause (0x0C4 to 0x0E0) of a cycle, so it always equals
+the sum of those eight counters as long as none saturates or is cleared alone.
+ROGUE_FRAME (0x0FC) is not a counter of this block but the rogue-word count of
+the last complete frame, kept by the arrival monitor, and a write does not
+clear it.
 
 Flags, counters and STATUS reflect an event at most 8 ``clk`` cycles after it.
 ``irq`` follows FLAGS and IRQ_EN within 8 ``clk`` cycles plus 3 ``s_axil_aclk``

@@ -30,6 +30,7 @@ rtl/units/pk_csr.v
 rtl/units/pk_csr_axil.v
 rtl/units/pk_csr_bank.v
 rtl/units/pk_csr_check.v
+rtl/units/pk_csr_event.v
 rtl/units/pk_ctx.v
 rtl/units/pk_dba.v
 rtl/units/pk_dba_div.v

@@ -187,6 +187,50 @@ module pk_top #(
   wire [`PK_ONU_W-1:0] range_eqd_onu;
   wire [`PK_EQD_W-1:0] range_eqd_value;
 
+  // CSR NETS
+  // Read by the notice queue, ranging windows, monitor and statistics once they are connected.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [255:0] cfg_pin_onu;
+  wire [63:0] cfg_pin_prof;
+  wire [15:0] cfg_disc_period;
+  wire [16:0] cfg_disc_spread;
+  wire [3:0] cfg_range_retry;
+  wire disc_now;
+  wire [15:0] cfg_drift_window;
+  wire [15:0] cfg_drift_thresh;
+  wire [3:0] cfg_drift_shift;
+  wire [7:0] cfg_miss_limit;
+  wire disc_log_pop;
+  wire stat_req;
+  wire [1:0] stat_op;
+  wire [`PK_ALLOC_W-1:0] stat_index;
+  wire stat_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // UNIT EVENT NETS
+  wire notice_init_done;
+  wire mon_init_done;
+  wire stat_init_done;
+  wire ev_ntc_accepted;
+  wire [6:0] ev_ntc_miss;
+  wire ev_range_fail;
+  wire [`PK_ONU_W-1:0] range_fail_onu;
+  wire ev_ranged;
+  wire ev_disc_ovf;
+  wire ev_mon_unmatched;
+  wire ev_mon_missing;
+  wire ev_mon_suspend;
+  wire [`PK_ONU_W-1:0] mon_suspend_onu;
+  wire [1:0] mon_suspend_cause;
+  wire [1:0] ev_rogue;
+  wire [31:0] rogue_frame_count;
+  wire [21:0] disc_log_data;
+  wire disc_log_valid;
+  wire [5:0] disc_log_level;
+  wire stat_ack;
+  wire [47:0] stat_rdata;
+  wire stat_busy;
+
   // NOTICE PORT
   // The notice queue is not built yet, so the port accepts and discards in every build.
   pk_notice_off u_notice_off (
@@ -227,7 +271,14 @@ module pk_top #(
       .clk(clk),
       .rst(rst),
       .unit_init_done({
-        rpt_init_done, ctx_init_done, dba_init_done, map_init_done, range_init_done
+        rpt_init_done,
+        ctx_init_done,
+        dba_init_done,
+        map_init_done,
+        range_init_done,
+        notice_init_done,
+        mon_init_done,
+        stat_init_done
       }),
       .sys_ready(sys_ready),
       .tb_frame(tb_frame),
@@ -251,10 +302,20 @@ module pk_top #(
       .cfg_profiles(cfg_profiles),
       .cfg_ovh_max(cfg_ovh_max),
       .cfg_pinned(cfg_pinned),
+      .cfg_pin_onu(cfg_pin_onu),
+      .cfg_pin_prof(cfg_pin_prof),
       .cfg_pin_order(cfg_pin_order),
       .cfg_pin_count(cfg_pin_count),
       .cfg_swap(cfg_swap),
       .cfg_onu_changed(cfg_onu_changed),
+      .cfg_disc_period(cfg_disc_period),
+      .cfg_disc_spread(cfg_disc_spread),
+      .cfg_range_retry(cfg_range_retry),
+      .disc_now(disc_now),
+      .cfg_drift_window(cfg_drift_window),
+      .cfg_drift_thresh(cfg_drift_thresh),
+      .cfg_drift_shift(cfg_drift_shift),
+      .cfg_miss_limit(cfg_miss_limit),
       .dba_sla_rd_en(dba_sla_rd_en),
       .dba_sla_rd_addr(dba_sla_rd_addr),
       .rpt_sla_rd_en(rpt_sla_rd_en),
@@ -286,7 +347,31 @@ module pk_top #(
       .ev_map_sent(ev_map_sent),
       .ev_map_abort(ev_map_abort),
       .ev_cut(ev_cut),
-      .ev_brx_late(ev_brx_late)
+      .ev_brx_late(ev_brx_late),
+      .ev_ntc_accepted(ev_ntc_accepted),
+      .ev_ntc_miss(ev_ntc_miss),
+      .ev_range_fail(ev_range_fail),
+      .range_fail_onu(range_fail_onu),
+      .ev_ranged(ev_ranged),
+      .ev_disc_ovf(ev_disc_ovf),
+      .ev_mon_unmatched(ev_mon_unmatched),
+      .ev_mon_missing(ev_mon_missing),
+      .ev_mon_suspend(ev_mon_suspend),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_suspend_cause(mon_suspend_cause),
+      .ev_rogue(ev_rogue),
+      .rogue_frame_count(rogue_frame_count),
+      .disc_log_data(disc_log_data),
+      .disc_log_valid(disc_log_valid),
+      .disc_log_level(disc_log_level),
+      .disc_log_pop(disc_log_pop),
+      .stat_req(stat_req),
+      .stat_op(stat_op),
+      .stat_index(stat_index),
+      .stat_sel(stat_sel),
+      .stat_ack(stat_ack),
+      .stat_rdata(stat_rdata),
+      .stat_busy(stat_busy)
   );
 
   // TBASE
@@ -580,5 +665,31 @@ module pk_top #(
       .done_tag(done_tag),
       .done_aborted(done_aborted)
   );
+
+  // UNBUILT UNIT TIES
+  // Placeholders for the notice queue, ranging windows, monitor and statistics, replaced as each
+  // unit is connected. Until then every event is quiet and every unit reports its sweep done.
+  assign notice_init_done  = 1'b1;
+  assign mon_init_done     = 1'b1;
+  assign stat_init_done    = 1'b1;
+  assign ev_ntc_accepted   = 1'b0;
+  assign ev_ntc_miss       = 7'd0;
+  assign ev_range_fail     = 1'b0;
+  assign range_fail_onu    = {`PK_ONU_W{1'b0}};
+  assign ev_ranged         = 1'b0;
+  assign ev_disc_ovf       = 1'b0;
+  assign ev_mon_unmatched  = 1'b0;
+  assign ev_mon_missing    = 1'b0;
+  assign ev_mon_suspend    = 1'b0;
+  assign mon_suspend_onu   = {`PK_ONU_W{1'b0}};
+  assign mon_suspend_cause = 2'd0;
+  assign ev_rogue          = 2'd0;
+  assign rogue_frame_count = 32'd0;
+  assign disc_log_data     = 22'd0;
+  assign disc_log_valid    = 1'b0;
+  assign disc_log_level    = 6'd0;
+  assign stat_ack          = stat_req;
+  assign stat_rdata        = 48'd0;
+  assign stat_busy         = 1'b0;
 
 endmodule

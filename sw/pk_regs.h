@@ -22,12 +22,28 @@
 #define PK_REG_TX_LATENCY    0x098u
 #define PK_REG_EQD_MAX       0x09Cu
 #define PK_REG_RESP_TIME     0x0A0u
+#define PK_REG_DISC_PERIOD   0x0A4u
+#define PK_REG_DISC_SPREAD   0x0A8u
+#define PK_REG_RANGE_RETRY   0x0ACu
+#define PK_REG_RANGE_CMD     0x0B0u
+#define PK_REG_DRIFT_WINDOW  0x0B4u
+#define PK_REG_DRIFT_THRESH  0x0B8u
+#define PK_REG_MISS_LIMIT    0x0BCu
 #define PK_REG_PROF_A(p)     (0x100u + 8u * (p))
 #define PK_REG_PROF_B(p)     (0x104u + 8u * (p))
 #define PK_REG_PIN_A(s)      (0x200u + 8u * (s))
 #define PK_REG_PIN_B(s)      (0x204u + 8u * (s))
 #define PK_REG_TBL_CMD       0x300u
 #define PK_REG_TBL_DATA(w)   (0x310u + 4u * (w))
+#define PK_REG_STAT_INDEX    0x320u
+#define PK_REG_STAT_LO       0x324u
+#define PK_REG_STAT_HI       0x328u
+#define PK_REG_STAT_CLEAR    0x32Cu
+#define PK_REG_STAT_STATUS   0x330u
+#define PK_REG_DISC_LOG      0x340u
+#define PK_REG_DISC_LOG_LEVEL 0x344u
+#define PK_REG_MON_ONU       0x350u
+#define PK_REG_RANGE_ONU     0x354u
 
 /* IDENTIFICATION */
 #define PK_ID_VALUE          0x504B4442u
@@ -84,6 +100,11 @@
 #define PK_FL_NOTICE_MISS    (1u << 12)
 #define PK_FL_ROGUE          (1u << 13)
 #define PK_FL_BRX_LATE       (1u << 14)
+#define PK_FL_DISC_OVF       (1u << 15)
+#define PK_FL_RANGED         (1u << 16)
+#define PK_FL_UNMATCHED      (1u << 17)
+#define PK_FL_MISS_BURST     (1u << 18)
+#define PK_FL_ALL            0x0007FFFFu
 
 /* COUNTERS */
 #define PK_CNT_RPT_ACCEPTED      0x040u
@@ -102,6 +123,22 @@
 #define PK_CNT_DBA_CUT           0x074u
 #define PK_CNT_BRX_LATE          0x078u
 #define PK_CNT_NOTICE_MISS       0x07Cu
+#define PK_CNT_NTC_ACCEPTED      0x0C0u
+#define PK_CNT_NTC_LATE          0x0C4u
+#define PK_CNT_NTC_HORIZON       0x0C8u
+#define PK_CNT_NTC_NO_SLOT       0x0CCu
+#define PK_CNT_NTC_REASSIGNED    0x0D0u
+#define PK_CNT_NTC_DISABLED      0x0D4u
+#define PK_CNT_NTC_EXPIRED       0x0D8u
+#define PK_CNT_NTC_TRUNCATED     0x0DCu
+#define PK_CNT_NTC_QW_DROP       0x0E0u
+#define PK_CNT_RANGE_FAIL        0x0E4u
+#define PK_CNT_DISC_OVF          0x0E8u
+#define PK_CNT_MON_UNMATCHED     0x0ECu
+#define PK_CNT_MON_MISSING       0x0F0u
+#define PK_CNT_MON_SUSPEND       0x0F4u
+#define PK_CNT_ROGUE_TOTAL       0x0F8u
+#define PK_CNT_ROGUE_FRAME       0x0FCu
 
 /* GLOBAL FIELDS */
 #define PK_WORD_MASK             0x0001FFFFu
@@ -115,6 +152,42 @@
 #define PK_TX_LATENCY_MASK       0x0000FFFFu
 #define PK_EQD_MAX_MASK          0x003FFFFFu
 #define PK_RESP_TIME_MASK        0x0000FFFFu
+
+/* RANGING AND MONITOR FIELDS */
+#define PK_DISC_PERIOD_MASK      0x0000FFFFu
+#define PK_DISC_SPREAD_MASK      0x0001FFFFu
+#define PK_RANGE_RETRY_MASK      0x0000000Fu
+#define PK_RANGE_CMD_DISC_NOW    (1u << 0)
+#define PK_DRIFT_WINDOW_MASK     0x0000FFFFu
+#define PK_DRIFT_THRESH_SHIFT    0
+#define PK_DRIFT_THRESH_MASK     0x0000FFFFu
+#define PK_DRIFT_SHIFT_SHIFT     16
+#define PK_DRIFT_SHIFT_MASK      0x000F0000u
+#define PK_MISS_LIMIT_MASK       0x000000FFu
+
+#define PK_DISC_LOG_VALID        (1u << 31)
+#define PK_DISC_LOG_BIT_SHIFT    17
+#define PK_DISC_LOG_BIT_MASK     0x003E0000u
+#define PK_DISC_LOG_WORD_SHIFT   0
+#define PK_DISC_LOG_WORD_MASK    0x0001FFFFu
+#define PK_DISC_LOG_LEVEL_MASK   0x0000003Fu
+
+#define PK_MON_ONU_SHIFT         0
+#define PK_MON_ONU_MASK          0x000000FFu
+#define PK_MON_CAUSE_SHIFT       8
+#define PK_MON_CAUSE_MASK        0x00000300u
+#define PK_MON_CAUSE_WINDOW      1u
+#define PK_MON_CAUSE_MISSING     2u
+#define PK_RANGE_ONU_MASK        0x000000FFu
+
+/* STATISTICS WINDOW */
+#define PK_STAT_INDEX_ALLOC_SHIFT 0
+#define PK_STAT_INDEX_ALLOC_MASK  0x000003FFu
+#define PK_STAT_INDEX_RECEIVED    (1u << 16)
+#define PK_STAT_HI_MASK           0x0000FFFFu
+#define PK_STAT_CLEAR_ALLOC_MASK  0x000003FFu
+#define PK_STAT_CLEAR_ALL         (1u << 31)
+#define PK_STAT_STATUS_SWEEP      (1u << 0)
 
 /* PROFILE FIELDS */
 #define PK_PROF_A_GUARD_SHIFT       0

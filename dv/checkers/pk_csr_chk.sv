@@ -34,8 +34,13 @@ module pk_csr_chk (
     input logic        dbg_sel,
     input logic [ 9:0] dbg_addr,
     input logic        dbg_ack,
-    input logic [14:0] flags,
-    input logic [14:0] flag_events,
+    input logic        stat_req,
+    input logic [ 1:0] stat_op,
+    input logic [ 9:0] stat_index,
+    input logic        stat_sel,
+    input logic        stat_ack,
+    input logic        disc_log_pop,
+    input logic        disc_log_valid,
     input logic        chk_busy,
     input logic        chk_sla_rd_en,
     input logic        chk_onu_rd_en,
@@ -121,14 +126,28 @@ module pk_csr_chk (
   a_dbg_drop :
   assert property (@(posedge clk) disable iff (rst) dbg_req && dbg_ack |=> !dbg_req);
 
-  // FLAGS
-  // An event sets its flag whatever the clearing write of the same cycle does.
-  generate
-    for (genvar f = 0; f < 15; f++) begin : g_flag
-      a_event_wins :
-      assert property (@(posedge clk) disable iff (rst) flag_events[f] |=> flags[f]);
-    end
-  endgenerate
+  // STATISTICS WINDOW
+  a_stat_hold :
+  assert property (@(posedge clk) disable iff (rst) stat_req && !stat_ack |=> stat_req && $stable(
+      stat_op
+  ) && $stable(
+      stat_index
+  ) && $stable(
+      stat_sel
+  ));
+
+  a_stat_drop :
+  assert property (@(posedge clk) disable iff (rst) stat_req && stat_ack |=> !stat_req);
+
+  a_stat_op :
+  assert property (@(posedge clk) disable iff (rst) stat_req |-> stat_op != 2'd3);
+
+  // DISCOVERY LOG
+  a_pop_pulse :
+  assert property (@(posedge clk) disable iff (rst) disc_log_pop |=> !disc_log_pop);
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (rst) disc_log_pop |-> $past(disc_log_valid));
 
   // COMMIT CHECK
   // The check owns the shadow ports: every read it issues is granted in that cycle.
@@ -182,8 +201,13 @@ bind pk_csr pk_csr_chk u_pk_csr_chk (
     .dbg_sel           (dbg_sel),
     .dbg_addr          (dbg_addr),
     .dbg_ack           (dbg_ack),
-    .flags             (flags_reg),
-    .flag_events       (flag_ev_reg),
+    .stat_req          (stat_req),
+    .stat_op           (stat_op),
+    .stat_index        (stat_index),
+    .stat_sel          (stat_sel),
+    .stat_ack          (stat_ack),
+    .disc_log_pop      (disc_log_pop),
+    .disc_log_valid    (disc_log_valid),
     .chk_busy          (chk_busy),
     .chk_sla_rd_en     (chk_sla_rd_en),
     .chk_onu_rd_en     (chk_onu_rd_en),

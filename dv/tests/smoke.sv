@@ -4,7 +4,8 @@
     start_up();
     reg_expect(REG_ID, 32'h504B_4442, 32'hFFFF_FFFF, "ID");
     reg_expect(REG_VERSION, 32'h0001_0000, 32'hFFFF_FFFF, "VERSION");
-    reg_expect(REG_CAPABILITY, 32'h0A08_0000, 32'hFFFF_FFFF, "CAPABILITY");
+    reg_expect(REG_CAPABILITY, {8'd10, 8'd8, 13'd0, ROGUE_EN != 0, STAT_EN != 0, NOTICE_EN != 0},
+               32'hFFFF_FFFF, "CAPABILITY");
     reg_expect(REG_STATUS, 32'h2, 32'h1E, "STATUS");
     reg_expect(REG_CUTOFF, 50000, 32'hFFFF_FFFF, "CUTOFF");
     reg_expect(REG_DEADLINE, 60000, 32'hFFFF_FFFF, "DEADLINE");

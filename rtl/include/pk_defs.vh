@@ -198,4 +198,13 @@
 `define PK_DROP_TAG         5
 `define PK_DROP_N           6
 
+// CSR
+`define PK_FL_DISC_OVF      15
+`define PK_FL_RANGED        16
+`define PK_FL_UNMATCHED     17
+`define PK_FL_MISS_BURST    18
+`define PK_FL_N             19
+`define PK_INIT_N           8            // rpt, ctx, dba, map, range, notice, mon, stat
+`define PK_STAT_W           48           // granted and received words per allocation
+
 `endif

@@ -28,7 +28,7 @@ module pk_csr #(
     output wire                   irq,
     input  wire                   clk,
     input  wire                   rst,
-    input  wire [            4:0] unit_init_done,
+    input  wire [ `PK_INIT_N-1:0] unit_init_done,
     output wire                   sys_ready,
     input  wire [`PK_FRAME_W-1:0] tb_frame,
     /* verilator lint_off UNUSEDSIGNAL */  // the snapshot comes from pk_tbase
@@ -53,10 +53,20 @@ module pk_csr #(
     output wire [          255:0] cfg_profiles,
     output wire [            9:0] cfg_ovh_max,
     output wire [         2047:0] cfg_pinned,
+    output wire [          255:0] cfg_pin_onu,
+    output wire [           63:0] cfg_pin_prof,
     output wire [          159:0] cfg_pin_order,
     output wire [            5:0] cfg_pin_count,
     output wire                   cfg_swap,
     output wire [`PK_NUM_ONU-1:0] cfg_onu_changed,
+    output wire [           15:0] cfg_disc_period,
+    output wire [           16:0] cfg_disc_spread,
+    output wire [            3:0] cfg_range_retry,
+    output wire                   disc_now,
+    output wire [           15:0] cfg_drift_window,
+    output wire [           15:0] cfg_drift_thresh,
+    output wire [            3:0] cfg_drift_shift,
+    output wire [            7:0] cfg_miss_limit,
     input  wire                   dba_sla_rd_en,
     input  wire [`PK_ALLOC_W-1:0] dba_sla_rd_addr,
     input  wire                   rpt_sla_rd_en,
@@ -88,21 +98,36 @@ module pk_csr #(
     input  wire                   ev_map_sent,
     input  wire                   ev_map_abort,
     input  wire                   ev_cut,
-    input  wire                   ev_brx_late
+    input  wire                   ev_brx_late,
+    input  wire                   ev_ntc_accepted,
+    input  wire [            6:0] ev_ntc_miss,
+    input  wire                   ev_range_fail,
+    input  wire [  `PK_ONU_W-1:0] range_fail_onu,
+    input  wire                   ev_ranged,
+    input  wire                   ev_disc_ovf,
+    input  wire                   ev_mon_unmatched,
+    input  wire                   ev_mon_missing,
+    input  wire                   ev_mon_suspend,
+    input  wire [  `PK_ONU_W-1:0] mon_suspend_onu,
+    input  wire [            1:0] mon_suspend_cause,
+    input  wire [            1:0] ev_rogue,
+    input  wire [           31:0] rogue_frame_count,
+    input  wire [           21:0] disc_log_data,
+    input  wire                   disc_log_valid,
+    input  wire [            5:0] disc_log_level,
+    output wire                   disc_log_pop,
+    output wire                   stat_req,
+    output wire [            1:0] stat_op,
+    output wire [`PK_ALLOC_W-1:0] stat_index,
+    output wire                   stat_sel,
+    input  wire                   stat_ack,
+    input  wire [           47:0] stat_rdata,
+    input  wire                   stat_busy
 );
-
-  // The notice queue, statistics and rogue counter are not built in this release.
-  localparam NOTICE_BUILT = 0;
-  localparam STAT_BUILT = 0;
-  localparam ROGUE_BUILT = 0;
 
   localparam [31:0] ID_VALUE = 32'h504B_4442;
   localparam [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam [2:0] CAP_OPTIONS = {
-    (ROGUE_EN != 0) && (ROGUE_BUILT != 0),
-    (STAT_EN != 0) && (STAT_BUILT != 0),
-    (NOTICE_EN != 0) && (NOTICE_BUILT != 0)
-  };
+  localparam [2:0] CAP_OPTIONS = {ROGUE_EN != 0, STAT_EN != 0, NOTICE_EN != 0};
   localparam [31:0] CAP_VALUE = {8'd10, 8'd8, 13'd0, CAP_OPTIONS};
 
   // Word addresses
@@ -112,8 +137,6 @@ module pk_csr #(
   localparam [9:0] A_CTRL = 10'h004;
   localparam [9:0] A_STATUS = 10'h005;
   localparam [9:0] A_REFUSE = 10'h006;
-  localparam [9:0] A_FLAGS = 10'h008;
-  localparam [9:0] A_IRQ_EN = 10'h009;
   localparam [9:0] A_TIME_FRAME = 10'h00C;
   localparam [9:0] A_TIME_WORD = 10'h00D;
   localparam [9:0] A_TIME_CYCLE = 10'h00E;
@@ -126,7 +149,21 @@ module pk_csr #(
   localparam [9:0] A_TX_LATENCY = 10'h026;
   localparam [9:0] A_EQD_MAX = 10'h027;
   localparam [9:0] A_RESP_TIME = 10'h028;
+  localparam [9:0] A_DISC_PERIOD = 10'h029;
+  localparam [9:0] A_DISC_SPREAD = 10'h02A;
+  localparam [9:0] A_RANGE_RETRY = 10'h02B;
+  localparam [9:0] A_RANGE_CMD = 10'h02C;
+  localparam [9:0] A_DRIFT_WINDOW = 10'h02D;
+  localparam [9:0] A_DRIFT_THRESH = 10'h02E;
+  localparam [9:0] A_MISS_LIMIT = 10'h02F;
   localparam [9:0] A_TBL_CMD = 10'h0C0;
+  localparam [9:0] A_STAT_INDEX = 10'h0C8;
+  localparam [9:0] A_STAT_LO = 10'h0C9;
+  localparam [9:0] A_STAT_HI = 10'h0CA;
+  localparam [9:0] A_STAT_CLEAR = 10'h0CB;
+  localparam [9:0] A_STAT_STATUS = 10'h0CC;
+  localparam [9:0] A_DISC_LOG = 10'h0D0;
+  localparam [9:0] A_DISC_LEVEL = 10'h0D1;
 
   // Reset values
   localparam [16:0] RST_CUTOFF = 17'd50000;
@@ -139,16 +176,25 @@ module pk_csr #(
   localparam [63:0] RST_PROFILE = 64'h0000_2808_5020_4020;
   localparam [17:0] RST_ABORT_LEAD = 18'd12000;
   localparam [9:0] RST_OVH_MAX = 10'd128;
+  localparam [3:0] RST_RANGE_RETRY = 4'd3;
+  localparam [15:0] RST_DRIFT_WINDOW = 16'd512;
+  localparam [19:0] RST_DRIFT_THRESH = 20'h4_0010;
+  localparam [7:0] RST_MISS_LIMIT = 8'd4;
+
+  localparam [1:0] STAT_OP_READ = 2'd0;
+  localparam [1:0] STAT_OP_CLEAR = 2'd1;
+  localparam [1:0] STAT_OP_CLEAR_ALL = 2'd2;
 
   localparam [31:0] PROF_A_MASK = 32'hFFFF_FFFF;
   localparam [31:0] PROF_B_MASK = 32'h0000_FFFF;
   localparam [31:0] PIN_A_MASK = 32'h8001_FFFF;
   localparam [31:0] PIN_B_MASK = 32'h3FF1_FFFF;
 
-  localparam [1:0] E_IDLE = 2'd0;
-  localparam [1:0] E_EXEC = 2'd1;
-  localparam [1:0] E_WIN = 2'd2;
-  localparam [1:0] E_RESP = 2'd3;
+  localparam [2:0] E_IDLE = 3'd0;
+  localparam [2:0] E_EXEC = 3'd1;
+  localparam [2:0] E_WIN = 3'd2;
+  localparam [2:0] E_RESP = 3'd3;
+  localparam [2:0] E_STAT = 3'd4;
 
   localparam [2:0] W_IDLE = 3'd0;
   localparam [2:0] W_ACT = 3'd1;
@@ -192,9 +238,9 @@ module pk_csr #(
   wire [`PK_AXIL_DW-1:0] req_wdata;
   reg                    rsp_err_reg;
   reg  [`PK_AXIL_DW-1:0] rsp_rdata_reg;
-  reg                    irq_level_reg;
+  wire                   irq_level;
   reg                    sys_ready_reg;
-  reg  [            1:0] exec_state_reg;
+  reg  [            2:0] exec_state_reg;
 
   pk_csr_axil u_axil (
       .s_axil_aclk   (s_axil_aclk),
@@ -217,7 +263,7 @@ module pk_csr #(
       .s_axil_rvalid (s_axil_rvalid),
       .s_axil_rready (s_axil_rready),
       .irq           (irq),
-      .irq_async     (irq_level_reg),
+      .irq_async     (irq_level),
       .ready_async   (sys_ready_reg),
       .req           (hs_req),
       .ack_async     (hs_ack),
@@ -263,10 +309,10 @@ module pk_csr #(
 
   wire in_exec = (exec_state_reg == E_EXEC) && sys_ready_reg;
   wire wr_exec = in_exec && acc_write_reg;
+  wire rd_exec = in_exec && !acc_write_reg;
 
   // Address groups
-  wire is_counter = (acc_word_reg[9:4] == 6'h01);
-  wire is_global = (acc_word_reg >= A_CUTOFF) && (acc_word_reg <= A_RESP_TIME);
+  wire is_global = (acc_word_reg >= A_CUTOFF) && (acc_word_reg <= A_RANGE_RETRY);
   wire is_profile = (acc_word_reg[9:3] == 7'h08);
   wire is_pinned = (acc_word_reg[9:6] == 4'h2);
   wire is_tbl_data = (acc_word_reg[9:2] == 8'h31);
@@ -300,20 +346,26 @@ module pk_csr #(
   reg [15:0] sh_resp_time_reg;
   reg [255:0] sh_profiles_reg;
   reg [2047:0] sh_pinned_reg;
+  reg [15:0] sh_disc_period_reg;
+  reg [16:0] sh_disc_spread_reg;
+  reg [3:0] sh_range_retry_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      sh_cutoff_reg     <= RST_CUTOFF;
-      sh_deadline_reg   <= RST_DEADLINE;
-      sh_poll_reg       <= RST_POLL;
-      sh_stale_reg      <= RST_STALE;
-      sh_qw_reg         <= 17'd0;
-      sh_t_eq_reg       <= RST_T_EQ;
-      sh_tx_latency_reg <= RST_TX_LATENCY;
-      sh_eqd_max_reg    <= RST_EQD_MAX;
-      sh_resp_time_reg  <= 16'd0;
-      sh_profiles_reg   <= {4{RST_PROFILE}};
-      sh_pinned_reg     <= 2048'd0;
+      sh_cutoff_reg      <= RST_CUTOFF;
+      sh_deadline_reg    <= RST_DEADLINE;
+      sh_poll_reg        <= RST_POLL;
+      sh_stale_reg       <= RST_STALE;
+      sh_qw_reg          <= 17'd0;
+      sh_t_eq_reg        <= RST_T_EQ;
+      sh_tx_latency_reg  <= RST_TX_LATENCY;
+      sh_eqd_max_reg     <= RST_EQD_MAX;
+      sh_resp_time_reg   <= 16'd0;
+      sh_profiles_reg    <= {4{RST_PROFILE}};
+      sh_pinned_reg      <= 2048'd0;
+      sh_disc_period_reg <= 16'd0;
+      sh_disc_spread_reg <= 17'd0;
+      sh_range_retry_reg <= RST_RANGE_RETRY;
     end else if (reg_wr) begin
       case (acc_word_reg)
         A_CUTOFF: sh_cutoff_reg <= acc_wdata_reg[16:0];
@@ -325,6 +377,9 @@ module pk_csr #(
         A_TX_LATENCY: sh_tx_latency_reg <= acc_wdata_reg[15:0];
         A_EQD_MAX: sh_eqd_max_reg <= acc_wdata_reg[21:0];
         A_RESP_TIME: sh_resp_time_reg <= acc_wdata_reg[15:0];
+        A_DISC_PERIOD: sh_disc_period_reg <= acc_wdata_reg[15:0];
+        A_DISC_SPREAD: sh_disc_spread_reg <= acc_wdata_reg[16:0];
+        A_RANGE_RETRY: sh_range_retry_reg <= acc_wdata_reg[3:0];
         default: begin
         end
       endcase
@@ -355,6 +410,11 @@ module pk_csr #(
   reg [159:0] act_pin_order_reg;
   reg [5:0] act_pin_count_reg;
   reg [`PK_NUM_ONU-1:0] act_onu_changed_reg;
+  reg [255:0] act_pin_onu_reg;
+  reg [63:0] act_pin_prof_reg;
+  reg [15:0] act_disc_period_reg;
+  reg [16:0] act_disc_spread_reg;
+  reg [3:0] act_range_retry_reg;
   reg bank_sel_reg;
   reg swap_reg;
 
@@ -363,6 +423,8 @@ module pk_csr #(
   wire [9:0] chk_ovh_max;
   wire [159:0] chk_pin_order;
   wire [5:0] chk_pin_count;
+  wire [255:0] chk_pin_onu;
+  wire [63:0] chk_pin_prof;
   reg  [`PK_NUM_ONU-1:0] onu_diff_reg;  // shadow ONU entry differs from the active one in MODE or PRESET
 
   always @(posedge clk) begin
@@ -381,6 +443,11 @@ module pk_csr #(
       act_pin_order_reg   <= 160'd0;
       act_pin_count_reg   <= 6'd0;
       act_onu_changed_reg <= {`PK_NUM_ONU{1'b0}};
+      act_pin_onu_reg     <= 256'd0;
+      act_pin_prof_reg    <= 64'd0;
+      act_disc_period_reg <= 16'd0;
+      act_disc_spread_reg <= 17'd0;
+      act_range_retry_reg <= RST_RANGE_RETRY;
       bank_sel_reg        <= 1'b0;
       swap_reg            <= 1'b0;
     end else begin
@@ -400,6 +467,11 @@ module pk_csr #(
         act_pin_order_reg   <= chk_pin_order;
         act_pin_count_reg   <= chk_pin_count;
         act_onu_changed_reg <= onu_diff_reg;
+        act_pin_onu_reg     <= chk_pin_onu;
+        act_pin_prof_reg    <= chk_pin_prof;
+        act_disc_period_reg <= sh_disc_period_reg;
+        act_disc_spread_reg <= sh_disc_spread_reg;
+        act_range_retry_reg <= sh_range_retry_reg;
         bank_sel_reg        <= !bank_sel_reg;
       end
     end
@@ -478,6 +550,8 @@ module pk_csr #(
       .index       (chk_index),
       .pin_order   (chk_pin_order),
       .pin_count   (chk_pin_count),
+      .pin_onu     (chk_pin_onu),
+      .pin_prof    (chk_pin_prof),
       .ovh_max     (chk_ovh_max),
       .abort_lead  (chk_abort_lead)
   );
@@ -652,87 +726,123 @@ module pk_csr #(
     else sys_ready_reg <= (&unit_init_done) && sla_sweep_done && onu_sweep_done;
   end
 
-  // EVENTS
-  reg [15:0] cnt_ev_reg;
-  reg [14:0] flag_ev_reg;
-  reg        locked_reg;
+  // IMMEDIATE CONFIGURATION
+  reg [15:0] drift_window_reg;
+  reg [19:0] drift_thresh_reg;
+  reg [7:0] miss_limit_reg;
+  reg disc_now_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      cnt_ev_reg  <= 16'd0;
-      flag_ev_reg <= 15'd0;
-      locked_reg  <= 1'b0;
+      drift_window_reg <= RST_DRIFT_WINDOW;
+      drift_thresh_reg <= RST_DRIFT_THRESH;
+      miss_limit_reg   <= RST_MISS_LIMIT;
+      disc_now_reg     <= 1'b0;
     end else begin
-      locked_reg <= tb_locked;
-      cnt_ev_reg <= {
-        ev_pin_drop,
-        ev_brx_late,
-        ev_cut,
-        tb_slip,
-        tb_missing,
-        ev_deadline,
-        ev_map_abort,
-        ev_map_sent,
-        ev_stale,
-        ev_rpt_drop[`PK_DROP_TAG],
-        ev_rpt_drop[`PK_DROP_RSVD],
-        ev_rpt_drop[`PK_DROP_INACTIVE],
-        ev_rpt_drop[`PK_DROP_ONU],
-        ev_rpt_drop[`PK_DROP_DISABLED],
-        ev_rpt_drop[`PK_DROP_RANGE],
-        ev_rpt_accepted
-      };
-      flag_ev_reg <= 15'd0;
-      flag_ev_reg[`PK_FL_MISSING] <= tb_missing;
-      flag_ev_reg[`PK_FL_SLIP] <= tb_slip;
-      flag_ev_reg[`PK_FL_DEADLINE] <= ev_deadline;
-      flag_ev_reg[`PK_FL_ABORT] <= ev_map_abort;
-      flag_ev_reg[`PK_FL_REFUSED] <= chk_done && !chk_pass && (cm_state_reg == CM_CHECK);
-      flag_ev_reg[`PK_FL_SHADOW_WR] <= shadow_refused;
-      flag_ev_reg[`PK_FL_RPT_DROP] <= |ev_rpt_drop;
-      flag_ev_reg[`PK_FL_STALE] <= ev_stale;
-      flag_ev_reg[`PK_FL_SWAPPED] <= swap_now;
-      flag_ev_reg[`PK_FL_LOCK] <= tb_locked && !locked_reg;
-      flag_ev_reg[`PK_FL_NOTICE_MISS] <= ev_pin_drop;
-      flag_ev_reg[`PK_FL_BRX_LATE] <= ev_brx_late;
+      disc_now_reg <= reg_wr && (acc_word_reg == A_RANGE_CMD) && acc_wdata_reg[0];
+      if (reg_wr && (acc_word_reg == A_DRIFT_WINDOW)) drift_window_reg <= acc_wdata_reg[15:0];
+      if (reg_wr && (acc_word_reg == A_DRIFT_THRESH)) drift_thresh_reg <= acc_wdata_reg[19:0];
+      if (reg_wr && (acc_word_reg == A_MISS_LIMIT)) miss_limit_reg <= acc_wdata_reg[7:0];
     end
   end
 
-  // FLAGS
-  reg  [14:0] flags_reg;
-  reg  [14:0] irq_en_reg;
-  wire [14:0] flags_clear = (reg_wr && (acc_word_reg == A_FLAGS)) ? acc_wdata_reg[14:0] : 15'd0;
+  // DISCOVERY LOG
+  reg disc_log_pop_reg;
+
+  always @(posedge clk) begin
+    if (rst) disc_log_pop_reg <= 1'b0;
+    else disc_log_pop_reg <= rd_exec && (acc_word_reg == A_DISC_LOG) && disc_log_valid;
+  end
+
+  // STATISTICS WINDOW
+  // A read of STAT_LO or a write of STAT_CLEAR holds its AXI access until pk_stat answers. With
+  // STAT_EN = 0 no request is made and the window reads 0.
+  reg [`PK_ALLOC_W-1:0] stat_index_reg;
+  reg stat_sel_reg;
+  reg [15:0] stat_hi_reg;
+  reg stat_req_reg;
+  reg [1:0] stat_op_reg;
+  reg [`PK_ALLOC_W-1:0] stat_req_index_reg;
+
+  wire stat_read = (acc_word_reg == A_STAT_LO) && !acc_write_reg;
+  wire stat_clear = (acc_word_reg == A_STAT_CLEAR) && acc_write_reg;
+  wire stat_go = in_exec && (STAT_EN != 0) && (stat_read || stat_clear);
 
   always @(posedge clk) begin
     if (rst) begin
-      flags_reg     <= 15'd0;
-      irq_en_reg    <= 15'd0;
-      irq_level_reg <= 1'b0;
+      stat_index_reg     <= {`PK_ALLOC_W{1'b0}};
+      stat_sel_reg       <= 1'b0;
+      stat_hi_reg        <= 16'd0;
+      stat_req_reg       <= 1'b0;
+      stat_op_reg        <= STAT_OP_READ;
+      stat_req_index_reg <= {`PK_ALLOC_W{1'b0}};
     end else begin
-      flags_reg <= (flags_reg & ~flags_clear) | flag_ev_reg;
-      if (reg_wr && (acc_word_reg == A_IRQ_EN)) irq_en_reg <= acc_wdata_reg[14:0];
-      irq_level_reg <= |(flags_reg & irq_en_reg);
-    end
-  end
-
-  // COUNTERS
-  reg  [511:0] cnt_reg;
-  wire [ 15:0] cnt_clear;
-
-  genvar c;
-  generate
-    for (c = 0; c < 16; c = c + 1) begin : g_cnt
-      assign cnt_clear[c] = reg_wr && is_counter && (acc_word_reg[3:0] == c);
-
-      always @(posedge clk) begin
-        if (rst) cnt_reg[c*32+:32] <= 32'd0;
-        else if (cnt_clear[c]) cnt_reg[c*32+:32] <= {31'd0, cnt_ev_reg[c]};
-        else if (cnt_ev_reg[c] && (cnt_reg[c*32+:32] != 32'hFFFF_FFFF)) begin
-          cnt_reg[c*32+:32] <= cnt_reg[c*32+:32] + 1'b1;
+      if (reg_wr && (acc_word_reg == A_STAT_INDEX) && (STAT_EN != 0)) begin
+        stat_index_reg <= acc_wdata_reg[`PK_ALLOC_W-1:0];
+        stat_sel_reg   <= acc_wdata_reg[16];
+      end
+      if (stat_go) begin
+        stat_req_reg <= 1'b1;
+        if (stat_read) begin
+          stat_op_reg        <= STAT_OP_READ;
+          stat_req_index_reg <= stat_index_reg;
+        end else begin
+          stat_op_reg        <= acc_wdata_reg[31] ? STAT_OP_CLEAR_ALL : STAT_OP_CLEAR;
+          stat_req_index_reg <= acc_wdata_reg[`PK_ALLOC_W-1:0];
         end
+      end else if (stat_ack) begin
+        stat_req_reg <= 1'b0;
+      end
+      if (stat_req_reg && stat_ack && (stat_op_reg == STAT_OP_READ)) begin
+        stat_hi_reg <= stat_rdata[47:32];
       end
     end
-  endgenerate
+  end
+
+  // EVENTS, FLAGS AND COUNTERS
+  wire ev_rd_hit;
+  wire [31:0] ev_rd_value;
+
+  pk_csr_event #(
+      .ROGUE_EN(ROGUE_EN)
+  ) u_event (
+      .clk              (clk),
+      .rst              (rst),
+      .reg_wr           (reg_wr),
+      .reg_word         (acc_word_reg),
+      .reg_wdata        (acc_wdata_reg),
+      .rd_hit           (ev_rd_hit),
+      .rd_value         (ev_rd_value),
+      .irq_level        (irq_level),
+      .tb_locked        (tb_locked),
+      .tb_missing       (tb_missing),
+      .tb_slip          (tb_slip),
+      .ev_refused       (chk_done && !chk_pass && (cm_state_reg == CM_CHECK)),
+      .ev_shadow_wr     (shadow_refused),
+      .ev_swapped       (swap_now),
+      .ev_deadline      (ev_deadline),
+      .ev_pin_drop      (ev_pin_drop),
+      .ev_rpt_accepted  (ev_rpt_accepted),
+      .ev_rpt_drop      (ev_rpt_drop),
+      .ev_stale         (ev_stale),
+      .ev_map_sent      (ev_map_sent),
+      .ev_map_abort     (ev_map_abort),
+      .ev_cut           (ev_cut),
+      .ev_brx_late      (ev_brx_late),
+      .ev_ntc_accepted  (ev_ntc_accepted),
+      .ev_ntc_miss      (ev_ntc_miss),
+      .ev_range_fail    (ev_range_fail),
+      .range_fail_onu   (range_fail_onu),
+      .ev_ranged        (ev_ranged),
+      .ev_disc_ovf      (ev_disc_ovf),
+      .ev_mon_unmatched (ev_mon_unmatched),
+      .ev_mon_missing   (ev_mon_missing),
+      .ev_mon_suspend   (ev_mon_suspend),
+      .mon_suspend_onu  (mon_suspend_onu),
+      .mon_suspend_cause(mon_suspend_cause),
+      .ev_rogue         (ev_rogue),
+      .rogue_frame_count(rogue_frame_count)
+  );
 
   // READ MUX
   reg [31:0] rd_value;
@@ -747,8 +857,6 @@ module pk_csr #(
       A_STATUS:
       rd_value = {27'd0, dba_busy, bank_sel_reg, commit_pending, sys_ready_reg, tb_locked};
       A_REFUSE: rd_value = {6'd0, refuse_index_reg, 12'd0, refuse_reason_reg};
-      A_FLAGS: rd_value = {17'd0, flags_reg};
-      A_IRQ_EN: rd_value = {17'd0, irq_en_reg};
       A_TIME_FRAME: rd_value = tb_frame;
       A_TIME_WORD: rd_value = {15'd0, tb_snap_word};
       A_TIME_CYCLE: rd_value = {15'd0, tb_snap_fcyc};
@@ -761,9 +869,20 @@ module pk_csr #(
       A_TX_LATENCY: rd_value = {16'd0, sh_tx_latency_reg};
       A_EQD_MAX: rd_value = {10'd0, sh_eqd_max_reg};
       A_RESP_TIME: rd_value = {16'd0, sh_resp_time_reg};
+      A_DISC_PERIOD: rd_value = {16'd0, sh_disc_period_reg};
+      A_DISC_SPREAD: rd_value = {15'd0, sh_disc_spread_reg};
+      A_RANGE_RETRY: rd_value = {28'd0, sh_range_retry_reg};
+      A_DRIFT_WINDOW: rd_value = {16'd0, drift_window_reg};
+      A_DRIFT_THRESH: rd_value = {12'd0, drift_thresh_reg};
+      A_MISS_LIMIT: rd_value = {24'd0, miss_limit_reg};
       A_TBL_CMD: rd_value = tbl_cmd_reg;
+      A_STAT_INDEX: rd_value = {15'd0, stat_sel_reg, 6'd0, stat_index_reg};
+      A_STAT_HI: rd_value = {16'd0, stat_hi_reg};
+      A_STAT_STATUS: rd_value = {31'd0, stat_busy && (STAT_EN != 0)};
+      A_DISC_LOG: rd_value = {disc_log_valid, 9'd0, disc_log_data};
+      A_DISC_LEVEL: rd_value = {26'd0, disc_log_level};
       default: begin
-        if (is_counter) rd_value = cnt_reg[acc_word_reg[3:0]*32+:32];
+        if (ev_rd_hit) rd_value = ev_rd_value;
         else if (is_profile) rd_value = sh_profiles_reg[acc_word_reg[2:0]*32+:32];
         else if (is_pinned) rd_value = sh_pinned_reg[acc_word_reg[5:0]*32+:32];
         else if (is_tbl_data) rd_value = tbl_data_reg[acc_word_reg[1:0]*32+:32];
@@ -784,10 +903,14 @@ module pk_csr #(
         end
         E_EXEC: begin
           if (cmd_go) exec_state_reg <= E_WIN;
+          else if (stat_go) exec_state_reg <= E_STAT;
           else exec_state_reg <= E_RESP;
         end
         E_WIN: begin
           if (win_state_reg == W_DONE) exec_state_reg <= E_RESP;
+        end
+        E_STAT: begin
+          if (stat_ack) exec_state_reg <= E_RESP;
         end
         default: exec_state_reg <= E_IDLE;
       endcase
@@ -802,6 +925,9 @@ module pk_csr #(
     end else if (exec_state_reg == E_WIN) begin
       rsp_err_reg   <= 1'b0;
       rsp_rdata_reg <= 32'd0;
+    end else if (exec_state_reg == E_STAT) begin
+      rsp_err_reg   <= 1'b0;
+      rsp_rdata_reg <= (stat_op_reg == STAT_OP_READ) ? stat_rdata[31:0] : 32'd0;
     end
   end
 
@@ -825,5 +951,20 @@ module pk_csr #(
   assign cfg_pin_count    = act_pin_count_reg;
   assign cfg_swap         = swap_reg;
   assign cfg_onu_changed  = act_onu_changed_reg;
+  assign cfg_pin_onu      = act_pin_onu_reg;
+  assign cfg_pin_prof     = act_pin_prof_reg;
+  assign cfg_disc_period  = act_disc_period_reg;
+  assign cfg_disc_spread  = act_disc_spread_reg;
+  assign cfg_range_retry  = act_range_retry_reg;
+  assign disc_now         = disc_now_reg;
+  assign cfg_drift_window = drift_window_reg;
+  assign cfg_drift_thresh = drift_thresh_reg[15:0];
+  assign cfg_drift_shift  = drift_thresh_reg[19:16];
+  assign cfg_miss_limit   = miss_limit_reg;
+  assign disc_log_pop     = disc_log_pop_reg;
+  assign stat_req         = stat_req_reg;
+  assign stat_op          = stat_op_reg;
+  assign stat_index       = stat_req_index_reg;
+  assign stat_sel         = stat_sel_reg;
 
 endmodule

@@ -30,6 +30,8 @@ module pk_csr_check (
     output wire [`PK_ALLOC_W-1:0] index,
     output wire [          159:0] pin_order,
     output wire [            5:0] pin_count,
+    output wire [          255:0] pin_onu,
+    output wire [           63:0] pin_prof,
     output wire [            9:0] ovh_max,
     output wire [           17:0] abort_lead
 );
@@ -477,15 +479,24 @@ module pk_csr_check (
   // Allocation enable and ONU profile of each slot, taken as the SLA pass goes by.
   reg [31:0] pin_alloc_en_reg;
   reg [1:0] pin_prof_reg[0:31];
+  reg [`PK_ONU_W-1:0] pin_onu_reg[0:31];
 
   always @(posedge clk) begin
     for (i = 0; i < 32; i = i + 1) begin
       if (w_v_reg && (w_a_reg == pin_alloc[i])) begin
         pin_alloc_en_reg[i] <= w_en_reg;
         pin_prof_reg[i]     <= w_prof_reg;
+        pin_onu_reg[i]      <= w_field_reg;
       end
     end
   end
+
+  generate
+    for (s = 0; s < 32; s = s + 1) begin : g_pin_out
+      assign pin_onu[s*`PK_ONU_W+:`PK_ONU_W] = pin_onu_reg[s];
+      assign pin_prof[s*2+:2]                = pin_prof_reg[s];
+    end
+  endgenerate
 
   // PIN PASS
   wire [ 4:0] pin_step = issue_reg[4:0];

@@ -20,6 +20,7 @@ RTL=(
   "$ROOT/rtl/units/pk_csr_axil.v"
   "$ROOT/rtl/units/pk_csr_bank.v"
   "$ROOT/rtl/units/pk_csr_check.v"
+  "$ROOT/rtl/units/pk_csr_event.v"
   "$ROOT/rtl/units/pk_csr.v"
 )
 
@@ -35,7 +36,7 @@ fi
 JOBS="$(nproc 2>/dev/null || echo 2)"
 if ! verilator --binary --timing --assert -Wno-fatal -j "$JOBS" -Wno-lint -Wno-style \
     -I"$ROOT/rtl/include" --top-module tb_csr -Mdir "$BUILD/obj" -o tb_csr \
-    "${RTL[@]}" "$ROOT/dv/checkers/pk_csr_chk.sv" "$HERE/tb_csr.sv" >"$BUILD/build.log" 2>&1; then
+    "${RTL[@]}" "$ROOT/dv/checkers/pk_csr_chk.sv" "$ROOT/dv/checkers/pk_csr_event_chk.sv" "$HERE/tb_csr.sv" >"$BUILD/build.log" 2>&1; then
   tail -n 40 "$BUILD/build.log"
   echo "FAIL unit_csr: build"
   exit 1

@@ -33,7 +33,7 @@ module tb_csr;
   logic          irq;
 
   // CLK-SIDE STIMULUS
-  logic [   4:0] unit_init_done = 5'h1F;
+  logic [   7:0] unit_init_done = 8'hFF;
   logic          sys_ready;
   logic [  31:0] tb_frame = '0;
   logic [  16:0] tb_fcyc = '0;
@@ -92,6 +92,40 @@ module tb_csr;
   logic          ev_map_abort = 1'b0;
   logic          ev_cut = 1'b0;
   logic          ev_brx_late = 1'b0;
+  logic [ 255:0] cfg_pin_onu;
+  logic [  63:0] cfg_pin_prof;
+  logic [  15:0] cfg_disc_period;
+  logic [  16:0] cfg_disc_spread;
+  logic [   3:0] cfg_range_retry;
+  logic          disc_now;
+  logic [  15:0] cfg_drift_window;
+  logic [  15:0] cfg_drift_thresh;
+  logic [   3:0] cfg_drift_shift;
+  logic [   7:0] cfg_miss_limit;
+  logic          ev_ntc_accepted = 1'b0;
+  logic [   6:0] ev_ntc_miss = '0;
+  logic          ev_range_fail = 1'b0;
+  logic [   7:0] range_fail_onu = '0;
+  logic          ev_ranged = 1'b0;
+  logic          ev_disc_ovf = 1'b0;
+  logic          ev_mon_unmatched = 1'b0;
+  logic          ev_mon_missing = 1'b0;
+  logic          ev_mon_suspend = 1'b0;
+  logic [   7:0] mon_suspend_onu = '0;
+  logic [   1:0] mon_suspend_cause = '0;
+  logic [   1:0] ev_rogue = '0;
+  logic [  31:0] rogue_frame_count = '0;
+  logic [  21:0] disc_log_data = '0;
+  logic          disc_log_valid = 1'b0;
+  logic [   5:0] disc_log_level = '0;
+  logic          disc_log_pop;
+  logic          stat_req;
+  logic [   1:0] stat_op;
+  logic [   9:0] stat_index;
+  logic          stat_sel;
+  logic          stat_ack = 1'b0;
+  logic [  47:0] stat_rdata = '0;
+  logic          stat_busy = 1'b0;
 
   pk_csr #(
       .NOTICE_EN(1),
@@ -143,10 +177,20 @@ module tb_csr;
       .cfg_profiles      (cfg_profiles),
       .cfg_ovh_max       (cfg_ovh_max),
       .cfg_pinned        (cfg_pinned),
+      .cfg_pin_onu       (cfg_pin_onu),
+      .cfg_pin_prof      (cfg_pin_prof),
       .cfg_pin_order     (cfg_pin_order),
       .cfg_pin_count     (cfg_pin_count),
       .cfg_swap          (cfg_swap),
       .cfg_onu_changed   (cfg_onu_changed),
+      .cfg_disc_period   (cfg_disc_period),
+      .cfg_disc_spread   (cfg_disc_spread),
+      .cfg_range_retry   (cfg_range_retry),
+      .disc_now          (disc_now),
+      .cfg_drift_window  (cfg_drift_window),
+      .cfg_drift_thresh  (cfg_drift_thresh),
+      .cfg_drift_shift   (cfg_drift_shift),
+      .cfg_miss_limit    (cfg_miss_limit),
       .dba_sla_rd_en     (dba_sla_rd_en),
       .dba_sla_rd_addr   (dba_sla_rd_addr),
       .rpt_sla_rd_en     (rpt_sla_rd_en),
@@ -178,7 +222,31 @@ module tb_csr;
       .ev_map_sent       (ev_map_sent),
       .ev_map_abort      (ev_map_abort),
       .ev_cut            (ev_cut),
-      .ev_brx_late       (ev_brx_late)
+      .ev_brx_late       (ev_brx_late),
+      .ev_ntc_accepted   (ev_ntc_accepted),
+      .ev_ntc_miss       (ev_ntc_miss),
+      .ev_range_fail     (ev_range_fail),
+      .range_fail_onu    (range_fail_onu),
+      .ev_ranged         (ev_ranged),
+      .ev_disc_ovf       (ev_disc_ovf),
+      .ev_mon_unmatched  (ev_mon_unmatched),
+      .ev_mon_missing    (ev_mon_missing),
+      .ev_mon_suspend    (ev_mon_suspend),
+      .mon_suspend_onu   (mon_suspend_onu),
+      .mon_suspend_cause (mon_suspend_cause),
+      .ev_rogue          (ev_rogue),
+      .rogue_frame_count (rogue_frame_count),
+      .disc_log_data     (disc_log_data),
+      .disc_log_valid    (disc_log_valid),
+      .disc_log_level    (disc_log_level),
+      .disc_log_pop      (disc_log_pop),
+      .stat_req          (stat_req),
+      .stat_op           (stat_op),
+      .stat_index        (stat_index),
+      .stat_sel          (stat_sel),
+      .stat_ack          (stat_ack),
+      .stat_rdata        (stat_rdata),
+      .stat_busy         (stat_busy)
   );
 
   // REGISTER MAP
@@ -207,6 +275,23 @@ module tb_csr;
   localparam logic [11:0] R_PIN = 12'h200;
   localparam logic [11:0] R_TBL_CMD = 12'h300;
   localparam logic [11:0] R_TBL_DATA = 12'h310;
+  localparam logic [11:0] R_CNT2 = 12'h0C0;
+  localparam logic [11:0] R_DISC_PERIOD = 12'h0A4;
+  localparam logic [11:0] R_DISC_SPREAD = 12'h0A8;
+  localparam logic [11:0] R_RANGE_RETRY = 12'h0AC;
+  localparam logic [11:0] R_RANGE_CMD = 12'h0B0;
+  localparam logic [11:0] R_DRIFT_WINDOW = 12'h0B4;
+  localparam logic [11:0] R_DRIFT_THRESH = 12'h0B8;
+  localparam logic [11:0] R_MISS_LIMIT = 12'h0BC;
+  localparam logic [11:0] R_STAT_INDEX = 12'h320;
+  localparam logic [11:0] R_STAT_LO = 12'h324;
+  localparam logic [11:0] R_STAT_HI = 12'h328;
+  localparam logic [11:0] R_STAT_CLEAR = 12'h32C;
+  localparam logic [11:0] R_STAT_STATUS = 12'h330;
+  localparam logic [11:0] R_DISC_LOG = 12'h340;
+  localparam logic [11:0] R_DISC_LEVEL = 12'h344;
+  localparam logic [11:0] R_MON_ONU = 12'h350;
+  localparam logic [11:0] R_RANGE_ONU = 12'h354;
 
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
@@ -495,7 +580,7 @@ module tb_csr;
     phase = "reset values";
     rd_check(R_ID, 32'h504B_4442);
     rd_check(R_VERSION, 32'h0001_0000);
-    rd_check(R_CAP, 32'h0A08_0000);
+    rd_check(R_CAP, 32'h0A08_0007);
     rd_check(R_CTRL, 32'd0);
     rd_check(R_STATUS, 32'h0000_0002);
     rd_check(R_REFUSE, 32'd0);
@@ -504,6 +589,26 @@ module tb_csr;
     rd_check(R_TIME_WORD, 32'd0);
     rd_check(R_TIME_CYCLE, 32'd0);
     for (int c = 0; c < 16; c++) rd_check(R_CNT + 12'(4 * c), 32'd0);
+    for (int c = 0; c < 16; c++) rd_check(R_CNT2 + 12'(4 * c), 32'd0);
+    rd_check(R_DISC_PERIOD, 32'd0);
+    rd_check(R_DISC_SPREAD, 32'd0);
+    rd_check(R_RANGE_RETRY, 32'd3);
+    rd_check(R_RANGE_CMD, 32'd0);
+    rd_check(R_DRIFT_WINDOW, 32'd512);
+    rd_check(R_DRIFT_THRESH, 32'h0004_0010);
+    rd_check(R_MISS_LIMIT, 32'd4);
+    rd_check(R_STAT_INDEX, 32'd0);
+    rd_check(R_STAT_HI, 32'd0);
+    rd_check(R_STAT_STATUS, 32'd0);
+    rd_check(R_DISC_LOG, 32'd0);
+    rd_check(R_DISC_LEVEL, 32'd0);
+    rd_check(R_MON_ONU, 32'd0);
+    rd_check(R_RANGE_ONU, 32'd0);
+    check_eq(cfg_range_retry, 3, "cfg_range_retry");
+    check_eq(cfg_drift_window, 512, "cfg_drift_window");
+    check_eq(cfg_drift_thresh, 16, "cfg_drift_thresh");
+    check_eq(cfg_drift_shift, 4, "cfg_drift_shift");
+    check_eq(cfg_miss_limit, 4, "cfg_miss_limit");
     rd_check(R_CUTOFF, 32'd50000);
     rd_check(R_DEADLINE, 32'd60000);
     rd_check(R_POLL, 32'h0008_1008);
@@ -542,10 +647,10 @@ module tb_csr;
 
   task automatic test_unmapped_and_strobe();
     phase = "unmapped and WSTRB";
-    rd_check(12'h0FC, 32'd0);
+    rd_check(12'h1FC, 32'd0);
     rd_check(12'h3F0, 32'd0);
-    wr_resp(12'h0FC, 32'hFFFF_FFFF, OKAY);
-    rd_check(12'h0FC, 32'd0);
+    wr_resp(12'h1FC, 32'hFFFF_FFFF, OKAY);
+    rd_check(12'h1FC, 32'd0);
     for (int s = 0; s < 4; s++) begin
       logic [3:0] strb;
       strb = (s == 0) ? 4'h0 : (s == 1) ? 4'h1 : (s == 2) ? 4'h7 : 4'hE;
@@ -1060,6 +1165,10 @@ module tb_csr;
     commit_pass();
     check_eq(cfg_pin_count, 3, "pinned count");
     check_eq(cfg_pin_order[14:0], {5'd1, 5'd3, 5'd5}, "pinned order by OFFSET");
+    check_eq({cfg_pin_onu[5*8+:8], cfg_pin_onu[3*8+:8], cfg_pin_onu[1*8+:8]}, {8'd1, 8'd0, 8'd0},
+             "ONU of each pinned slot");
+    check_eq({cfg_pin_prof[5*2+:2], cfg_pin_prof[3*2+:2], cfg_pin_prof[1*2+:2]}, {2'd1, 2'd0, 2'd0},
+             "profile of each pinned slot");
     check_eq(cfg_pinned[3*64+:64], {2'd0, 10'd1, 3'd0, 17'd100, 1'b1, 14'd0, 17'd1000},
              "active pinned slot 3");
     for (int s = 0; s < 12; s++) wr(R_PIN + 12'(4 * s), 32'd0);
@@ -1314,6 +1423,309 @@ module tb_csr;
     wr(R_IRQ_EN, 32'd0);
   endtask
 
+  // PERIPHERY MONITORS
+  int disc_now_pulses = 0;
+  int disc_pops = 0;
+
+  always @(posedge clk) begin
+    if (disc_now) disc_now_pulses <= disc_now_pulses + 1;
+    if (disc_log_pop) disc_pops <= disc_pops + 1;
+  end
+
+  // STATISTICS RESPONDER
+  // Stands in for pk_stat: answers each request after a random delay from its own table.
+  logic [47:0] stat_mem[2][1024];
+  logic [ 1:0] last_op;
+  logic [ 9:0] last_index;
+  logic        last_sel;
+  int          stat_requests = 0;
+
+  initial begin
+    for (int k = 0; k < 1024; k++) begin
+      stat_mem[0][k] = {16'(k + 16'h1000), 32'(k * 32'h0001_0003)};
+      stat_mem[1][k] = {16'(k + 16'h8000), 32'(~(k * 32'h0001_0003))};
+    end
+    forever begin
+      @(posedge clk iff stat_req === 1'b1);
+      repeat ($urandom_range(0, 4)) @(posedge clk);
+      @(negedge clk);
+      last_op    = stat_op;
+      last_index = stat_index;
+      last_sel   = stat_sel;
+      stat_requests++;
+      stat_rdata = (stat_op == 2'd0) ? stat_mem[stat_sel][stat_index] : 48'hDEAD_BEEF_0BAD;
+      if (stat_op == 2'd1) begin
+        stat_mem[0][stat_index] = '0;
+        stat_mem[1][stat_index] = '0;
+      end
+      if (stat_op == 2'd2) begin
+        for (int k = 0; k < 1024; k++) begin
+          stat_mem[0][k] = '0;
+          stat_mem[1][k] = '0;
+        end
+      end
+      stat_ack = 1'b1;
+      @(negedge clk);
+      stat_ack   = 1'b0;
+      stat_rdata = '0;
+    end
+  end
+
+  // Pulses the new event inputs selected by which for one clk cycle.
+  task automatic pulse_unit_event(input int which, input logic [6:0] miss);
+    @(negedge clk);
+    case (which)
+      0: ev_ntc_accepted = 1'b1;
+      1: ev_ntc_miss = miss;
+      2: ev_range_fail = 1'b1;
+      3: ev_disc_ovf = 1'b1;
+      4: ev_mon_unmatched = 1'b1;
+      5: ev_mon_missing = 1'b1;
+      6: ev_mon_suspend = 1'b1;
+      7: ev_ranged = 1'b1;
+      default: ;
+    endcase
+    @(negedge clk);
+    ev_ntc_accepted = 1'b0;
+    ev_ntc_miss = '0;
+    ev_range_fail = 1'b0;
+    ev_disc_ovf = 1'b0;
+    ev_mon_unmatched = 1'b0;
+    ev_mon_missing = 1'b0;
+    ev_mon_suspend = 1'b0;
+    ev_ranged = 1'b0;
+  endtask
+
+  task automatic clear_all_counters();
+    for (int c = 0; c < 16; c++) wr(R_CNT + 12'(4 * c), 32'd0);
+    for (int c = 0; c < 16; c++) wr(R_CNT2 + 12'(4 * c), 32'd0);
+  endtask
+
+  task automatic test_periphery();
+    int prior;
+    phase = "new counters and flags";
+    wr(R_FLAGS, 32'hFFFF_FFFF);
+    clear_all_counters();
+    pulse_unit_event(0, 0);
+    clk_cycles(10);
+    rd_check(R_CNT2 + 12'h00, 32'd1);
+    rd_check(R_FLAGS, 32'd0);
+    for (int m = 0; m < 7; m++) begin
+      pulse_unit_event(1, 7'(1 << m));
+      clk_cycles(10);
+      rd_check(R_CNT2 + 12'(4 + 4 * m), 32'd1);
+      rd_check(R_CNT + 12'h3C, 32'(m + 1));
+      rd_check(R_FLAGS, 32'(1) << `PK_FL_NOTICE_MISS);
+      wr(R_FLAGS, 32'(1) << `PK_FL_NOTICE_MISS);
+    end
+    phase = "NOTICE_MISS counts every cause";
+    wr(R_CNT + 12'h3C, 32'd0);
+    @(negedge clk);
+    ev_ntc_miss = 7'b100_0011;
+    ev_pin_drop = 1'b1;
+    @(negedge clk);
+    ev_ntc_miss = '0;
+    ev_pin_drop = 1'b0;
+    clk_cycles(10);
+    rd_check(R_CNT + 12'h3C, 32'd4);
+    rd_check(R_CNT2 + 12'h20, 32'd1);
+    rd_check(R_CNT2 + 12'h04, 32'd2);
+    rd_check(R_CNT2 + 12'h1C, 32'd2);
+    wr(R_FLAGS, 32'hFFFF_FFFF);
+
+    phase = "ranging and monitor events";
+    range_fail_onu = 8'h5A;
+    pulse_unit_event(2, 0);
+    range_fail_onu = 8'h00;
+    clk_cycles(10);
+    rd_check(R_CNT2 + 12'h24, 32'd1);
+    rd_check(R_RANGE_ONU, 32'h5A);
+    rd_check(R_FLAGS, 32'(1) << `PK_FL_RANGE_FAIL);
+    pulse_unit_event(3, 0);
+    clk_cycles(10);
+    rd_check(R_CNT2 + 12'h28, 32'd1);
+    rd_check(R_FLAGS, (32'(1) << `PK_FL_RANGE_FAIL) | (32'(1) << 15));
+    wr(R_FLAGS, 32'hFFFF_FFFF);
+    pulse_unit_event(7, 0);
+    clk_cycles(10);
+    rd_check(R_FLAGS, 32'(1) << 16);
+    pulse_unit_event(4, 0);
+    pulse_unit_event(5, 0);
+    pulse_unit_event(5, 0);
+    clk_cycles(10);
+    rd_check(R_CNT2 + 12'h2C, 32'd1);
+    rd_check(R_CNT2 + 12'h30, 32'd2);
+    rd_check(R_FLAGS, (32'(1) << 16) | (32'(1) << 17) | (32'(1) << 18));
+    mon_suspend_onu   = 8'h33;
+    mon_suspend_cause = 2'd2;
+    pulse_unit_event(6, 0);
+    mon_suspend_onu   = 8'h00;
+    mon_suspend_cause = 2'd0;
+    clk_cycles(10);
+    rd_check(R_CNT2 + 12'h34, 32'd1);
+    rd_check(R_MON_ONU, 32'h233);
+    rd(R_FLAGS, value);
+    check(value[`PK_FL_SUSPEND], "SUSPEND flag");
+    wr(R_FLAGS, 32'hFFFF_FFFF);
+
+    phase = "rogue words";
+    @(negedge clk);
+    ev_rogue = 2'd2;
+    repeat (3) @(negedge clk);
+    ev_rogue = 2'd1;
+    @(negedge clk);
+    ev_rogue = 2'd0;
+    rogue_frame_count = 32'h1234_5678;
+    clk_cycles(10);
+    rd_check(R_CNT2 + 12'h38, 32'd7);
+    rd_check(R_CNT2 + 12'h3C, 32'h1234_5678);
+    wr(R_CNT2 + 12'h3C, 32'd0);
+    rd_check(R_CNT2 + 12'h3C, 32'h1234_5678);
+    rogue_frame_count = '0;
+    rd_check(R_FLAGS, 32'(1) << `PK_FL_ROGUE);
+    // A clearing write meets two rogue words in one cycle
+    fork
+      wr(R_CNT2 + 12'h38, 32'd0);
+      begin
+        @(negedge clk iff dut.hs_take);
+        @(negedge clk);
+        ev_rogue = 2'd2;
+        @(negedge clk);
+        ev_rogue = 2'd0;
+      end
+    join
+    clk_cycles(10);
+    rd_check(R_CNT2 + 12'h38, 32'd2);
+
+    phase = "flag and enable width";
+    wr(R_FLAGS, 32'hFFFF_FFFF);
+    rd_check(R_FLAGS, 32'd0);
+    wr(R_IRQ_EN, 32'hFFFF_FFFF);
+    rd_check(R_IRQ_EN, 32'h0007_FFFF);
+    wr(R_IRQ_EN, 32'(1) << 18);
+    pulse_unit_event(5, 0);
+    clk_cycles(20);
+    check_eq(irq, 1, "irq from MISS_BURST");
+    wr(R_FLAGS, 32'(1) << 18);
+    clk_cycles(20);
+    check_eq(irq, 0, "irq after MISS_BURST was cleared");
+    wr(R_IRQ_EN, 32'd0);
+    clear_all_counters();
+
+    phase = "immediate configuration";
+    wr(R_DRIFT_WINDOW, 32'hFFFF_0100);
+    check_eq(cfg_drift_window, 16'h0100, "cfg_drift_window at once");
+    rd_check(R_DRIFT_WINDOW, 32'h0000_0100);
+    wr(R_DRIFT_THRESH, 32'hFFFF_FFFF);
+    check_eq({cfg_drift_shift, cfg_drift_thresh}, 20'hF_FFFF, "cfg_drift_thresh and shift");
+    rd_check(R_DRIFT_THRESH, 32'h000F_FFFF);
+    wr(R_MISS_LIMIT, 32'h0000_01FF);
+    check_eq(cfg_miss_limit, 8'hFF, "cfg_miss_limit");
+    rd_check(R_MISS_LIMIT, 32'h0000_00FF);
+    prior = disc_now_pulses;
+    wr(R_RANGE_CMD, 32'd0);
+    clk_cycles(4);
+    check_eq(disc_now_pulses, prior, "no DISC_NOW pulse for a zero write");
+    wr(R_RANGE_CMD, 32'd1);
+    clk_cycles(4);
+    check_eq(disc_now_pulses, prior + 1, "one DISC_NOW pulse");
+    rd_check(R_RANGE_CMD, 32'd0);
+
+    phase = "shadowed ranging configuration";
+    wr(R_DISC_PERIOD, 32'hFFFF_1234);
+    wr(R_DISC_SPREAD, 32'hFFFF_FFFF);
+    wr(R_RANGE_RETRY, 32'hFFFF_FFF7);
+    rd_check(R_DISC_PERIOD, 32'h1234);
+    rd_check(R_DISC_SPREAD, 32'h1_FFFF);
+    rd_check(R_RANGE_RETRY, 32'h7);
+    check_eq(cfg_disc_period, 0, "cfg_disc_period before the swap");
+    check_eq(cfg_disc_spread, 0, "cfg_disc_spread before the swap");
+    check_eq(cfg_range_retry, 3, "cfg_range_retry before the swap");
+    wr(R_CTRL, 32'd1);
+    clk_cycles(12000);
+    rd_check(R_CTRL, 32'd1);
+    wr_resp(R_DISC_PERIOD, 32'd5, SLVERR);
+    wr_resp(R_MISS_LIMIT, 32'd9, OKAY);
+    check_eq(cfg_miss_limit, 9, "immediate write during a pending commit");
+    rd(R_FLAGS, value);
+    check(value[`PK_FL_SHADOW_WR], "SHADOW_WR on a shadowed ranging register");
+    sf_pulse();
+    clk_cycles(4);
+    check_eq(cfg_disc_period, 16'h1234, "cfg_disc_period after the swap");
+    check_eq(cfg_disc_spread, 17'h1_FFFF, "cfg_disc_spread after the swap");
+    check_eq(cfg_range_retry, 7, "cfg_range_retry after the swap");
+    do rd(R_CTRL, value); while (value[0]);
+    rd_check(R_DISC_PERIOD, 32'h1234);
+    wr(R_FLAGS, 32'hFFFF_FFFF);
+
+    phase = "discovery log";
+    prior = disc_pops;
+    disc_log_level = 6'd5;
+    disc_log_data  = 22'h2A_BCDE;
+    disc_log_valid = 1'b1;
+    rd_check(R_DISC_LEVEL, 32'd5);
+    check_eq(disc_pops, prior, "no pop on a level read");
+    rd_check(R_DISC_LOG, 32'h802A_BCDE);
+    clk_cycles(4);
+    check_eq(disc_pops, prior + 1, "one pop per DISC_LOG read");
+    disc_log_valid = 1'b0;
+    disc_log_level = 6'd0;
+    rd_check(R_DISC_LOG, 32'h002A_BCDE);
+    clk_cycles(4);
+    check_eq(disc_pops, prior + 1, "no pop from an empty log");
+    wr(R_DISC_LOG, 32'hFFFF_FFFF);
+    clk_cycles(4);
+    check_eq(disc_pops, prior + 1, "no pop from a write");
+    disc_log_data = '0;
+  endtask
+
+  task automatic test_stat_window();
+    int prior;
+    phase = "statistics window";
+    wr(R_STAT_INDEX, 32'hFFFF_FFFF);
+    rd_check(R_STAT_INDEX, 32'h0001_03FF);
+    for (int k = 0; k < 8; k++) begin
+      logic [9:0] idx;
+      logic sel;
+      logic [47:0] v;
+      idx = 10'($urandom);
+      sel = 1'($urandom);
+      if (k == 0) idx = 10'd1023;
+      wr(R_STAT_INDEX, {15'd0, sel, 6'd0, idx});
+      v = stat_mem[sel][idx];
+      prior = stat_requests;
+      rd_check(R_STAT_LO, v[31:0]);
+      check_eq(stat_requests, prior + 1, "one request per STAT_LO read");
+      check_eq({last_op, last_sel, last_index}, {2'd0, sel, idx}, "read request fields");
+      stat_mem[sel][idx] = 48'h0;
+      rd_check(R_STAT_HI, {16'd0, v[47:32]});
+      check_eq(stat_requests, prior + 1, "STAT_HI makes no request");
+    end
+    phase = "statistics clear";
+    prior = stat_requests;
+    wr(R_STAT_CLEAR, 32'h0000_0105);
+    check_eq(stat_requests, prior + 1, "one request per STAT_CLEAR write");
+    check_eq({last_op, last_index}, {2'd1, 10'h105}, "clear request fields");
+    wr(R_STAT_INDEX, 32'h0000_0105);
+    rd_check(R_STAT_LO, 32'd0);
+    rd_check(R_STAT_HI, 32'd0);
+    wr(R_STAT_CLEAR, 32'h8000_0000);
+    check_eq(last_op, 2'd2, "clear-all request");
+    rd_check(R_STAT_CLEAR, 32'd0);
+    @(negedge clk);
+    stat_busy = 1'b1;
+    rd_check(R_STAT_STATUS, 32'd1);
+    @(negedge clk);
+    stat_busy = 1'b0;
+    rd_check(R_STAT_STATUS, 32'd0);
+    prior = stat_requests;
+    rd_check(R_STAT_CLEAR, 32'd0);
+    wr(R_STAT_HI, 32'hFFFF_FFFF);
+    wr(R_STAT_LO, 32'hFFFF_FFFF);
+    check_eq(stat_requests, prior, "no request from other window accesses");
+    wr(R_STAT_INDEX, 32'd0);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1349,6 +1761,8 @@ module tb_csr;
     test_table_ports();
     test_shadow_pending();
     test_refusals();
+    test_periphery();
+    test_stat_window();
     test_reset_mid_commit();
     test_clk_reset();
     test_axi_reset();
