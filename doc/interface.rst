@@ -1224,6 +1224,52 @@ Flags, counters and STATUS reflect an event at most 8 ``clk`` cycles after it.
 ``irq`` follows FLAGS and IRQ_EN within 8 ``clk`` cycles plus 3 ``s_axil_aclk``
 cycles.
 
+Statistics window
+~~~~~~~~~~~~~~~~~
+
+The statistics keep two 48-bit counters per allocation, granted words and
+received words. Both saturate at 2^48 - 1 and are 0 after reset.
+
+- Every grant record (type 2) and pinned grant record (type 4) of a delivered
+  map adds its length to the granted counter of its allocation. Records of an
+  aborted map add nothing, even those sent before the abort.
+- Every burst that the arrival monitor matches to a delimiter measurement adds
+  the length of each of its grant records to the received counter of the
+  record's allocation. A missing burst adds nothing, so the difference of the
+  two counters is the words granted but not received.
+
+An update is applied at most 4,096 ``clk`` cycles after its event, the
+acceptance of the map's trailer for granted words and the monitor's match for
+received words. Updates are applied one at a time in a fixed order, so two
+updates of one counter never lose each other.
+
+To read a counter, firmware writes STAT_INDEX with the allocation and the
+counter, then reads STAT_LO. That read returns bits 31:0 and copies bits 47:32
+into STAT_HI at the same instant, so STAT_LO followed by STAT_HI gives one
+consistent 48-bit value. STAT_HI holds the copy until the next STAT_LO read.
+
+A STAT_CLEAR write with bit 31 clear sets both counters of allocation 9:0 to 0.
+A write with bit 31 set clears every counter in a sweep of 1,024 ``clk``
+cycles, and STAT_STATUS bit 0 reads 1 while the sweep runs. The write answers
+when the sweep has started. Updates that fall due during the sweep are held and
+applied after it, so they are never lost and never cleared by that sweep. A
+read of STAT_LO or a clear of one allocation made during the sweep waits until
+the sweep has ended, then runs ahead of the held updates, so such a read returns
+0. A clear-all written during a sweep waits for it to end and then
+starts its own.
+
+Firmware reads and clears and the updates are applied in one order. Where one of
+each falls due for the same allocation in the same cycle, the firmware access is
+applied first. A read then returns the value without that update, and a clear
+leaves the counter holding that update alone. Because an update can be applied
+up to 4,096 cycles after its event, a clear or read whose request comes within
+that time of an event may or may not include that event's words, but every
+record is counted whole or not at all.
+
+With STAT_EN = 0 the statistics are not built. STAT_INDEX, STAT_LO, STAT_HI and
+STAT_STATUS read 0, writes to them and to STAT_CLEAR are ignored, and
+CAPABILITY bit 1 reads 0.
+
 Resets of one domain
 --------------------
 
@@ -1276,3 +1322,11 @@ Meeting requests
      - the map is closed with the abort mark
    * - Notice at the cutoff read-out (not built)
      - counts for the frame only if accepted before the cutoff
+   * - A statistics update and a STAT_LO read of the same counter in the same cycle
+     - the read returns the value without the update, which is applied next
+   * - A statistics update and a STAT_CLEAR of the same allocation in the same cycle
+     - the clear is applied first and the counter then holds the update
+   * - A statistics update during a clear-all sweep
+     - held and applied after the sweep
+   * - A STAT_LO read or a clear of one allocation during a clear-all sweep
+     - waits for the end of the sweep, and a read returns 0
