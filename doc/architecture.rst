@@ -54,6 +54,8 @@ Units
      - ONU state from the table modes, grant-enable vector, EqD update queue
    * - pk_notice_off
      - notice port sink while the notice queue is absent
+   * - pk_stat
+     - granted and received words per allocation, statistics window
 
 Memories
 --------
@@ -97,6 +99,14 @@ Memories
      - 4 x 1,024 x 64 and 4 x 512 x 64
      - pk_ram_1r1w
      - pk_map
+   * - statistics counters
+     - 1,024 x 96
+     - pk_rmw
+     - pk_stat
+   * - statistics record and event FIFOs
+     - 1,024 x 27 and 512 x 17
+     - pk_fifo
+     - pk_stat
 
 Unit interfaces
 ---------------
@@ -230,6 +240,42 @@ Configuration buses
 fields, and ``cfg_pinned`` slot s in bits ``64s+63:64s`` with the ``PK_PIN_``
 fields. ``cfg_pin_order`` lists the enabled slots in increasing OFFSET, 5 bits
 each, and ``cfg_pin_count`` their number.
+
+Statistics
+~~~~~~~~~~
+
+pk_stat keeps the two 48-bit counters of an allocation side by side in one
+1,024 x 96 entry of a ``pk_rmw`` pipeline. Every change to the table is an op
+of that pipeline, so a firmware read, a clear and the updates of one entry are
+applied in issue order with forwarding, one op per cycle. The op select takes,
+in this order, the clear sweep, a firmware request, a received-words update and
+a granted-words update. The modify step adds a 17-bit length to one 48-bit half
+and saturates, a clear writes zeros, and a read writes nothing and answers with
+the half that its modify step sees.
+
+Granted words come from the map stream itself. pk_stat watches the accepted
+beats of ``m_map``, puts each grant and pinned grant record (allocation and
+length) into a 1,024-entry FIFO and counts them. The trailer closes the map
+into a small map FIFO with that count and its abort mark. The release side
+then takes exactly that many records and passes them on as updates, or drops
+them when the map was aborted. The stream is the exact definition of a
+delivered map, and this path needs no port of pk_map. Two maps of 512 grants
+fit in the FIFO, and a map is at least a frame after the one before it, so the
+FIFO cannot fill.
+
+Received words come from pk_mon's received-burst events (``rx_valid``,
+``rx_slot``, ``rx_first``, ``rx_count``). An event FIFO of 512 entries holds
+them while pk_stat reads the burst's grant records back from the frame ring
+through the second record read port of pk_map (``stat_ring_rd_en``,
+``stat_ring_rd_slot``, ``stat_ring_rd_index``, held until
+``stat_ring_rd_gnt``, data 2 cycles after the grant). A read is requested only
+when an 8-entry record FIFO has room for it and for the reads in flight. Until
+pk_mon and that port are connected, the top level ties ``rx_valid`` and the
+grant low, so the received counters stay at 0.
+
+The sweep after reset and each clear-all write zeros to one entry per cycle.
+During a sweep the updates wait in their FIFOs. A firmware request that comes
+during a sweep is taken after it, ahead of the waiting updates.
 
 Common cells
 ------------

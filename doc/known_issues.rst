@@ -72,3 +72,8 @@ Weaknesses
 - A request of the AXI crossing can be taken a second time after a reset of
   the ``clk`` side alone. The second take is answered SLVERR while the sweep
   runs and is not applied.
+- The received-words counters of pk_stat stay at 0 at the top level until
+  pk_mon's burst events and the second record read port of pk_map are
+  connected. unit_stat covers that path with a model of the frame ring.
+- No test drives a statistics counter to its 48-bit saturation, which would
+  take 2^31 updates.

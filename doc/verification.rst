@@ -63,6 +63,11 @@ Unit tests
    * - unit_brx
      - strobes on their words and lanes, leads across a frame boundary, dead
        frames skipped, slip
+   * - unit_stat
+     - granted and received words against a model of the map stream and the
+       frame ring, aborted maps, reads bounded during traffic and exact after
+       it, an update meeting a read and a clear, clear-all under traffic, two
+       maps of 512 grants, reset in traffic
 
 Directed cases of the second review
 -----------------------------------

@@ -45,5 +45,8 @@ rtl/units/pk_plan_desc.v
 rtl/units/pk_plan_obs.v
 rtl/units/pk_range.v
 rtl/units/pk_rpt.v
+rtl/units/pk_stat.v
+rtl/units/pk_stat_gnt.v
+rtl/units/pk_stat_rx.v
 rtl/units/pk_tbase.v
 rtl/pk_top.v

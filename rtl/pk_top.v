@@ -207,6 +207,23 @@ module pk_top #(
   wire stat_sel;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // STAT NETS
+  // The ring read port is served by pk_map once it is connected. The burst events are only read
+  // when pk_stat is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stat_ring_rd_en;
+  wire [1:0] stat_ring_rd_slot;
+  wire [`PK_REC_CNT_W-1:0] stat_ring_rd_index;
+  wire stat_ring_rd_gnt;
+  wire [`PK_STREAM_W-1:0] stat_ring_rd_data;
+  wire rx_valid;
+  wire [`PK_ONU_W-1:0] rx_onu;
+  wire [`PK_TAG_W-1:0] rx_tag;
+  wire [1:0] rx_slot;
+  wire [`PK_REC_CNT_W-1:0] rx_first;
+  wire [`PK_ACOUNT_W-1:0] rx_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // UNIT EVENT NETS
   wire notice_init_done;
   wire mon_init_done;
@@ -666,12 +683,51 @@ module pk_top #(
       .done_aborted(done_aborted)
   );
 
+  // STAT
+  generate
+    if (STAT_EN != 0) begin : g_stat
+      pk_stat u_stat (
+          .clk(clk),
+          .rst(rst),
+          .stat_init_done(stat_init_done),
+          .map_valid(m_map_tvalid),
+          .map_ready(m_map_tready),
+          .map_data(m_map_tdata),
+          .rx_valid(rx_valid),
+          .rx_onu(rx_onu),
+          .rx_tag(rx_tag),
+          .rx_slot(rx_slot),
+          .rx_first(rx_first),
+          .rx_count(rx_count),
+          .ring_rd_en(stat_ring_rd_en),
+          .ring_rd_slot(stat_ring_rd_slot),
+          .ring_rd_index(stat_ring_rd_index),
+          .ring_rd_gnt(stat_ring_rd_gnt),
+          .ring_rd_data(stat_ring_rd_data),
+          .stat_req(stat_req),
+          .stat_op(stat_op),
+          .stat_index(stat_index),
+          .stat_sel(stat_sel),
+          .stat_ack(stat_ack),
+          .stat_rdata(stat_rdata),
+          .stat_busy(stat_busy)
+      );
+    end else begin : g_no_stat
+      assign stat_init_done     = 1'b1;
+      assign stat_ack           = 1'b0;
+      assign stat_rdata         = {`PK_STAT_W{1'b0}};
+      assign stat_busy          = 1'b0;
+      assign stat_ring_rd_en    = 1'b0;
+      assign stat_ring_rd_slot  = 2'd0;
+      assign stat_ring_rd_index = {`PK_REC_CNT_W{1'b0}};
+    end
+  endgenerate
+
   // UNBUILT UNIT TIES
   // Placeholders for the notice queue, ranging windows, monitor and statistics, replaced as each
   // unit is connected. Until then every event is quiet and every unit reports its sweep done.
   assign notice_init_done  = 1'b1;
   assign mon_init_done     = 1'b1;
-  assign stat_init_done    = 1'b1;
   assign ev_ntc_accepted   = 1'b0;
   assign ev_ntc_miss       = 7'd0;
   assign ev_range_fail     = 1'b0;
@@ -688,8 +744,13 @@ module pk_top #(
   assign disc_log_data     = 22'd0;
   assign disc_log_valid    = 1'b0;
   assign disc_log_level    = 6'd0;
-  assign stat_ack          = stat_req;
-  assign stat_rdata        = 48'd0;
-  assign stat_busy         = 1'b0;
+  assign rx_valid          = 1'b0;
+  assign rx_onu            = {`PK_ONU_W{1'b0}};
+  assign rx_tag            = {`PK_TAG_W{1'b0}};
+  assign rx_slot           = 2'd0;
+  assign rx_first          = {`PK_REC_CNT_W{1'b0}};
+  assign rx_count          = {`PK_ACOUNT_W{1'b0}};
+  assign stat_ring_rd_gnt  = 1'b0;
+  assign stat_ring_rd_data = {`PK_STREAM_W{1'b0}};
 
 endmodule
