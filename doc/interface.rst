@@ -1002,7 +1002,7 @@ refused while a commit is pending. A shadow write of DISC_PERIOD, DISC_SPREAD or
 RANGE_RETRY while a commit is pending is refused like every other shadow write.
 
 A DISC_LOG read returns the oldest entry and removes it from the log. With the
-log empty it returns VALID = 0 and removes nothing. MON_ONU and RANGE_ONU hold
+log empty it reads 0 and removes nothing. MON_ONU and RANGE_ONU hold
 the ONU of the last event of their kind, and are only overwritten by the next
 one.
 

@@ -879,7 +879,7 @@ module pk_csr #(
       A_STAT_INDEX: rd_value = {15'd0, stat_sel_reg, 6'd0, stat_index_reg};
       A_STAT_HI: rd_value = {16'd0, stat_hi_reg};
       A_STAT_STATUS: rd_value = {31'd0, stat_busy && (STAT_EN != 0)};
-      A_DISC_LOG: rd_value = {disc_log_valid, 9'd0, disc_log_data};
+      A_DISC_LOG: rd_value = disc_log_valid ? {1'b1, 9'd0, disc_log_data} : 32'd0;
       A_DISC_LEVEL: rd_value = {26'd0, disc_log_level};
       default: begin
         if (ev_rd_hit) rd_value = ev_rd_value;

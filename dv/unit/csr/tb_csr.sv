@@ -1670,7 +1670,7 @@ module tb_csr;
     check_eq(disc_pops, prior + 1, "one pop per DISC_LOG read");
     disc_log_valid = 1'b0;
     disc_log_level = 6'd0;
-    rd_check(R_DISC_LOG, 32'h002A_BCDE);
+    rd_check(R_DISC_LOG, 32'h0000_0000);
     clk_cycles(4);
     check_eq(disc_pops, prior + 1, "no pop from an empty log");
     wr(R_DISC_LOG, 32'hFFFF_FFFF);
