@@ -10,7 +10,7 @@ can be built from it without reading the RTL. Where this document and the RTL
 disagree, this document decides which one is fixed.
 
 Parts of the block that are not built yet (the notice queue, the arrival monitor,
-the statistics, discovery and ranging windows) are specified here at the level
+discovery and ranging windows) are specified here at the level
 of their formats and registers, and marked *not built*. Their ports exist and
 behave as stated for the current build.
 
