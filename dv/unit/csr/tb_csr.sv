@@ -3,6 +3,11 @@
 
 module tb_csr;
 
+  // The min build clears all three. Absent units then read 0 and make no requests.
+  parameter int NOTICE_EN = 1;
+  parameter int STAT_EN = 1;
+  parameter int ROGUE_EN = 1;
+
   // CLOCKS AND RESETS
   logic clk = 1'b0;
   logic aclk = 1'b0;
@@ -128,9 +133,9 @@ module tb_csr;
   logic          stat_busy = 1'b0;
 
   pk_csr #(
-      .NOTICE_EN(1),
-      .STAT_EN  (1),
-      .ROGUE_EN (1)
+      .NOTICE_EN(NOTICE_EN),
+      .STAT_EN  (STAT_EN),
+      .ROGUE_EN (ROGUE_EN)
   ) dut (
       .s_axil_aclk       (aclk),
       .s_axil_aresetn    (aresetn),
@@ -580,7 +585,7 @@ module tb_csr;
     phase = "reset values";
     rd_check(R_ID, 32'h504B_4442);
     rd_check(R_VERSION, 32'h0001_0000);
-    rd_check(R_CAP, 32'h0A08_0007);
+    rd_check(R_CAP, {8'd10, 8'd8, 13'd0, 1'(ROGUE_EN), 1'(STAT_EN), 1'(NOTICE_EN)});
     rd_check(R_CTRL, 32'd0);
     rd_check(R_STATUS, 32'h0000_0002);
     rd_check(R_REFUSE, 32'd0);
@@ -1577,12 +1582,12 @@ module tb_csr;
     ev_rogue = 2'd0;
     rogue_frame_count = 32'h1234_5678;
     clk_cycles(10);
-    rd_check(R_CNT2 + 12'h38, 32'd7);
-    rd_check(R_CNT2 + 12'h3C, 32'h1234_5678);
+    rd_check(R_CNT2 + 12'h38, ROGUE_EN ? 32'd7 : 32'd0);
+    rd_check(R_CNT2 + 12'h3C, ROGUE_EN ? 32'h1234_5678 : 32'd0);
     wr(R_CNT2 + 12'h3C, 32'd0);
-    rd_check(R_CNT2 + 12'h3C, 32'h1234_5678);
+    rd_check(R_CNT2 + 12'h3C, ROGUE_EN ? 32'h1234_5678 : 32'd0);
     rogue_frame_count = '0;
-    rd_check(R_FLAGS, 32'(1) << `PK_FL_ROGUE);
+    rd_check(R_FLAGS, ROGUE_EN ? (32'(1) << `PK_FL_ROGUE) : 32'd0);
     // A clearing write meets two rogue words in one cycle
     fork
       wr(R_CNT2 + 12'h38, 32'd0);
@@ -1595,7 +1600,7 @@ module tb_csr;
       end
     join
     clk_cycles(10);
-    rd_check(R_CNT2 + 12'h38, 32'd2);
+    rd_check(R_CNT2 + 12'h38, ROGUE_EN ? 32'd2 : 32'd0);
 
     phase = "flag and enable width";
     wr(R_FLAGS, 32'hFFFF_FFFF);
@@ -1677,6 +1682,23 @@ module tb_csr;
     clk_cycles(4);
     check_eq(disc_pops, prior + 1, "no pop from a write");
     disc_log_data = '0;
+  endtask
+
+  task automatic test_stat_absent();
+    int prior;
+    phase = "statistics absent";
+    prior = stat_requests;
+    @(negedge clk);
+    stat_busy = 1'b1;
+    wr(R_STAT_INDEX, 32'hFFFF_FFFF);
+    rd_check(R_STAT_INDEX, 32'd0);
+    rd_check(R_STAT_LO, 32'd0);
+    rd_check(R_STAT_HI, 32'd0);
+    wr(R_STAT_CLEAR, 32'h8000_0005);
+    rd_check(R_STAT_STATUS, 32'd0);
+    @(negedge clk);
+    stat_busy = 1'b0;
+    check_eq(stat_requests, prior, "no statistics request without the unit");
   endtask
 
   task automatic test_stat_window();
@@ -1762,7 +1784,8 @@ module tb_csr;
     test_shadow_pending();
     test_refusals();
     test_periphery();
-    test_stat_window();
+    if (STAT_EN) test_stat_window();
+    else test_stat_absent();
     test_reset_mid_commit();
     test_clk_reset();
     test_axi_reset();
