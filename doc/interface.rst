@@ -1255,7 +1255,7 @@ when the sweep has started. Updates that fall due during the sweep are held and
 applied after it, so they are never lost and never cleared by that sweep. A
 read of STAT_LO or a clear of one allocation made during the sweep waits until
 the sweep has ended, then runs ahead of the held updates, so such a read returns
-0. A clear-all written during a sweep waits for it to end and then
+0 and its AXI access can take up to about 1,100 ``clk`` cycles. A clear-all written during a sweep waits for it to end and then
 starts its own.
 
 Firmware reads and clears and the updates are applied in one order. Where one of
