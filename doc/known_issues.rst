@@ -90,3 +90,8 @@ Weaknesses
   burst whose reset word lies before the lock open of the burst 16 places
   earlier is not yet known when its first words arrive, so energy in those
   words counts as rogue. Neither case is covered by a test.
+- The received-words counters of pk_stat stay at 0 at the top level until
+  pk_mon's burst events and the second record read port of pk_map are
+  connected. unit_stat covers that path with a model of the frame ring.
+- No test drives a statistics counter to its 48-bit saturation, which would
+  take 2^31 updates.

@@ -105,6 +105,11 @@ Unit tests
        suspensions, received-burst events, rogue words in total and per frame,
        a slip that drops bursts already fed, ranging ops sharing the context
        port, and the same run with ``ROGUE_EN = 0``
+   * - unit_stat
+     - granted and received words against a model of the map stream and the
+       frame ring, aborted maps, reads bounded during traffic and exact after
+       it, an update meeting a read and a clear, clear-all under traffic, two
+       maps of 512 grants, reset in traffic
 
 Directed cases of the second review
 -----------------------------------

@@ -31,6 +31,7 @@ rtl/units/pk_csr.v
 rtl/units/pk_csr_axil.v
 rtl/units/pk_csr_bank.v
 rtl/units/pk_csr_check.v
+rtl/units/pk_csr_event.v
 rtl/units/pk_ctx.v
 rtl/units/pk_ctx_arb.v
 rtl/units/pk_dba.v
@@ -51,5 +52,8 @@ rtl/units/pk_plan_desc.v
 rtl/units/pk_plan_obs.v
 rtl/units/pk_range.v
 rtl/units/pk_rpt.v
+rtl/units/pk_stat.v
+rtl/units/pk_stat_gnt.v
+rtl/units/pk_stat_rx.v
 rtl/units/pk_tbase.v
 rtl/pk_top.v

@@ -204,9 +204,6 @@ module pk_top #(
   wire [`PK_ALLOC_W-1:0] pin_kept_alloc;
   wire [`PK_GRANT_W-1:0] pin_kept_words;
 
-  assign cfg_pin_onu  = 256'd0;
-  assign cfg_pin_prof = 64'd0;
-  wire unused_notice = ^{ev_ntc_accepted, ev_ntc_miss, notice_init_done};
 
   generate
     if (NOTICE_EN) begin : g_notice
@@ -283,10 +280,6 @@ module pk_top #(
   wire [`PK_TAG_W-1:0] exp_tag;
   wire [1:0] exp_slot;
   wire mon_init_done;
-  wire [15:0] cfg_drift_window = 16'd512;
-  wire [15:0] cfg_drift_thresh = 16'd16;
-  wire [3:0] cfg_drift_shift = 4'd4;
-  wire [7:0] cfg_miss_limit = 8'd4;
   wire mon_eqd_valid;
   wire mon_eqd_ready = 1'b0;
   wire [`PK_ONU_W-1:0] mon_eqd_onu;
@@ -296,6 +289,33 @@ module pk_top #(
   wire mon_suspend_valid;
   wire [`PK_ONU_W-1:0] mon_suspend_onu;
   wire [1:0] mon_suspend_cause;
+  // CSR NETS
+  // Read by the notice queue, ranging windows, monitor and statistics once they are connected.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] cfg_disc_period;
+  wire [16:0] cfg_disc_spread;
+  wire [3:0] cfg_range_retry;
+  wire disc_now;
+  wire [15:0] cfg_drift_window;
+  wire [15:0] cfg_drift_thresh;
+  wire [3:0] cfg_drift_shift;
+  wire [7:0] cfg_miss_limit;
+  wire disc_log_pop;
+  wire stat_req;
+  wire [1:0] stat_op;
+  wire [`PK_ALLOC_W-1:0] stat_index;
+  wire stat_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // STAT NETS
+  // The ring read port is served by pk_map once it is connected. The burst events are only read
+  // when pk_stat is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stat_ring_rd_en;
+  wire [1:0] stat_ring_rd_slot;
+  wire [`PK_REC_CNT_W-1:0] stat_ring_rd_index;
+  wire stat_ring_rd_gnt;
+  wire [`PK_STREAM_W-1:0] stat_ring_rd_data;
   wire rx_valid;
   wire [`PK_ONU_W-1:0] rx_onu;
   wire [`PK_TAG_W-1:0] rx_tag;
@@ -307,11 +327,20 @@ module pk_top #(
   wire ev_mon_suspend;
   wire [1:0] ev_rogue;
   wire [31:0] rogue_frame_count;
-  wire stat_ring_rd_en = 1'b0;
-  wire [1:0] stat_ring_rd_slot = 2'd0;
-  wire [9:0] stat_ring_rd_index = 10'd0;
-  wire stat_ring_rd_gnt;
-  wire [63:0] stat_ring_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // UNIT EVENT NETS
+  wire stat_init_done;
+  wire ev_range_fail;
+  wire [`PK_ONU_W-1:0] range_fail_onu;
+  wire ev_ranged;
+  wire ev_disc_ovf;
+  wire [21:0] disc_log_data;
+  wire disc_log_valid;
+  wire [5:0] disc_log_level;
+  wire stat_ack;
+  wire [47:0] stat_rdata;
+  wire stat_busy;
 
   // CSR
   pk_csr #(
@@ -342,7 +371,14 @@ module pk_top #(
       .clk(clk),
       .rst(rst),
       .unit_init_done({
-        rpt_init_done, ctx_init_done, dba_init_done, map_init_done, range_init_done
+        rpt_init_done,
+        ctx_init_done,
+        dba_init_done,
+        map_init_done,
+        range_init_done,
+        notice_init_done,
+        mon_init_done,
+        stat_init_done
       }),
       .sys_ready(sys_ready),
       .tb_frame(tb_frame),
@@ -366,10 +402,20 @@ module pk_top #(
       .cfg_profiles(cfg_profiles),
       .cfg_ovh_max(cfg_ovh_max),
       .cfg_pinned(cfg_pinned),
+      .cfg_pin_onu(cfg_pin_onu),
+      .cfg_pin_prof(cfg_pin_prof),
       .cfg_pin_order(cfg_pin_order),
       .cfg_pin_count(cfg_pin_count),
       .cfg_swap(cfg_swap),
       .cfg_onu_changed(cfg_onu_changed),
+      .cfg_disc_period(cfg_disc_period),
+      .cfg_disc_spread(cfg_disc_spread),
+      .cfg_range_retry(cfg_range_retry),
+      .disc_now(disc_now),
+      .cfg_drift_window(cfg_drift_window),
+      .cfg_drift_thresh(cfg_drift_thresh),
+      .cfg_drift_shift(cfg_drift_shift),
+      .cfg_miss_limit(cfg_miss_limit),
       .dba_sla_rd_en(dba_sla_rd_en),
       .dba_sla_rd_addr(dba_sla_rd_addr),
       .rpt_sla_rd_en(rpt_sla_rd_en),
@@ -401,7 +447,31 @@ module pk_top #(
       .ev_map_sent(ev_map_sent),
       .ev_map_abort(ev_map_abort),
       .ev_cut(ev_cut),
-      .ev_brx_late(ev_brx_late)
+      .ev_brx_late(ev_brx_late),
+      .ev_ntc_accepted(ev_ntc_accepted),
+      .ev_ntc_miss(ev_ntc_miss),
+      .ev_range_fail(ev_range_fail),
+      .range_fail_onu(range_fail_onu),
+      .ev_ranged(ev_ranged),
+      .ev_disc_ovf(ev_disc_ovf),
+      .ev_mon_unmatched(ev_mon_unmatched),
+      .ev_mon_missing(ev_mon_missing),
+      .ev_mon_suspend(ev_mon_suspend),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_suspend_cause(mon_suspend_cause),
+      .ev_rogue(ev_rogue),
+      .rogue_frame_count(rogue_frame_count),
+      .disc_log_data(disc_log_data),
+      .disc_log_valid(disc_log_valid),
+      .disc_log_level(disc_log_level),
+      .disc_log_pop(disc_log_pop),
+      .stat_req(stat_req),
+      .stat_op(stat_op),
+      .stat_index(stat_index),
+      .stat_sel(stat_sel),
+      .stat_ack(stat_ack),
+      .stat_rdata(stat_rdata),
+      .stat_busy(stat_busy)
   );
 
   // TBASE
@@ -793,5 +863,55 @@ module pk_top #(
       .ev_rogue(ev_rogue),
       .rogue_frame_count(rogue_frame_count)
   );
+  // STAT
+  generate
+    if (STAT_EN != 0) begin : g_stat
+      pk_stat u_stat (
+          .clk(clk),
+          .rst(rst),
+          .stat_init_done(stat_init_done),
+          .map_valid(m_map_tvalid),
+          .map_ready(m_map_tready),
+          .map_data(m_map_tdata),
+          .rx_valid(rx_valid),
+          .rx_onu(rx_onu),
+          .rx_tag(rx_tag),
+          .rx_slot(rx_slot),
+          .rx_first(rx_first),
+          .rx_count(rx_count),
+          .ring_rd_en(stat_ring_rd_en),
+          .ring_rd_slot(stat_ring_rd_slot),
+          .ring_rd_index(stat_ring_rd_index),
+          .ring_rd_gnt(stat_ring_rd_gnt),
+          .ring_rd_data(stat_ring_rd_data),
+          .stat_req(stat_req),
+          .stat_op(stat_op),
+          .stat_index(stat_index),
+          .stat_sel(stat_sel),
+          .stat_ack(stat_ack),
+          .stat_rdata(stat_rdata),
+          .stat_busy(stat_busy)
+      );
+    end else begin : g_no_stat
+      assign stat_init_done     = 1'b1;
+      assign stat_ack           = 1'b0;
+      assign stat_rdata         = {`PK_STAT_W{1'b0}};
+      assign stat_busy          = 1'b0;
+      assign stat_ring_rd_en    = 1'b0;
+      assign stat_ring_rd_slot  = 2'd0;
+      assign stat_ring_rd_index = {`PK_REC_CNT_W{1'b0}};
+    end
+  endgenerate
+
+  // UNBUILT UNIT TIES
+  // Placeholders for the notice queue, ranging windows, monitor and statistics, replaced as each
+  // unit is connected. Until then every event is quiet and every unit reports its sweep done.
+  assign ev_range_fail  = 1'b0;
+  assign range_fail_onu = {`PK_ONU_W{1'b0}};
+  assign ev_ranged      = 1'b0;
+  assign ev_disc_ovf    = 1'b0;
+  assign disc_log_data  = 22'd0;
+  assign disc_log_valid = 1'b0;
+  assign disc_log_level = 6'd0;
 
 endmodule

@@ -251,5 +251,13 @@
 `define PK_MON_RESET        27
 `define PK_SUSP_WINDOW      2'd1
 `define PK_SUSP_MISSING     2'd2
+// CSR
+`define PK_FL_DISC_OVF      15
+`define PK_FL_RANGED        16
+`define PK_FL_UNMATCHED     17
+`define PK_FL_MISS_BURST    18
+`define PK_FL_N             19
+`define PK_INIT_N           8            // rpt, ctx, dba, map, range, notice, mon, stat
+`define PK_STAT_W           48           // granted and received words per allocation
 
 `endif
