@@ -7,17 +7,20 @@ strobes on their words. Verilog-2005 RTL for a 533.33 MHz scheduler clock on
 ASAP7, with a 200 MHz AXI4-Lite control port.
 
 ```text
-                  +--------------------------------------------------------+
- AXI4-Lite ------>| pk_csr   registers, shadow/active tables, commit check |--> irq
-                  +--------------------------------------------------------+
-                        | tables, config
+                  +--------------------------------------------------------------+
+ AXI4-Lite ------>| pk_csr  registers, flags, counters, shadow/active tables,    |--> irq
+                  |         commit check, statistics window, discovery log       |
+                  +--------------------------------------------------------------+
+                        | tables, config, events
  frame strobe -> pk_tbase (words, lanes, frames, cutoff, deadline)
                         |
  reports ----> pk_rpt --ops--> pk_ctx <--> pk_dba --grants--> pk_plan --records--> pk_map --> grant map
-                                             ^                                       |
-                  pk_range (ONU state, EqD updates) ---------------------------------+ ring
-                                                                                     v
-                                                                 pk_brx --> reset, lock window, profile
+ notices ----> pk_notice --pinned grants----------------------^   ^                  |  \
+                  pk_range (ONU state, windows, EqD updates) ----+                  |   pk_stat
+                      ^                                                        ring |     ^
+                      | suspend, corrections                                        v     |
+ PHY measurements --> pk_mon <--expected bursts-- pk_brx --> reset, lock window, profile  |
+ energy detect  ----> pk_mon --received bursts---------------------------------------------+
 ```
 
 ## Features
@@ -40,13 +43,23 @@ ASAP7, with a 200 MHz AXI4-Lite control port.
   with reason codes, the swap at a superframe start and copy-back.
 - ONUs with a preset EqD brought into service through an EqD update record
   that retires only when its map is delivered.
-- Not built yet: the notice queue, the arrival monitor, statistics, and
-  discovery and ranging windows (see the known issues).
+- Discovery windows (periodic or on command) with a firmware-readable log of
+  every delimiter, and ranging windows that set each ONU's EqD from its
+  measured arrival without a divider, with retries and a failure flag.
+- An arrival monitor that matches every delimiter to its burst, accumulates
+  drift per ONU with hysteresis, corrects the EqD at a frame boundary,
+  suspends an ONU outside its window or after a run of missing bursts, and
+  counts unmatched delimiters and rogue energy.
+- Advance notices stored by target frame and slot and turned into pinned
+  grants at fixed offsets, with every miss counted by cause.
+- Granted and received words per allocation in 48-bit saturating counters.
+- Build options: NOTICE_EN, STAT_EN and ROGUE_EN remove the notice queue, the
+  statistics and the rogue-energy counter (BUILD=min clears all three).
 
 ## Use
 
 ```sh
-make lint BUILD=full            # Verilator -Wall and slang
+make lint BUILD=full            # Verilator -Wall, slang and Verible format
 make elab BUILD=full            # Yosys: no latch, loop, undriven or multiply driven net
 make test BUILD=full            # the CI list, ends with "N passed, N failed"
 make test TEST=saturate_64 SEED=7
