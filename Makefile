@@ -1,7 +1,7 @@
 BUILD    ?= full
 TEST     ?=
 SEED     ?= 1
-JOBS     ?= 4
+JOBS     ?= $(shell nproc)
 BUILDDIR ?= build
 
 ifeq ($(filter $(BUILD),full min),)
@@ -10,7 +10,7 @@ endif
 
 FLIST := rtl/pk_$(BUILD).f
 
-.PHONY: all lint elab test test-long mutants synth clean
+.PHONY: all lint elab test test-both test-long mutants synth clean
 
 all: lint test elab
 
@@ -25,6 +25,10 @@ elab:
 # SIMULATION
 test:
 	JOBS=$(JOBS) scripts/test.sh $(BUILD) $(BUILDDIR) "$(TEST)" $(SEED) ci
+
+# Both builds in one run, so that the two simulator builds overlap.
+test-both:
+	JOBS=$(JOBS) scripts/test.sh full,min $(BUILDDIR) "" $(SEED) ci
 
 test-long:
 	JOBS=$(JOBS) scripts/test.sh $(BUILD) $(BUILDDIR) "$(TEST)" $(SEED) long

@@ -3,6 +3,8 @@
 # Usage: scripts/mutant_run.sh BUILDDIR [ID ...]
 # A mutant is killed when its test fails in simulation (a check, an assertion
 # or the cycle watchdog). A build error or a wall-clock time-out is no kill.
+# Each mutant builds only the sources of its unit test, on one core, and
+# unchanged objects come from ccache when it is installed.
 set -uo pipefail
 builddir=$(realpath -m "$1")
 shift
@@ -37,7 +39,7 @@ lines[line - 1] = new
 open(path, "w").write("\n".join(lines))
 PY
   local log="$builddir/$id/test.log"
-  (cd "$copy" && timeout 1800 make test TEST="$test" SEED=1 BUILDDIR="$builddir/$id/build") >"$log" 2>&1
+  (cd "$copy" && PK_BUILD_JOBS=1 timeout 1800 make test TEST="$test" SEED=1 BUILDDIR="$builddir/$id/build") >"$log" 2>&1
   local rc=$?
   local sim_log
   sim_log=$(ls "$builddir/$id/build/logs/"*.log 2>/dev/null | head -n 1)

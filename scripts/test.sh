@@ -1,25 +1,29 @@
 #!/usr/bin/env bash
 # Runs one test, or every test of a list, and prints the tally.
 set -uo pipefail
-build=$1
+builds=$1
 builddir=$2
 test=$3
 seed=$4
 list=$5
 
 command -v verilator >/dev/null || { echo "FAIL test: verilator not found"; exit 1; }
+command -v flock >/dev/null || { echo "FAIL test: flock not found"; exit 1; }
+
+is_unit() {
+  grep -qE "^$1[[:space:]]" dv/unit/units.list
+}
 
 run_one() {
-  local name=$1 seed=$2 log
+  local build=$1 name=$2 seed=$3 log rc last
   log="$builddir/logs/$build-$name-$seed.log"
   mkdir -p "$builddir/logs"
-  if grep -qE "^$name[[:space:]]" dv/unit/units.list; then
+  if is_unit "$name"; then
     timeout 3000 scripts/unit.sh "$name" "$builddir/$name" "$seed" >"$log" 2>&1
   else
     timeout 3000 dv/tb/run_top.sh "$builddir/top-$build" "$build" "$name" "$seed" >"$log" 2>&1
   fi
-  local rc=$?
-  local last
+  rc=$?
   last=$(grep -E '^(PASS|FAIL)' "$log" | tail -n 1)
   if [ $rc -eq 0 ] && [ -n "$last" ] && ! grep -q '^FAIL' "$log"; then
     echo "PASS $name seed=$seed ($build)"
@@ -35,49 +39,69 @@ known() {
   grep -qE "^$1( |$)" dv/known_failures.list 2>/dev/null
 }
 
+# Cores for each Verilator build. A list run gives every job one core.
+cores=$(nproc)
+jobs=${JOBS:-$cores}
+
 if [ -n "$test" ]; then
-  run_one "$test" "$seed"
+  export PK_BUILD_JOBS=${PK_BUILD_JOBS:-$cores}
+  run_one "${builds%%,*}" "$test" "$seed"
   exit $?
 fi
 
-export -f run_one
-export build builddir
+# SCHEDULE
+# The simulator of each build is built first, with all cores, while the unit
+# tests start beside it on one core each. Top-level tests wait for their build
+# under its lock, so they are queued last, the longest first (by watchdog) so
+# that the tail of the run stays short.
+queue=()
+units=()
+tops=()
+for build in ${builds//,/ }; do
+  while read -r name tseed kinds listed; do
+    case "$name" in '' | \#*) continue ;; esac
+    [[ ",$kinds," == *",$list,"* ]] || continue
+    [[ ",$listed," == *",$build,"* ]] || continue
+    if is_unit "$name"; then
+      units+=("$build $name $tseed")
+    else
+      tops+=("$build $name $tseed")
+    fi
+  done <dv/ci.list
+done
 
-# The list runs in parallel, one test a job. Top-level tests share one
-# simulator build, so the first of them runs in the first wave and builds it,
-# and the others follow in a second wave.
-results="$builddir/results-$build-$list.txt"
+for build in ${builds//,/ }; do
+  printf '%s\n' "${tops[@]}" | grep -q "^$build " && queue+=("$build build 0")
+done
+mapfile -t tops < <(for entry in "${tops[@]}"; do
+  set -- $entry
+  echo "$(awk -v t="$2" '$1 == t { print $3 }' dv/tests.list) $entry"
+done | sort -k1,1nr | cut -d' ' -f2-)
+queue+=("${units[@]}" "${tops[@]}")
+
+results="$builddir/results-${builds//,/-}-$list.txt"
 mkdir -p "$builddir"
 : >"$results"
-wave1=()
-wave2=()
-first_top=1
-while read -r name tseed kinds builds; do
-  case "$name" in ''|\#*) continue ;; esac
-  [[ ",$kinds," == *",$list,"* ]] || continue
-  [[ ",$builds," == *",$build,"* ]] || continue
-  if grep -qE "^$name[[:space:]]" dv/unit/units.list; then
-    wave1+=("$name $tseed")
-  elif [ $first_top -eq 1 ]; then
-    wave1+=("$name $tseed")
-    first_top=0
-  else
-    wave2+=("$name $tseed")
-  fi
-done < dv/ci.list
 
-for wave in wave1 wave2; do
-  declare -n entries=$wave
-  [ ${#entries[@]} -gt 0 ] || continue
-  printf '%s\n' "${entries[@]}" |
-    xargs -P "${JOBS:-4}" -L 1 bash -c 'if run_one "$0" "$1"; then echo "ok $0"; else echo "bad $0"; fi' |
-    tee -a "$results"
-done
+export -f run_one is_unit
+export builddir cores
+start=$(date +%s)
+printf '%s\n' "${queue[@]}" |
+  xargs -P "$jobs" -L 1 bash -c '
+    if [ "$1" = build ]; then
+      export PK_BUILD_JOBS=$cores
+      dv/tb/run_top.sh "$builddir/top-$0" "$0" build 0 >"$builddir/build-$0.log" 2>&1 ||
+        { tail -n 30 "$builddir/build-$0.log"; echo "bad build-$0"; }
+      exit 0
+    fi
+    export PK_BUILD_JOBS=1
+    if run_one "$0" "$1" "$2"; then echo "ok $1 $0"; else echo "bad $1 $0"; fi' |
+  tee -a "$results"
 
 passed=0
 failed=0
 xfail=()
-while read -r verdict name; do
+while read -r verdict name _; do
   case "$verdict" in
     ok) passed=$((passed + 1)) ;;
     bad)
@@ -93,5 +117,6 @@ done < <(grep -E '^(ok|bad) ' "$results")
 if [ ${#xfail[@]} -gt 0 ]; then
   echo "known failures (dv/known_failures.list): ${xfail[*]}"
 fi
+echo "wall time $(($(date +%s) - start)) s with $jobs jobs on $cores cores"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]

@@ -13,6 +13,10 @@ command -v verilator >/dev/null || { echo "FAIL $test: verilator not found"; exi
 # Each Verilator build compiles with this many jobs. scripts/test.sh sets it
 # from the cores it leaves to each test.
 build_jobs=${PK_BUILD_JOBS:-$(nproc)}
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 base_opts=(--binary --timing --assert --timescale 1ns/1ps -Irtl/include
   -y rtl/units -y rtl/common -y rtl/common/macros)
 warn_opts=(-Wno-fatal -Wno-lint -Wno-style)

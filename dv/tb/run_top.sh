@@ -11,8 +11,9 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root" || exit 1
 
 # WATCHDOG FROM THE TEST LIST
+# The test name "build" only builds the simulator.
 watchdog=$(awk -v t="$test" '$1 == t { print $3 }' dv/tests.list)
-if [ -z "$watchdog" ]; then
+if [ -z "$watchdog" ] && [ "$test" != build ]; then
   echo "FAIL $test: not in dv/tests.list"
   exit 1
 fi
@@ -34,21 +35,38 @@ fi
 tb_files="dv/model/pk_ref_pkg.sv dv/model/pk_sb.sv dv/tb/pk_tb_pkg.sv dv/tb/pk_axil_bfm.sv dv/tb/pk_stream_src.sv dv/tb/pk_framer_sink.sv
   dv/tb/pk_onu_pop.sv dv/tb/pk_brx_model.sv dv/checkers/*.sv dv/tb/tb_top.sv"
 
-# BUILD, ONLY WHEN A SOURCE IS NEWER THAN THE BINARY
+# BUILD, ONLY WHEN A SOURCE OR AN OPTION HAS CHANGED
+# Tests of one build share the binary. The first to arrive builds it under the
+# lock while the others wait.
 obj="$build/obj_$variant"
 binary="$obj/Vtb_top"
+options="--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps
+  --top-module tb_top -Irtl/include -Idv/tests -Idv/tb $params
+  --x-initial unique --x-assign unique --output-split-cfuncs 2000"
 mkdir -p "$obj"
-newer=$(find rtl dv/model/pk_ref_pkg.sv dv/model/pk_sb.sv dv/tb dv/checkers dv/tests dv/tests.list -newer "$binary" -type f 2>/dev/null | head -1)
-if [ ! -x "$binary" ] || [ -n "$newer" ]; then
+exec 9>"$obj/lock"
+flock 9
+newer=$(find rtl dv/model dv/tb dv/checkers dv/tests -newer "$binary" -type f \
+  \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null | head -1)
+if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)" != "$options" ]; then
+  rm -f "$binary"
+  if command -v ccache >/dev/null; then
+    export OBJCACHE=ccache
+    export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  fi
   # shellcheck disable=SC2086
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps \
-    --top-module tb_top -Irtl/include -Idv/tests -Idv/tb $params \
-    -Mdir "$obj" -j "$(nproc)" --x-initial unique --x-assign unique --output-split-cfuncs 2000 \
-    $rtl_files $tb_files >"$obj/build.log" 2>&1; then
+  if ! verilator $options -Mdir "$obj" -j "${PK_BUILD_JOBS:-$(nproc)}" $rtl_files $tb_files \
+    >"$obj/build.log" 2>&1; then
     tail -30 "$obj/build.log"
     echo "FAIL $test: build failed (see $obj/build.log)"
     exit 1
   fi
+  echo "$options" >"$obj/options"
+fi
+flock -u 9
+if [ "$test" = build ]; then
+  echo "PASS build ($variant)"
+  exit 0
 fi
 
 # RUN
