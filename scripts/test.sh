@@ -39,7 +39,7 @@ known() {
   grep -qE "^$1( |$)" dv/known_failures.list 2>/dev/null
 }
 
-# Cores for each Verilator build. A list run gives every job one core.
+# A list run gives each simulator build all the jobs and every other build one.
 cores=$(nproc)
 jobs=${JOBS:-$cores}
 
@@ -50,7 +50,7 @@ if [ -n "$test" ]; then
 fi
 
 # SCHEDULE
-# The simulator of each build is built first, with all cores, while the unit
+# The simulator of each build is built first, with all jobs, while the unit
 # tests start beside it on one core each. Top-level tests wait for their build
 # under its lock, so they are queued last, the longest first (by watchdog) so
 # that the tail of the run stays short.
@@ -84,12 +84,12 @@ mkdir -p "$builddir"
 : >"$results"
 
 export -f run_one is_unit
-export builddir cores
+export builddir jobs
 start=$(date +%s)
 printf '%s\n' "${queue[@]}" |
   xargs -P "$jobs" -L 1 bash -c '
     if [ "$1" = build ]; then
-      export PK_BUILD_JOBS=$cores
+      export PK_BUILD_JOBS=$jobs
       dv/tb/run_top.sh "$builddir/top-$0" "$0" build 0 >"$builddir/build-$0.log" 2>&1 ||
         { tail -n 30 "$builddir/build-$0.log"; echo "bad build-$0"; }
       exit 0
