@@ -23,6 +23,14 @@ runs the CI list of ``dv/ci.list`` and ends with the tally line. A test listed
 in ``dv/known_failures.list`` still runs, is reported, and does not fail the
 tally. Every such test is also listed in ``doc/known_issues.rst``.
 
+``make test-both`` runs the CI list of both builds in one run, as ``.ci/run``
+does. The list runs ``JOBS`` tests at a time, by default one per core
+(``nproc``). The simulator of each build is compiled once, with all jobs,
+while the unit tests start beside it on one core each, and the top-level
+tests of that build share the binary. A binary is compiled again only when a
+source or a build option has changed. Compiled objects are cached by ccache
+when it is installed.
+
 Every unit test, and the self-test of the reference model (``model``), is
 described by lines of ``dv/unit/units.list`` and built and run by
 ``scripts/unit.sh``. A line names the test, its kind, the testbench top, the
@@ -124,3 +132,20 @@ unit test named in its row. A unit's rows are drawn once its own test passes,
 and the table is committed before any run. A fault that does not build, or
 whose line is gone, leaves the table; a survivor gets a new test or a written
 waiver in ``dv/mutants_waived.list``.
+
+A mutant is killed when its unit test fails in simulation, by a check, an
+assertion or the cycle watchdog. A build error or a wall-clock time-out is no
+kill. Each mutant builds only the sources its unit test names in
+``dv/unit/units.list``, on one core, and the objects that the fault leaves
+unchanged come from ccache when it is installed (``.ci/run`` installs it).
+
+A survivor that is equivalent to the design is proved so with eqy, and the
+proof in ``dv/mutants_equivalent.list`` runs again in every mutant run. A proof
+counts only when eqy ends with PASS. Mutants that change the reset value of a
+register (M11, M12, M16) are proved by ``dv/formal/eqy/reset_value.sh``. Both
+copies start in the state that one reset cycle leaves, the register and the
+state machine that decides when it is read are left unmatched, and the abc pdr
+engine finds the invariant that the copies agree wherever the register is
+read. Submodules are black boxes, so their inputs are compared and their
+outputs are taken as equal. A survivor without a finished proof stays in
+``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``.
