@@ -15,6 +15,10 @@ work=$(realpath -m "${3:?build directory}")/$id
 nomatch=${4:?unmatched nets}
 shift 4
 libraries=("$@")
+# PK_EQY_PREPARE replaces prep, for a module whose output ports are also
+# decoded inside (prep would merge the two, and the cut at the port would then
+# feed the state machine).
+prepare=${PK_EQY_PREPARE:-prep -top $top}
 modules=()
 for library in "${libraries[@]}"; do
   modules+=("$(basename "$library" .v)")
@@ -75,7 +79,7 @@ for side in gold gate; do
       echo "read_verilog -sv -lib -I$root/rtl/include $root/$library"
     done
     echo "read_verilog -sv -I$root/rtl/include $work/$side/$(basename "$file")"
-    echo "prep -top $top"
+    echo "$prepare"
     echo "memory_map"
     echo "opt_clean"
     for module in "${modules[@]}"; do
@@ -121,7 +125,7 @@ done
       echo "read_verilog -sv -lib -I$root/rtl/include $root/$library"
     done
     echo "read_verilog -sv -I$root/rtl/include $work/$side/$(basename "$file")"
-    echo "prep -top $top"
+    echo "$prepare"
     echo "memory_map"
     echo "opt_clean"
     echo "script $work/$side-init.ys"
