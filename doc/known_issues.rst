@@ -37,6 +37,18 @@ Targets and checks not yet run
   tests simulate millions of cycles each. The longest tests (saturate_64,
   map_deadline, share_1024, rotation_512, commit_flag_clear) are in the long
   list (``make test-long``) and are not run by CI.
+- About two thirds of the CPU time of a top-level test goes into committing
+  the non-blocking assignments of the AXI BFM. Verilator inlines its write and
+  read tasks at every call site in the tests, which gives about 3,700
+  assignment sites on the AXI pins, and each is checked on every evaluation.
+  Driving the pins from one process per direction, with the tasks handing
+  their access to it, cut the CPU time of smoke from 19.6 s to 7.6 s and of
+  report_drop from 67.4 s to 21.4 s in a trial build, with both tests passing.
+  The testbench has not been changed yet.
+- A top-level simulator build took 538 s with 4 jobs on the shared 8-core
+  machine (load average about 25), and 1,288 s under heavier load. Both builds
+  are compiled before their first top-level test can start, so the build sets
+  the shortest possible CI time.
 
 Verification gaps
 -----------------
@@ -47,9 +59,15 @@ Verification gaps
   be aimed from the ports, because an AXI write takes 5 to 6 cycles to cross.
   commit_flag_clear sweeps the clearing write around the swap from the ports,
   and unit_csr lines the two up in the same cycle.
-- Four surviving mutants (M08, M11, M12, M16 in ``dv/mutants_open.list``) are
-  believed equivalent, but no equivalence proof has been completed for them.
-  One mutant (M15) is waived because its loop never ends.
+- M08 survives and is believed equivalent (``dv/mutants_open.list``), but eqy
+  cannot prove it. The EqD bits it changes sit in the storage of the pk_range
+  op FIFO, which eqy either matches, and then its partitions differ, or leaves
+  unmatched, and then the two copies start from different contents and
+  ctx_op_arg differs while the FIFO is empty. M11, M12 and M16 are proved
+  equivalent by eqy from the state after reset. One mutant (M15) is waived
+  because its loop never ends.
+- The eqy proofs of M11, M12 and M16 took 11, 12 and 5 minutes on the shared
+  machine and run again in every mutant run.
 
 Weaknesses
 ----------
