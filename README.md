@@ -83,6 +83,22 @@ maps compared record by record with the reference model, 0 errors).
 The timing figures come from synthesis only, without placement or wires, and
 `make pnr` is not set up yet.
 
+### CI time
+
+Measured on a shared machine with `nproc` 8 (Intel Xeon Processor @ 2.00GHz)
+while other builds kept the load average between 25 and 31, so wall times are
+about three to four times what an idle machine gives. CPU times are those of
+the process named.
+
+| What | Make target | Measured |
+|---|---|---|
+| Top-level simulator build (its step in `make test TEST=smoke`), 4 jobs | `make test TEST=smoke` | 538 s wall |
+| smoke, CPU | `make test TEST=smoke` | 19.6 s |
+| report_drop, CPU | `make test TEST=report_drop` | 67.4 s |
+| unit_rpt build and run, CPU, empty and then filled ccache | `make test TEST=unit_rpt` | 22.6 s and 0.8 s |
+| Both simulator builds beside the unit tests, 4 jobs, empty ccache | `make test-both JOBS=4` | 29.5 min to the end of both builds |
+| commit_traffic, full build, 4 jobs | `make test-both JOBS=4` | 614 s wall |
+
 ## Known issues
 
 See `doc/known_issues.rst`.
