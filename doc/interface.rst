@@ -10,7 +10,7 @@ can be built from it without reading the RTL. Where this document and the RTL
 disagree, this document decides which one is fixed.
 
 Parts of the block that are not built yet (the notice queue, the arrival monitor,
-the statistics, discovery and ranging windows) are specified here at the level
+the statistics) are specified here at the level
 of their formats and registers, and marked *not built*. Their ports exist and
 behave as stated for the current build.
 
@@ -82,7 +82,7 @@ AXI4-Lite slave and ``irq`` are synchronous to ``s_axil_aclk`` (200 MHz).
      - in
      - 1, 17, 5, 1
      - clk
-     - delimiter arrival measurement (used by the arrival monitor, not built)
+     - delimiter arrival measurement, used by ranging and the arrival monitor
    * - ``phy_energy[1:0]``
      - in
      - 2
@@ -335,11 +335,11 @@ carries TLAST. Bits 63:60 of every beat hold its type.
      - pinned grant (not built)
      - as grant
    * - 5
-     - ranging window (not built)
-     - 59:52 ONU, 33:17 start word, 16:0 length in words
+     - ranging window
+     - 59:52 ONU, 33:17 start word of the grant, 16:0 length in words
    * - 6
-     - discovery window (not built)
-     - 33:17 start word, 16:0 length in words
+     - discovery window
+     - 33:17 start word of the grant, 16:0 length in words
    * - 15
      - trailer
      - 59 abort mark, 47:32 record count, 31:0 CRC-32
@@ -348,8 +348,9 @@ All other bits are zero. The records of a map come in this order:
 
 1. the header;
 2. the EqD update records of the map, at most 8, in the order they were queued;
-3. the bursts in increasing start word, each burst record followed by the grant
-   records of its grants in increasing start word;
+3. the bursts and the ranging or discovery record in increasing start word,
+   each burst record followed by the grant records of its grants in increasing
+   start word;
 4. the trailer.
 
 The record count is the number of beats between the header and the trailer.
@@ -412,15 +413,160 @@ whose delimiter word is D with its delimiter at 32 x D - (E_req - E) bits, where
 E_req is its required EqD. EqD is at most EQD_MAX bits (at most one frame,
 3,200,000 bits).
 
-Ranging (not built) grants a directed ranging window to an ONU whose delimiter
-word in the window is D_r. A ranging grant is always answered with EqD 0, what
-ever value the ONU holds, so a measured arrival at word A with bit offset b
-gives ``EqD = 32 x (D_r + RESP_TIME) - (32 x A + b)``. A result below 0 or above
-EQD_MAX is a failure.
-
 An EqD update record tells the ONU to apply the value from the map's own frame
-on. The PHY reports each delimiter at most 256 cycles after the cycle that holds
-its word.
+on.
+
+Discovery and ranging
+~~~~~~~~~~~~~~~~~~~~~
+
+We range ONUs and look for new ones with quiet windows, one window at a time. A
+window is a stretch of equalized time in which no other burst is planned. It
+holds one grant: a broadcast discovery grant, or a directed ranging grant to one
+ONU in MODE 1. Every ONU answers a ranging or discovery grant with EqD 0,
+whatever EqD it holds, so its delimiter comes early by its whole required EqD.
+Because of this a second ranging of an ONU gives the same EqD as the first.
+
+Window and burst geometry use burst profile 0 (``g0``, ``pre0``, ``ovh0``) for
+every window. The answer to a window grant is a burst of ``B = ovh0 + 8`` words
+(guard, preamble, delimiter and 8 words of payload), which is also the grant
+length. With ``EW = ceil(EQD_MAX / 32)`` words, a window has the length
+
+- ``L = EW + RESP_TIME + B`` for ranging;
+- ``L = EW + RESP_TIME + B + DISC_SPREAD`` for discovery.
+
+**When a window is decided.** A window is decided at a cutoff, in the frame N
+that plans frame T = N + 2, and only when no earlier window is outstanding. A
+window is outstanding from its cutoff until its result is taken. At the cutoff
+the candidates are taken in this order, and the first one that exists gets the
+window:
+
+1. a retry of the ONU whose last attempt failed, while it has attempts left;
+2. the next ONU waiting for ranging, in increasing ONU number, starting after
+   the ONU of the last ranging window and wrapping (ONU 0 is the first after
+   reset);
+3. a pending discovery request.
+
+An ONU is **waiting for ranging** when its MODE is 1 and it is unranged
+(state 1), or suspended (state 4). A discovery request becomes pending when
+RANGE_CMD.DISC_NOW is written with 1, and when DISC_PERIOD is not 0 and
+at least DISC_PERIOD cutoffs have been counted since reset or since the period
+last ran out, at which point the count starts again from 0.
+There is at most one pending request, and it is cleared when its window is
+decided. The window lengths use the active values at the cutoff (EQD_MAX,
+RESP_TIME, DISC_SPREAD, QW_ALLOW, profile 0).
+
+**Placement.** The window opens at word W of frame T and its grant starts at
+word ``G = W + EW``, in frame T when G is below 100,000 and at word G - 100,000
+of frame T + 1 otherwise. The window covers ``[W, W + L)``, and the part of it
+in each frame must stay within QW_ALLOW:
+
+- ``L <= QW_ALLOW``: one part, ``W = 100,000 - L``, all in frame T;
+- ``QW_ALLOW < L <= 2 x QW_ALLOW`` and ``L <= 100,000``: two parts,
+  ``W = 100,000 - QW_ALLOW``, the first ``[W, 100,000)`` in frame T and the
+  second ``[0, L - QW_ALLOW)`` in frame T + 1;
+- otherwise the window does not fit and is not decided. The candidate stays
+  where it is and is tried again at the next cutoff, so with these settings it
+  waits until a commit changes them.
+
+Each part is a quiet window of its frame for packing (see Packing), and the
+second part is taken by the run that plans frame T + 1. A pinned grant that
+overlaps a part is dropped as usual.
+
+**Records.** The grant is one record in the map of the frame that holds G, in
+time order by its start word among the bursts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Fields
+   * - 5, ranging window
+     - 59:52 ONU, 33:17 start word G (of its own frame), 16:0 length B
+   * - 6, discovery window
+     - 33:17 start word G (of its own frame), 16:0 length B
+
+An ONU with required EqD E_req answers a window grant with its delimiter at
+``32 x (D_r + RESP_TIME + r) - E_req`` bits, where ``D_r = G + g0 + pre0`` and
+r is 0 for ranging. A discovering ONU draws r at random from 0 to DISC_SPREAD
+words. The map holds no record for the quiet parts themselves.
+
+**Strobes.** A window is strobed as one long burst of profile 0. Its receiver
+reset and lock window open are placed as for a burst that starts at W (the
+reset ``RESET_LEAD(0)`` words before ``W + g0 + pre0``), and the lock window
+closes ``CLOSE_LAG(0)`` words after ``W + L - B + g0 + pre0``, as for a burst of
+length B that ends at the window end. A window of two parts gives no close at
+the end of frame T and no reset or open in frame T + 1, so the lock window stays
+open across the frame boundary.
+
+**Measurements.** The PHY reports each delimiter on ``phy_meas_valid`` with its
+word of the frame (``phy_meas_word``), its bit offset within that word
+(``phy_meas_bit``, 0 to 31) and its lane, in a cycle from 1 to 256 cycles after
+the cycle that holds the word. The frame of a measurement is the one of the
+most recent occurrence of that word. A measurement is **inside** a window when
+its word, counted from word W of frame T across the frame boundary, is in 0 to
+L - 1. A window's result is taken 512 cycles after the cycle that holds its last
+word, so a measurement given later than 256 cycles after its word can be lost.
+
+**Discovery log.** Every measurement inside a discovery window is written to the
+discovery log, in order, with its word of the frame and its bit offset. The log
+holds 32 entries. Reading DISC_LOG returns the oldest entry with bit 31 set and
+removes it; on an empty log it returns 0. DISC_LOG_LEVEL gives the number of
+entries. A measurement that finds the log full is lost, counts in DISC_OVF and
+sets the DISC_OVF flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+   * - 0x340
+     - DISC_LOG
+     - 31 valid, 21:17 bit offset, 16:0 arrival word of the frame
+   * - 0x344
+     - DISC_LOG_LEVEL
+     - 5:0 entries in the log
+   * - 0x354
+     - RANGE_ONU
+     - 7:0 ONU of the last ranging failure
+
+**Ranging result.** Let A and b be the word and bit offset of a measurement inside the
+window, both counted in the same frame. The attempt succeeds when exactly one
+measurement is inside the window and ``EqD = 32 x (D_r + RESP_TIME) - (32 x A +
+b)`` lies in 0 to EQD_MAX. It fails with no measurement inside, with two or
+more, or with EqD below 0 or above EQD_MAX. An ONU whose required EqD is exactly
+EQD_MAX is therefore ranged, and one bit more fails.
+
+On success:
+
+- the ONU context takes the EqD with state 2 (EqD pending), and the RANGED flag
+  (FLAGS bit 16) is set;
+- an EqD update record is queued for the ONU ahead of every update that is not a
+  ranging result;
+- the ONU enters service when the map carrying the record is delivered, and it
+  is granted only in maps planned after that (normally from the frame after the
+  record's frame). If that map is aborted or discarded, the record is queued
+  again, still ahead of other updates, and the ONU stays out of service.
+
+On failure the ONU's failed attempts count up. When they reach RANGE_RETRY (0
+counts as 1), the ONU's ranging fails: its state becomes 5 (ranging failed), the
+RANGE_FAIL flag (FLAGS bit 10) is set, the RANGE_FAIL counter (0x0E4) counts
+once and RANGE_ONU holds the ONU. It stays out of service and is not ranged
+again until a swap changes its table entry. Otherwise the ONU is ranged again at
+the next cutoff (candidate 1 above).
+
+A window is **cancelled** when a slip comes while it is outstanding, when the
+map of frame T or (with two parts) of frame T + 1 is not sent, or when a swap
+changes the table entry of its ONU. A cancelled window gives no result, counts
+no attempt and logs nothing more, and the ONU stays waiting. A cancelled
+discovery is not repeated.
+
+**Drift corrections and suspension.** The arrival monitor can suspend an ONU
+(state 4, out of service from the next cutoff on) and can queue a drift
+correction, a new EqD for an ONU in service. The ONU context takes the new EqD at once, the
+update goes into the queue behind the ranging results under the same rules as a
+preset update, and the ONU stays in service. A suspended ONU in MODE 1 waits for ranging again. A
+suspended ONU in MODE 2 stays out of service until a swap changes its entry.
 
 Backlog estimate
 ----------------
@@ -527,8 +673,9 @@ ONU modes
 ~~~~~~~~~
 
 - Disabled: never granted, reports dropped as inactive.
-- Enabled for ranging: waits for a ranging window (not built), so it stays out
-  of service in the current release.
+- Enabled for ranging: when a swap changes the ONU's MODE to 1, the ONU leaves
+  service with state 1 (unranged) and waits for a ranging window (see Discovery
+  and ranging).
 - Enabled with a preset EqD: when a swap changes the ONU's MODE to preset or
   changes its PRESET value while in preset mode, the ONU leaves service, an EqD
   update record with PRESET is queued, and the ONU is granted again only in maps
@@ -1007,7 +1154,7 @@ its flag.
      - the time base locked
    * - 10
      - RANGE_FAIL
-     - ranging failed (not built)
+     - an ONU's ranging failed after its attempts
    * - 11
      - SUSPEND
      - an ONU was suspended (not built)
@@ -1122,3 +1269,19 @@ Meeting requests
      - the map is closed with the abort mark
    * - Notice at the cutoff read-out (not built)
      - counts for the frame only if accepted before the cutoff
+   * - RANGE_CMD.DISC_NOW while a discovery request is pending or a window is
+       outstanding
+     - one request stays pending, and one discovery window follows
+   * - A measurement on the first or the last word of a window
+     - inside the window; the words just before and after are outside
+   * - A DISC_LOG read and a measurement into a full log in the same cycle
+     - the read returns the oldest entry and the measurement is lost and counted
+   * - A retry and a waiting ONU or a discovery request at one cutoff
+     - the retry goes first, then ranging in ONU order, then discovery
+   * - A swap that changes the entry of the ONU being ranged
+     - the window is cancelled and counts no attempt
+   * - A ranging result or a drift correction for an ONU with an update queued
+     - the newer value replaces the queued one; a ranging result moves ahead of
+       the other updates
+   * - A drift correction and a ranging result or preset update in the same cycle
+     - the correction waits (its ready is low) until the next cycle
