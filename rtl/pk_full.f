@@ -42,6 +42,8 @@ rtl/units/pk_plan.v
 rtl/units/pk_plan_desc.v
 rtl/units/pk_plan_obs.v
 rtl/units/pk_range.v
+rtl/units/pk_range_upd.v
+rtl/units/pk_range_win.v
 rtl/units/pk_rpt.v
 rtl/units/pk_tbase.v
 rtl/pk_top.v

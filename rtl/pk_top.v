@@ -187,6 +187,34 @@ module pk_top #(
   wire [`PK_ONU_W-1:0] range_eqd_onu;
   wire [`PK_EQD_W-1:0] range_eqd_value;
 
+  // RANGE NETS
+  wire [`PK_BURST_W-1:0] plan_burst_data;
+  wire range_qw_valid;
+  wire [`PK_WORD_W-1:0] range_qw_start;
+  wire [`PK_GRANT_W-1:0] range_qw_words;
+  wire range_qw_last;
+  wire [`PK_QW_INFO_W-1:0] range_qw_info;
+  wire [15:0] cfg_disc_period;
+  wire [`PK_WORD_W-1:0] cfg_disc_spread;
+  wire [3:0] cfg_range_retry;
+  wire disc_now;
+  wire disc_log_pop;
+  wire [21:0] disc_log_data;
+  wire disc_log_valid;
+  wire [5:0] disc_log_level;
+  wire ev_disc_ovf;
+  wire ev_ranged;
+  wire ev_range_fail;
+  wire [`PK_ONU_W-1:0] range_fail_onu;
+  wire mon_suspend_valid;
+  wire [`PK_ONU_W-1:0] mon_suspend_onu;
+  wire mon_eqd_valid;
+  wire mon_eqd_ready;
+  wire [`PK_ONU_W-1:0] mon_eqd_onu;
+  wire [`PK_EQD_W-1:0] mon_eqd_value;
+  wire eqd_done_valid;
+  wire [`PK_ONU_W-1:0] eqd_done_onu;
+
   // NOTICE PORT
   // The notice queue is not built yet, so the port accepts and discards in every build.
   pk_notice_off u_notice_off (
@@ -447,11 +475,12 @@ module pk_top #(
       .pin_onu({`PK_ONU_W{1'b0}}),
       .pin_prof({`PK_PROF_W{1'b0}}),
       .pin_last(1'b0),
-      .qw_valid(1'b0),
+      .qw_valid(range_qw_valid),
       .qw_ready(plan_qw_ready),
-      .qw_start({`PK_WORD_W{1'b0}}),
-      .qw_words({`PK_GRANT_W{1'b0}}),
-      .qw_last(1'b0),
+      .qw_start(range_qw_start),
+      .qw_words(range_qw_words),
+      .qw_last(range_qw_last),
+      .qw_info(range_qw_info),
       .eqd_valid(range_eqd_valid),
       .eqd_ready(plan_eqd_ready),
       .eqd_onu(range_eqd_onu),
@@ -471,13 +500,16 @@ module pk_top #(
       .rec_valid(rec_valid),
       .rec_data(rec_data),
       .burst_valid(burst_valid),
-      .burst_data(burst_data),
+      .burst_data(plan_burst_data),
       .map_open(map_open),
       .map_tag(map_tag),
       .map_frame(map_frame),
       .map_close(map_close),
       .ev_pin_drop(ev_pin_drop)
   );
+
+  // The ring keeps the low word of the descriptor until it grows to the full width.
+  assign burst_data = plan_burst_data[63:0];
 
   // MAP
   pk_map u_map (
@@ -548,14 +580,63 @@ module pk_top #(
   );
 
   // RANGE
+  // Register and monitor sides held at their reset values until those units
+  // have the ports.
+  assign cfg_disc_period = 16'd0;
+  assign cfg_disc_spread = {`PK_WORD_W{1'b0}};
+  assign cfg_range_retry = 4'd3;
+  assign disc_now = 1'b0;
+  assign disc_log_pop = 1'b0;
+  assign mon_suspend_valid = 1'b0;
+  assign mon_suspend_onu = {`PK_ONU_W{1'b0}};
+  assign mon_eqd_valid = 1'b0;
+  assign mon_eqd_onu = {`PK_ONU_W{1'b0}};
+  assign mon_eqd_value = {`PK_EQD_W{1'b0}};
+
   pk_range u_range (
       .clk(clk),
       .rst(rst),
       .range_init_done(range_init_done),
       .tb_frame(tb_frame),
       .tb_cutoff(tb_cutoff),
+      .tb_slip(tb_slip),
+      .tb_l0_tag(tb_l0_tag),
+      .tb_l0_word(tb_l0_word),
       .cfg_swap(cfg_swap),
       .cfg_onu_changed(cfg_onu_changed),
+      .cfg_eqd_max(cfg_eqd_max),
+      .cfg_resp_time(cfg_resp_time),
+      .cfg_qw_allow(cfg_qw_allow),
+      .cfg_disc_period(cfg_disc_period),
+      .cfg_disc_spread(cfg_disc_spread),
+      .cfg_range_retry(cfg_range_retry),
+      .cfg_prof0(cfg_profiles[`PK_PRF_W-1:0]),
+      .disc_now(disc_now),
+      .disc_log_pop(disc_log_pop),
+      .disc_log_data(disc_log_data),
+      .disc_log_valid(disc_log_valid),
+      .disc_log_level(disc_log_level),
+      .ev_disc_ovf(ev_disc_ovf),
+      .ev_ranged(ev_ranged),
+      .ev_range_fail(ev_range_fail),
+      .range_fail_onu(range_fail_onu),
+      .phy_meas_valid(phy_meas_valid),
+      .phy_meas_word(phy_meas_word),
+      .phy_meas_bit(phy_meas_bit),
+      .qw_valid(range_qw_valid),
+      .qw_ready(plan_qw_ready),
+      .qw_start(range_qw_start),
+      .qw_words(range_qw_words),
+      .qw_last(range_qw_last),
+      .qw_info(range_qw_info),
+      .mon_suspend_valid(mon_suspend_valid),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_eqd_valid(mon_eqd_valid),
+      .mon_eqd_ready(mon_eqd_ready),
+      .mon_eqd_onu(mon_eqd_onu),
+      .mon_eqd_value(mon_eqd_value),
+      .eqd_done_valid(eqd_done_valid),
+      .eqd_done_onu(eqd_done_onu),
       .onu_rd_en(range_onu_rd_en),
       .onu_rd_addr(range_onu_rd_addr),
       .onu_rd_gnt(range_onu_rd_gnt),

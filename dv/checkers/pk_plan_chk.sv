@@ -16,7 +16,7 @@ module pk_plan_chk (
     input logic        rec_valid,
     input logic [63:0] rec_data,
     input logic        burst_valid,
-    input logic [63:0] burst_data,
+    input logic [`PK_BURST_W-1:0] burst_data,
     input logic        obs_push,
     input logic        obs_in_ready,
     input logic        grp_push,
@@ -40,6 +40,9 @@ module pk_plan_chk (
   wire  [16:0] rlen = rec_data[`PK_REC_LEN];
   wire         is_burst = rec_valid && (rtype == `PK_RT_BURST);
   wire         is_grant = rec_valid && (rtype == `PK_RT_GRANT || rtype == `PK_RT_PINNED);
+  wire         is_window = rec_valid && (rtype == `PK_RT_RANGING || rtype == `PK_RT_DISCOVERY);
+  wire  [ 1:0] bkind = burst_data[`PK_BD_KIND];
+  wire         win_desc = burst_valid && bkind[1];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -57,7 +60,7 @@ module pk_plan_chk (
         eqd_taken <= eqd_taken + 1'b1;
       end
       if (map_close) in_map <= 1'b0;
-      if (is_burst) last_end <= 18'(rstart) + 18'(rlen);
+      if (is_burst || is_window) last_end <= 18'(rstart) + 18'(rlen);
     end
   end
 
@@ -79,7 +82,19 @@ module pk_plan_chk (
   a_len_nonzero: assert property (@(posedge clk) disable iff (rst)
       (is_burst || is_grant) |-> rlen != 0);
   a_time_order: assert property (@(posedge clk) disable iff (rst)
-      is_burst |-> 18'(rstart) >= last_end);
+      (is_burst || is_window) |-> 18'(rstart) >= last_end);
+
+  // WINDOWS
+  a_window_in_frame: assert property (@(posedge clk) disable iff (rst)
+      is_window |-> 18'(rstart) + 18'(rlen) <= 18'(FRAME) && rlen != 0);
+  a_window_desc: assert property (@(posedge clk) disable iff (rst)
+      win_desc |-> burst_data[`PK_BD_PROF] == '0 && burst_data[`PK_BD_COUNT] == '0);
+  a_window_strobe: assert property (@(posedge clk) disable iff (rst)
+      win_desc |-> burst_data[`PK_BD_CLOSE] != `PK_BD_NONE || burst_data[`PK_BD_OPEN] != `PK_BD_NONE);
+  a_burst_strobes: assert property (@(posedge clk) disable iff (rst)
+      burst_valid && !bkind[1] |-> burst_data[`PK_BD_RESET] != `PK_BD_NONE &&
+      burst_data[`PK_BD_OPEN] != `PK_BD_NONE && burst_data[`PK_BD_CLOSE] != `PK_BD_NONE &&
+      burst_data[`PK_BD_COUNT] != '0);
 
   // FIFOS
   a_obs_fifo: assert property (@(posedge clk) disable iff (rst) obs_push |-> obs_in_ready);

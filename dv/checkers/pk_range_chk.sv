@@ -1,4 +1,6 @@
-// Assertions on the table read, the context ops and the EqD queue of pk_range.
+// Assertions on the table read, the context ops, the windows and the EqD queue of pk_range.
+`include "pk_defs.vh"
+
 module pk_range_chk (
     input logic         clk,
     input logic         rst,
@@ -19,7 +21,23 @@ module pk_range_chk (
     input logic         map_open,
     input logic         send,
     input logic [  3:0] cur_count,
-    input logic [255:0] grant_en
+    input logic [255:0] grant_en,
+    input logic         pq_push,
+    input logic         pq_in_ready,
+    input logic         susp_push,
+    input logic         susp_in_ready,
+    input logic         done_push,
+    input logic         done_in_ready,
+    input logic         res_valid,
+    input logic         res_ready,
+    input logic [ 29:0] res_data,
+    input logic         qw_valid,
+    input logic         qw_ready,
+    input logic [ 16:0] qw_start,
+    input logic [ 16:0] qw_words,
+    input logic [ 16:0] qw_allow,
+    input logic         win_take,
+    input logic         win_out
 );
 
   // TABLE READ
@@ -54,6 +72,30 @@ module pk_range_chk (
   a_send_in_map :
   assert property (@(posedge clk) disable iff (rst) send |-> !map_open);
 
+  a_pqueue_room :
+  assert property (@(posedge clk) disable iff (rst) pq_push |-> pq_in_ready);
+
+  a_suspend_room :
+  assert property (@(posedge clk) disable iff (rst) susp_push |-> susp_in_ready);
+
+  a_done_room :
+  assert property (@(posedge clk) disable iff (rst) done_push |-> done_in_ready);
+
+  // WINDOWS
+  a_result_hold :
+  assert property (@(posedge clk) disable iff (rst)
+    res_valid && !res_ready |=> res_valid && $stable(
+      res_data
+  ));
+
+  a_one_window :
+  assert property (@(posedge clk) disable iff (rst) win_take |-> !win_out);
+
+  a_part_allow :
+  assert property (@(posedge clk) disable iff (rst)
+    qw_valid && qw_words != '0 |-> qw_words <= qw_allow &&
+      18'(qw_start) + 18'(qw_words) <= 18'(`PK_FRAME_WORDS));
+
   a_grant_at_cutoff :
   assert property (@(posedge clk) disable iff (rst) !tb_cutoff |=> $stable(grant_en));
 
@@ -79,5 +121,21 @@ bind pk_range pk_range_chk u_pk_range_chk (
     .map_open    (map_open),
     .send        (send),
     .cur_count   (cur_count),
-    .grant_en    (grant_en)
+    .grant_en    (grant_en),
+    .pq_push     (pq_push),
+    .pq_in_ready (pq_in_ready),
+    .susp_push   (mon_suspend_valid),
+    .susp_in_ready(susp_in_ready),
+    .done_push   (walk_serve),
+    .done_in_ready(dn_in_ready),
+    .res_valid   (res_valid),
+    .res_ready   (res_ready),
+    .res_data    ({res_ok, res_onu, res_eqd}),
+    .qw_valid    (qw_valid),
+    .qw_ready    (qw_ready),
+    .qw_start    (qw_start),
+    .qw_words    (qw_words),
+    .qw_allow    (cfg_qw_allow),
+    .win_take    (u_win.take),
+    .win_out     (u_win.out_reg)
 );

@@ -198,4 +198,34 @@
 `define PK_DROP_TAG         5
 `define PK_DROP_N           6
 
+// BURST DESCRIPTOR
+`define PK_BURST_W          99
+`define PK_BD_OFS_W         18           // two's complement words from word 0
+`define PK_BD_RESET         17:0
+`define PK_BD_OPEN          35:18
+`define PK_BD_CLOSE         53:36
+`define PK_BD_PROF          55:54
+`define PK_BD_ONU           63:56
+`define PK_BD_DELIM         81:64
+`define PK_BD_FIRST         91:82
+`define PK_BD_COUNT         96:92
+`define PK_BD_KIND          98:97
+`define PK_KIND_BURST       2'd0
+`define PK_KIND_PINNED      2'd1
+`define PK_KIND_RANGING     2'd2
+`define PK_KIND_DISCOVERY   2'd3
+
+// RANGE
+`define PK_BD_NONE          18'h20000    // strobe field of a window part without that strobe
+`define PK_QW_INFO_W        40
+`define PK_QWI_KIND         39:38
+`define PK_QWI_ONU          37:30
+`define PK_QWI_HEAD         29           // part holds the window start
+`define PK_QWI_TAIL         28           // part holds the window end
+`define PK_QWI_GRANT        27           // part holds the grant
+`define PK_QWI_GWORD        26:10
+`define PK_QWI_BLEN         9:0
+`define PK_FL_DISC_OVF      15
+`define PK_FL_RANGED        16
+
 `endif

@@ -17,3 +17,14 @@ lint_off -rule UNUSEDSIGNAL -file "*/pk_top.v" -match "*plan_qw_ready*"
 // The frame start pulse is kept at the top for the arrival monitor and the
 // statistics, which are not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*/pk_top.v" -match "*tb_frame_start*"
+
+// The register file and the arrival monitor do not have the ranging ports yet,
+// and the frame ring keeps only the low word of the burst descriptor, so these
+// outputs have no load at the top until those units grow.
+lint_off -rule UNUSEDSIGNAL -file "*/pk_top.v" -match "*plan_burst_data*"
+lint_off -rule UNUSEDSIGNAL -file "*/pk_top.v" -match "*disc_log_*"
+lint_off -rule UNUSEDSIGNAL -file "*/pk_top.v" -match "*ev_disc_ovf*"
+lint_off -rule UNUSEDSIGNAL -file "*/pk_top.v" -match "*ev_range*"
+lint_off -rule UNUSEDSIGNAL -file "*/pk_top.v" -match "*range_fail_onu*"
+lint_off -rule UNUSEDSIGNAL -file "*/pk_top.v" -match "*mon_eqd_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*/pk_top.v" -match "*eqd_done_*"

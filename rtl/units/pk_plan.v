@@ -2,52 +2,53 @@
 `include "pk_defs.vh"
 
 module pk_plan (
-    input  wire                    clk,
-    input  wire                    rst,
-    input  wire [ `PK_FRAME_W-1:0] tb_frame,
-    input  wire                    tb_cutoff,
-    input  wire                    tb_slip,
-    input  wire                    run_start,
-    input  wire [           255:0] cfg_profiles,
-    input  wire [             9:0] cfg_ovh_max,
-    input  wire                    pin_valid,
-    output wire                    pin_ready,
-    input  wire [  `PK_WORD_W-1:0] pin_offset,
-    input  wire [ `PK_GRANT_W-1:0] pin_words,
-    input  wire [ `PK_ALLOC_W-1:0] pin_alloc,
-    input  wire [   `PK_ONU_W-1:0] pin_onu,
-    input  wire [  `PK_PROF_W-1:0] pin_prof,
-    input  wire                    pin_last,
-    input  wire                    qw_valid,
-    output wire                    qw_ready,
-    input  wire [  `PK_WORD_W-1:0] qw_start,
-    input  wire [ `PK_GRANT_W-1:0] qw_words,
-    input  wire                    qw_last,
-    input  wire                    eqd_valid,
-    output wire                    eqd_ready,
-    input  wire [   `PK_ONU_W-1:0] eqd_onu,
-    input  wire [   `PK_EQD_W-1:0] eqd_value,
-    output wire                    cap_valid,
-    output wire [  `PK_WORD_W-1:0] cap_free_words,
-    output wire [             5:0] cap_obstacles,
-    output wire [             5:0] cap_pinned,
-    input  wire                    gnt_valid,
-    input  wire [   `PK_ONU_W-1:0] gnt_onu,
-    input  wire [ `PK_ALLOC_W-1:0] gnt_alloc,
-    input  wire [ `PK_GRANT_W-1:0] gnt_words,
-    input  wire [  `PK_PROF_W-1:0] gnt_prof,
-    input  wire                    gnt_first,
-    input  wire                    gnt_last,
-    input  wire                    dba_done,
-    output wire                    rec_valid,
-    output wire [`PK_STREAM_W-1:0] rec_data,
-    output wire                    burst_valid,
-    output wire [            63:0] burst_data,
-    output wire                    map_open,
-    output wire [   `PK_TAG_W-1:0] map_tag,
-    output wire [ `PK_FRAME_W-1:0] map_frame,
-    output wire                    map_close,
-    output wire                    ev_pin_drop
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire [  `PK_FRAME_W-1:0] tb_frame,
+    input  wire                     tb_cutoff,
+    input  wire                     tb_slip,
+    input  wire                     run_start,
+    input  wire [            255:0] cfg_profiles,
+    input  wire [              9:0] cfg_ovh_max,
+    input  wire                     pin_valid,
+    output wire                     pin_ready,
+    input  wire [   `PK_WORD_W-1:0] pin_offset,
+    input  wire [  `PK_GRANT_W-1:0] pin_words,
+    input  wire [  `PK_ALLOC_W-1:0] pin_alloc,
+    input  wire [    `PK_ONU_W-1:0] pin_onu,
+    input  wire [   `PK_PROF_W-1:0] pin_prof,
+    input  wire                     pin_last,
+    input  wire                     qw_valid,
+    output wire                     qw_ready,
+    input  wire [   `PK_WORD_W-1:0] qw_start,
+    input  wire [  `PK_GRANT_W-1:0] qw_words,
+    input  wire                     qw_last,
+    input  wire [`PK_QW_INFO_W-1:0] qw_info,
+    input  wire                     eqd_valid,
+    output wire                     eqd_ready,
+    input  wire [    `PK_ONU_W-1:0] eqd_onu,
+    input  wire [    `PK_EQD_W-1:0] eqd_value,
+    output wire                     cap_valid,
+    output wire [   `PK_WORD_W-1:0] cap_free_words,
+    output wire [              5:0] cap_obstacles,
+    output wire [              5:0] cap_pinned,
+    input  wire                     gnt_valid,
+    input  wire [    `PK_ONU_W-1:0] gnt_onu,
+    input  wire [  `PK_ALLOC_W-1:0] gnt_alloc,
+    input  wire [  `PK_GRANT_W-1:0] gnt_words,
+    input  wire [   `PK_PROF_W-1:0] gnt_prof,
+    input  wire                     gnt_first,
+    input  wire                     gnt_last,
+    input  wire                     dba_done,
+    output wire                     rec_valid,
+    output wire [ `PK_STREAM_W-1:0] rec_data,
+    output wire                     burst_valid,
+    output wire [  `PK_BURST_W-1:0] burst_data,
+    output wire                     map_open,
+    output wire [    `PK_TAG_W-1:0] map_tag,
+    output wire [  `PK_FRAME_W-1:0] map_frame,
+    output wire                     map_close,
+    output wire                     ev_pin_drop
 );
 
   // STATES
@@ -121,7 +122,7 @@ module pk_plan (
 
   // OBSTACLES
   wire obs_push;
-  wire [71:0] obs_push_data;
+  wire [74:0] obs_push_data;
   wire obs_done;
   wire [`PK_WORD_W-1:0] obs_free;
   wire [5:0] obs_count;
@@ -147,6 +148,7 @@ module pk_plan (
       .qw_start(qw_start),
       .qw_words(qw_words),
       .qw_last(qw_last),
+      .qw_info(qw_info),
       .obs_push(obs_push),
       .obs_data(obs_push_data),
       .done(obs_done),
@@ -163,13 +165,13 @@ module pk_plan (
 
   wire obs_in_ready;
   wire obs_valid;
-  wire [71:0] obs_data;
+  wire [74:0] obs_data;
   wire obs_pop;
   wire [5:0] obs_fill;
 
   pk_fifo #(
       .DEPTH(40),
-      .WIDTH(72)
+      .WIDTH(75)
   ) u_obs_fifo (
       .clk(clk),
       .rst(rst),
@@ -182,6 +184,9 @@ module pk_plan (
       .count(obs_fill)
   );
 
+  wire obs_head = obs_data[74];
+  wire obs_tail = obs_data[73];
+  wire obs_grant = obs_data[72];
   wire obs_pin = obs_data[71];
   wire [`PK_WORD_W-1:0] obs_start = obs_data[70:54];
   wire [`PK_WORD_W-1:0] obs_end = obs_data[53:37];
@@ -304,6 +309,18 @@ module pk_plan (
   reg [`PK_WORD_W-1:0] desc_start_reg;
   reg [`PK_PROF_W-1:0] desc_prof_reg;
   reg [`PK_ONU_W-1:0] desc_onu_reg;
+  reg [`PK_BD_OFS_W-1:0] desc_close_reg;  // start of the last burst of a window
+  reg [1:0] desc_kind_reg;
+  reg desc_head_reg;
+  reg desc_tail_reg;
+  reg [9:0] desc_first_reg;
+  reg [4:0] desc_count_reg;
+  reg [9:0] rec_count_reg;
+
+  // Ring index of the record being written now.
+  wire [9:0] rec_next_index = rec_count_reg + {9'd0, rec_valid_reg};
+  wire obs_window = obs_data[1];
+  wire [`PK_BD_OFS_W-1:0] obs_last_start = {1'b0, obs_end} - {8'd0, obs_alloc};
 
   // Grant at the head: a cut grant continues with its remainder.
   wire [`PK_GRANT_W-1:0] left = cut_reg ? cut_left_reg : gf_words;
@@ -339,6 +356,31 @@ module pk_plan (
       grant_rec = {kind, onu, 2'd0, alloc, 6'd0, start, length};
     end
   endfunction
+
+  function [`PK_STREAM_W-1:0] window_rec;
+    input [1:0] kind;
+    input [`PK_ONU_W-1:0] onu;
+    input [`PK_WORD_W-1:0] start;
+    input [`PK_WORD_W-1:0] length;
+    begin
+      if (kind == `PK_KIND_DISCOVERY) begin
+        window_rec = {`PK_RT_DISCOVERY, {`PK_ONU_W{1'b0}}, 18'd0, start, length};
+      end else begin
+        window_rec = {`PK_RT_RANGING, onu, 18'd0, start, length};
+      end
+    end
+  endfunction
+
+  // RECORD COUNT
+  always @(posedge clk) begin
+    if (rst) begin
+      rec_count_reg <= 10'd0;
+    end else if (map_open_reg) begin
+      rec_count_reg <= 10'd0;
+    end else if (rec_valid_reg) begin
+      rec_count_reg <= rec_count_reg + 1'b1;
+    end
+  end
 
   // CONTROL
   always @(posedge clk) begin
@@ -435,10 +477,15 @@ module pk_plan (
             rec_data_reg <= burst_rec(
                 grp_onu_reg, grp_prof_reg, pos_reg, burst_fits ? grp_len_reg : room_reg
             );
-            desc_valid_reg <= 1'b1;
             desc_start_reg <= pos_reg;
             desc_prof_reg <= grp_prof_reg;
             desc_onu_reg <= grp_onu_reg;
+            desc_close_reg <= {1'b0, pos_reg};
+            desc_kind_reg <= `PK_KIND_BURST;
+            desc_head_reg <= 1'b1;
+            desc_tail_reg <= 1'b1;
+            desc_first_reg <= rec_next_index + 1'b1;
+            desc_count_reg <= 5'd0;
             gpos_reg <= pos_ovh_reg;
             room_reg <= room_reg - {7'd0, grp_ovh_reg};
             split_reg <= !burst_fits;
@@ -446,9 +493,15 @@ module pk_plan (
           end
         end
 
+        // The descriptor leaves with the burst's last grant record, when the
+        // number of records is known.
         S_GRANT: begin
           if (gf_valid) begin
-            rec_valid_reg <= 1'b1;
+            rec_valid_reg  <= 1'b1;
+            desc_count_reg <= desc_count_reg + 1'b1;
+            if (!grant_fits || grant_last || (split_reg && (left == room_reg))) begin
+              desc_valid_reg <= 1'b1;
+            end
             if (grant_fits) begin
               rec_data_reg <= grant_rec(`PK_RT_GRANT, grp_onu_reg, gf_alloc, gpos_reg, left);
               gpos_reg <= gpos_reg + left;
@@ -487,8 +540,30 @@ module pk_plan (
             desc_start_reg <= obs_start;
             desc_prof_reg <= obs_prof;
             desc_onu_reg <= obs_onu;
+            desc_close_reg <= {1'b0, obs_start};
+            desc_kind_reg <= `PK_KIND_PINNED;
+            desc_head_reg <= 1'b1;
+            desc_tail_reg <= 1'b1;
+            desc_first_reg <= rec_next_index + 1'b1;
+            desc_count_reg <= 5'd1;
             state_reg <= S_PIN;
           end else begin
+            // Window part: its grant record if the grant lies here, and one
+            // descriptor for the strobes of the part.
+            if (obs_window && obs_grant) begin
+              rec_valid_reg <= 1'b1;
+              rec_data_reg  <= window_rec(obs_prof, obs_onu, obs_words, {7'd0, obs_alloc});
+            end
+            desc_valid_reg <= obs_window;
+            desc_start_reg <= obs_start;
+            desc_prof_reg <= {`PK_PROF_W{1'b0}};
+            desc_onu_reg <= obs_onu;
+            desc_close_reg <= obs_last_start;
+            desc_kind_reg <= obs_prof;
+            desc_head_reg <= obs_head;
+            desc_tail_reg <= obs_tail;
+            desc_first_reg <= obs_grant ? rec_next_index : 10'd0;
+            desc_count_reg <= 5'd0;
             state_reg <= grp_active_reg ? S_CALC : S_NEXT;
           end
         end
@@ -525,6 +600,12 @@ module pk_plan (
       .in_start(desc_start_reg),
       .in_prof(desc_prof_reg),
       .in_onu(desc_onu_reg),
+      .in_close_start(desc_close_reg),
+      .in_kind(desc_kind_reg),
+      .in_head(desc_head_reg),
+      .in_tail(desc_tail_reg),
+      .in_first(desc_first_reg),
+      .in_count(desc_count_reg),
       .out_valid(desc_out_valid),
       .out_data(burst_data)
   );

@@ -4,30 +4,31 @@
 module pk_plan_obs #(
     parameter QW_MAX = 4
 ) (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire                   start,
-    input  wire [           39:0] prof_ovh,
-    input  wire                   pin_valid,
-    output wire                   pin_ready,
-    input  wire [ `PK_WORD_W-1:0] pin_offset,
-    input  wire [`PK_GRANT_W-1:0] pin_words,
-    input  wire [`PK_ALLOC_W-1:0] pin_alloc,
-    input  wire [  `PK_ONU_W-1:0] pin_onu,
-    input  wire [ `PK_PROF_W-1:0] pin_prof,
-    input  wire                   pin_last,
-    input  wire                   qw_valid,
-    output wire                   qw_ready,
-    input  wire [ `PK_WORD_W-1:0] qw_start,
-    input  wire [`PK_GRANT_W-1:0] qw_words,
-    input  wire                   qw_last,
-    output reg                    obs_push,
-    output reg  [           71:0] obs_data,
-    output reg                    done,
-    output reg  [ `PK_WORD_W-1:0] free_words,
-    output reg  [            5:0] obstacles,
-    output reg  [            5:0] pinned,
-    output reg                    ev_pin_drop
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire                     start,
+    input  wire [             39:0] prof_ovh,
+    input  wire                     pin_valid,
+    output wire                     pin_ready,
+    input  wire [   `PK_WORD_W-1:0] pin_offset,
+    input  wire [  `PK_GRANT_W-1:0] pin_words,
+    input  wire [  `PK_ALLOC_W-1:0] pin_alloc,
+    input  wire [    `PK_ONU_W-1:0] pin_onu,
+    input  wire [   `PK_PROF_W-1:0] pin_prof,
+    input  wire                     pin_last,
+    input  wire                     qw_valid,
+    output wire                     qw_ready,
+    input  wire [   `PK_WORD_W-1:0] qw_start,
+    input  wire [  `PK_GRANT_W-1:0] qw_words,
+    input  wire                     qw_last,
+    input  wire [`PK_QW_INFO_W-1:0] qw_info,
+    output reg                      obs_push,
+    output reg  [             74:0] obs_data,
+    output reg                      done,
+    output reg  [   `PK_WORD_W-1:0] free_words,
+    output reg  [              5:0] obstacles,
+    output reg  [              5:0] pinned,
+    output reg                      ev_pin_drop
 );
 
   // STATES
@@ -45,32 +46,34 @@ module pk_plan_obs #(
   localparam [2:0] GRACE = 3'd4;  // cycles to wait for the first beat of a list
   localparam integer QI_W = $clog2(QW_MAX + 1);
 
-  reg  [            3:0] state_reg;
-  reg  [            2:0] wait_reg;
-  reg                    first_reg;
+  reg [3:0] state_reg;
+  reg [2:0] wait_reg;
+  reg first_reg;
 
   // QUIET WINDOWS
-  reg  [ `PK_WORD_W-1:0] qw_s_reg                                          [0:QW_MAX-1];
-  reg  [ `PK_WORD_W-1:0] qw_e_reg                                          [0:QW_MAX-1];
-  reg  [       QI_W-1:0] qw_count_reg;
-  reg  [       QI_W-1:0] qw_ptr_reg;
+  reg [`PK_WORD_W-1:0] qw_s_reg[0:QW_MAX-1];
+  reg [`PK_WORD_W-1:0] qw_e_reg[0:QW_MAX-1];
+  reg [`PK_QW_INFO_W-1:0] qw_i_reg[0:QW_MAX-1];
+  reg [QI_W-1:0] qw_count_reg;
+  reg [QI_W-1:0] qw_ptr_reg;
 
   // PINNED SLOT UNDER TEST
-  reg  [ `PK_WORD_W-1:0] p_off_reg;
-  reg  [`PK_GRANT_W-1:0] p_words_reg;
-  reg  [`PK_ALLOC_W-1:0] p_alloc_reg;
-  reg  [  `PK_ONU_W-1:0] p_onu_reg;
-  reg  [ `PK_PROF_W-1:0] p_prof_reg;
-  reg                    p_last_reg;
-  reg  [ `PK_WORD_W-1:0] p_len_reg;
-  reg  [ `PK_WORD_W-1:0] p_end_reg;
-  reg                    p_drop_reg;
+  reg [`PK_WORD_W-1:0] p_off_reg;
+  reg [`PK_GRANT_W-1:0] p_words_reg;
+  reg [`PK_ALLOC_W-1:0] p_alloc_reg;
+  reg [`PK_ONU_W-1:0] p_onu_reg;
+  reg [`PK_PROF_W-1:0] p_prof_reg;
+  reg p_last_reg;
+  reg [`PK_WORD_W-1:0] p_len_reg;
+  reg [`PK_WORD_W-1:0] p_end_reg;
+  reg p_drop_reg;
 
-  reg  [ `PK_WORD_W-1:0] used_reg;
+  reg [`PK_WORD_W-1:0] used_reg;
 
-  wire                   take_qw = (state_reg == S_QW) && qw_valid;
-  wire                   take_pin = (state_reg == S_PIN_WAIT) && pin_valid;
-  wire                   qw_room = (qw_count_reg != QW_MAX[QI_W-1:0]);
+  wire take_qw = (state_reg == S_QW) && qw_valid;
+  wire take_pin = (state_reg == S_PIN_WAIT) && pin_valid;
+  wire qw_room = (qw_count_reg != QW_MAX[QI_W-1:0]);
+  wire qw_keep = take_qw && qw_room && (qw_words != {`PK_GRANT_W{1'b0}});
 
   assign qw_ready  = (state_reg == S_QW);
   assign pin_ready = (state_reg == S_PIN_WAIT);
@@ -79,6 +82,7 @@ module pk_plan_obs #(
   wire qw_pending = (qw_ptr_reg != qw_count_reg);
   wire [`PK_WORD_W-1:0] qw_head_s = qw_s_reg[qw_ptr_reg[$clog2(QW_MAX)-1:0]];
   wire [`PK_WORD_W-1:0] qw_head_e = qw_e_reg[qw_ptr_reg[$clog2(QW_MAX)-1:0]];
+  wire [`PK_QW_INFO_W-1:0] qw_head_i = qw_i_reg[qw_ptr_reg[$clog2(QW_MAX)-1:0]];
 
   // OVERLAP WITH ANY QUIET WINDOW
   reg overlap;
@@ -127,25 +131,16 @@ module pk_plan_obs #(
           end
         end
 
-        // A list that shows no beat within the grace period is empty.
+        // The window list always comes, an empty one as a single beat of no words.
         S_QW: begin
-          if (take_qw) begin
-            if (qw_room) begin
-              qw_count_reg <= qw_count_reg + 1'b1;
-              used_reg <= used_reg + qw_words;
-            end
-            first_reg <= 1'b0;
-            if (qw_last) begin
-              state_reg <= S_PIN_WAIT;
-              first_reg <= 1'b1;
-              wait_reg  <= 3'd0;
-            end
-          end else if (first_reg) begin
-            wait_reg <= wait_reg + 1'b1;
-            if (wait_reg == GRACE) begin
-              state_reg <= S_PIN_WAIT;
-              wait_reg  <= 3'd0;
-            end
+          if (qw_keep) begin
+            qw_count_reg <= qw_count_reg + 1'b1;
+            used_reg <= used_reg + qw_words;
+          end
+          if (take_qw && qw_last) begin
+            state_reg <= S_PIN_WAIT;
+            first_reg <= 1'b1;
+            wait_reg  <= 3'd0;
           end
         end
 
@@ -217,9 +212,10 @@ module pk_plan_obs #(
 
   // DATA
   always @(posedge clk) begin
-    if (take_qw && qw_room) begin
+    if (qw_keep) begin
       qw_s_reg[qw_count_reg[$clog2(QW_MAX)-1:0]] <= qw_start;
       qw_e_reg[qw_count_reg[$clog2(QW_MAX)-1:0]] <= qw_start + qw_words;
+      qw_i_reg[qw_count_reg[$clog2(QW_MAX)-1:0]] <= qw_info;
     end
 
     if (take_pin) begin
@@ -238,20 +234,27 @@ module pk_plan_obs #(
       p_end_reg <= p_off_reg + p_len_reg;
     end
 
-    // Entry: kind, start, end, payload words, allocation, ONU, profile.
+    // Entry: window part flags, kind, start, end, payload words, allocation,
+    // ONU, profile. A window part carries its grant word, answer length and
+    // window kind in the last three.
     if (qw_pending && (state_reg == S_TAIL || (state_reg == S_MERGE && qw_head_s <= p_off_reg)))
     begin
       obs_data <= {
+        qw_head_i[`PK_QWI_HEAD],
+        qw_head_i[`PK_QWI_TAIL],
+        qw_head_i[`PK_QWI_GRANT],
         1'b0,
         qw_head_s,
         qw_head_e,
-        {`PK_GRANT_W{1'b0}},
-        {`PK_ALLOC_W{1'b0}},
-        {`PK_ONU_W{1'b0}},
-        {`PK_PROF_W{1'b0}}
+        qw_head_i[`PK_QWI_GWORD],
+        qw_head_i[`PK_QWI_BLEN],
+        qw_head_i[`PK_QWI_ONU],
+        qw_head_i[`PK_QWI_KIND]
       };
     end else if (state_reg == S_MERGE) begin
-      obs_data <= {1'b1, p_off_reg, p_end_reg, p_words_reg, p_alloc_reg, p_onu_reg, p_prof_reg};
+      obs_data <= {
+        3'b000, 1'b1, p_off_reg, p_end_reg, p_words_reg, p_alloc_reg, p_onu_reg, p_prof_reg
+      };
     end
   end
 

@@ -1,43 +1,79 @@
-// ONU state from the table modes, grant enables and the EqD update queue.
+// ONU state from the table modes, grant enables, windows and the EqD update queue.
 `include "pk_defs.vh"
 
 module pk_range (
-    input  wire                   clk,
-    input  wire                   rst,
-    output wire                   range_init_done,
+    input  wire                     clk,
+    input  wire                     rst,
+    output wire                     range_init_done,
+    input  wire [  `PK_FRAME_W-1:0] tb_frame,
+    input  wire                     tb_cutoff,
+    input  wire                     tb_slip,
+    input  wire [    `PK_TAG_W-1:0] tb_l0_tag,
+    input  wire [   `PK_WORD_W-1:0] tb_l0_word,
+    input  wire                     cfg_swap,
+    input  wire [  `PK_NUM_ONU-1:0] cfg_onu_changed,
+    input  wire [    `PK_EQD_W-1:0] cfg_eqd_max,
+    input  wire [             15:0] cfg_resp_time,
+    input  wire [   `PK_WORD_W-1:0] cfg_qw_allow,
+    input  wire [             15:0] cfg_disc_period,
+    input  wire [   `PK_WORD_W-1:0] cfg_disc_spread,
+    input  wire [              3:0] cfg_range_retry,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [`PK_FRAME_W-1:0] tb_frame,
+    input  wire [    `PK_PRF_W-1:0] cfg_prof0,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                   tb_cutoff,
-    input  wire                   cfg_swap,
-    input  wire [`PK_NUM_ONU-1:0] cfg_onu_changed,
-    output wire                   onu_rd_en,
-    output wire [  `PK_ONU_W-1:0] onu_rd_addr,
-    input  wire                   onu_rd_gnt,
+    input  wire                     disc_now,
+    input  wire                     disc_log_pop,
+    output wire [             21:0] disc_log_data,
+    output wire                     disc_log_valid,
+    output wire [              5:0] disc_log_level,
+    output wire                     ev_disc_ovf,
+    output wire                     ev_ranged,
+    output wire                     ev_range_fail,
+    output wire [    `PK_ONU_W-1:0] range_fail_onu,
+    input  wire                     phy_meas_valid,
+    input  wire [   `PK_WORD_W-1:0] phy_meas_word,
+    input  wire [              4:0] phy_meas_bit,
+    output wire                     qw_valid,
+    input  wire                     qw_ready,
+    output wire [   `PK_WORD_W-1:0] qw_start,
+    output wire [  `PK_GRANT_W-1:0] qw_words,
+    output wire                     qw_last,
+    output wire [`PK_QW_INFO_W-1:0] qw_info,
+    input  wire                     mon_suspend_valid,
+    input  wire [    `PK_ONU_W-1:0] mon_suspend_onu,
+    input  wire                     mon_eqd_valid,
+    output wire                     mon_eqd_ready,
+    input  wire [    `PK_ONU_W-1:0] mon_eqd_onu,
+    input  wire [    `PK_EQD_W-1:0] mon_eqd_value,
+    output wire                     eqd_done_valid,
+    output wire [    `PK_ONU_W-1:0] eqd_done_onu,
+    output wire                     onu_rd_en,
+    output wire [    `PK_ONU_W-1:0] onu_rd_addr,
+    input  wire                     onu_rd_gnt,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                   onu_rd_valid,
-    input  wire [           63:0] onu_rd_data,
+    input  wire                     onu_rd_valid,
+    input  wire [             63:0] onu_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                   ctx_op_valid,
-    input  wire                   ctx_op_ready,
-    output wire [  `PK_ONU_W-1:0] ctx_op_addr,
-    output wire [   `PK_OP_W-1:0] ctx_op_code,
-    output wire [           63:0] ctx_op_arg,
+    output wire                     ctx_op_valid,
+    input  wire                     ctx_op_ready,
+    output wire [    `PK_ONU_W-1:0] ctx_op_addr,
+    output wire [     `PK_OP_W-1:0] ctx_op_code,
+    output wire [             63:0] ctx_op_arg,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                   ctx_op_rvalid,
-    input  wire [           63:0] ctx_op_rdata,
+    input  wire                     ctx_op_rvalid,
+    input  wire [             63:0] ctx_op_rdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [`PK_NUM_ONU-1:0] onu_active,
-    output wire [`PK_NUM_ONU-1:0] grant_en,
-    output wire                   eqd_valid,
-    input  wire                   eqd_ready,
-    output wire [  `PK_ONU_W-1:0] eqd_onu,
-    output wire [  `PK_EQD_W-1:0] eqd_value,
-    input  wire                   map_open,
-    input  wire [  `PK_TAG_W-1:0] map_tag,
-    input  wire                   done_valid,
-    input  wire [  `PK_TAG_W-1:0] done_tag,
-    input  wire                   done_aborted
+    output wire [  `PK_NUM_ONU-1:0] onu_active,
+    output wire [  `PK_NUM_ONU-1:0] grant_en,
+    output wire                     eqd_valid,
+    input  wire                     eqd_ready,
+    output wire [    `PK_ONU_W-1:0] eqd_onu,
+    output wire [    `PK_EQD_W-1:0] eqd_value,
+    input  wire                     map_open,
+    input  wire [    `PK_TAG_W-1:0] map_tag,
+    input  wire                     done_valid,
+    input  wire [    `PK_TAG_W-1:0] done_tag,
+    input  wire                     done_aborted
 );
 
   localparam N = `PK_NUM_ONU;
@@ -47,37 +83,39 @@ module pk_range (
   localparam OPQ_W = OW + `PK_OP_W + 3 + EW;  // ONU, code, state, EqD
   localparam SLOTS = 4;  // maps awaiting their done, by tag modulo 4
   localparam SLOT_LEN = `PK_MAX_EQD_UPD;
-  localparam BUF_DEPTH = 4;
-
-  integer           i;
 
   // ONU STATE VECTORS
-  reg     [  N-1:0] active_reg;
-  reg     [  N-1:0] grant_en_reg;
-  reg     [  N-1:0] changed_reg;  // swapped in and not yet read
-  reg     [  N-1:0] want_reg;  // update waiting to be sent
-  reg     [  N-1:0] queued_reg;  // ONU number in the queue or the output buffer
-  reg     [  N-1:0] sent_reg;  // update out in a map, awaiting its done
-  reg     [3*N-1:0] sent_tag_reg;  // tag of that map
-  reg               init_done_reg;
+  reg  [  N-1:0] active_reg;
+  reg  [  N-1:0] grant_en_reg;
+  reg  [  N-1:0] changed_reg;  // swapped in and not yet read
+  reg  [  N-1:0] want_reg;  // update waiting to be sent
+  reg  [  N-1:0] queued_reg;  // ONU number in the queue or the output buffer
+  reg  [  N-1:0] pqueued_reg;  // same for the ranging queue
+  reg  [  N-1:0] sent_reg;  // update out in a map, awaiting its done
+  reg  [3*N-1:0] sent_tag_reg;  // tag of that map
+  reg  [  N-1:0] mode_range_reg;  // table MODE is ranging
+  reg  [  N-1:0] wait_reg;  // waiting for a ranging window
+  reg  [  N-1:0] enter_reg;  // enters service when its update is delivered
+  reg  [  N-1:0] ranged_reg;  // its update is a ranging result
+  reg            init_done_reg;
 
   // TABLE READS
-  reg               rd_req_reg;
-  reg     [ OW-1:0] rd_addr_reg;
-  reg     [ OW-1:0] scan_reg;
-  reg               r1_valid_reg;
-  reg               r2_valid_reg;
-  reg               r3_valid_reg;
-  reg     [ OW-1:0] r1_onu_reg;
-  reg     [ OW-1:0] r2_onu_reg;
-  reg     [ OW-1:0] r3_onu_reg;
+  reg            rd_req_reg;
+  reg  [ OW-1:0] rd_addr_reg;
+  reg  [ OW-1:0] scan_reg;
+  reg            r1_valid_reg;
+  reg            r2_valid_reg;
+  reg            r3_valid_reg;
+  reg  [ OW-1:0] r1_onu_reg;
+  reg  [ OW-1:0] r2_onu_reg;
+  reg  [ OW-1:0] r3_onu_reg;
 
-  wire    [    4:0] opq_count;
-  wire    [    5:0] ops_ahead = opq_count + r1_valid_reg + r2_valid_reg + r3_valid_reg + rd_req_reg;
-  wire              rd_slot_free = !rd_req_reg || onu_rd_gnt;
-  wire              scan_hit = changed_reg[scan_reg];
-  wire              rd_load = rd_slot_free && scan_hit && (ops_ahead < 6'd8);
-  wire              scan_step = rd_slot_free && (!scan_hit || rd_load);
+  wire [    4:0] opq_count;
+  wire [    5:0] ops_ahead = opq_count + r1_valid_reg + r2_valid_reg + r3_valid_reg + rd_req_reg;
+  wire           rd_slot_free = !rd_req_reg || onu_rd_gnt;
+  wire           scan_hit = changed_reg[scan_reg];
+  wire           rd_load = rd_slot_free && scan_hit && (ops_ahead < 6'd8);
+  wire           scan_step = rd_slot_free && (!scan_hit || rd_load);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -110,6 +148,7 @@ module pk_range (
   wire          resp = r3_valid_reg;
   wire [OW-1:0] resp_onu = r3_onu_reg;
   wire          resp_preset = resp && (new_mode == `PK_MODE_PRESET);
+  wire          resp_range = resp && (new_mode == `PK_MODE_RANGE);
 
   reg  [   2:0] resp_state;
   always @(*) begin
@@ -120,126 +159,143 @@ module pk_range (
     endcase
   end
 
-  // EQD VALUES
-  wire          val_rd_en;
-  wire [OW-1:0] val_rd_addr;
-  wire [EW-1:0] val_rd_data;
+  // WINDOWS
+  wire          res_valid;
+  wire          res_ready;
+  wire          res_ok;
+  wire [OW-1:0] res_onu;
+  wire [EW-1:0] res_eqd;
 
-  pk_ram_1r1w #(
-      .DEPTH(N),
-      .WIDTH(EW)
-  ) u_values (
-      .clk    (clk),
-      .wr_en  (resp_preset),
-      .wr_addr(resp_onu),
-      .wr_data(new_preset),
-      .rd_en  (val_rd_en),
-      .rd_addr(val_rd_addr),
-      .rd_data(val_rd_data)
+  pk_range_win u_win (
+      .clk            (clk),
+      .rst            (rst),
+      .tb_frame       (tb_frame),
+      .tb_cutoff      (tb_cutoff),
+      .tb_slip        (tb_slip),
+      .tb_l0_tag      (tb_l0_tag),
+      .tb_l0_word     (tb_l0_word),
+      .cfg_eqd_max    (cfg_eqd_max),
+      .cfg_resp_time  (cfg_resp_time),
+      .cfg_qw_allow   (cfg_qw_allow),
+      .cfg_disc_period(cfg_disc_period),
+      .cfg_disc_spread(cfg_disc_spread),
+      .cfg_range_retry(cfg_range_retry),
+      .cfg_guard      (cfg_prof0[`PK_PRF_GUARD]),
+      .cfg_preamble   (cfg_prof0[`PK_PRF_PREAMBLE]),
+      .cfg_delim      (cfg_prof0[`PK_PRF_DELIM]),
+      .disc_now       (disc_now),
+      .cfg_swap       (cfg_swap),
+      .cfg_onu_changed(cfg_onu_changed),
+      .wait_vec       (wait_reg),
+      .done_valid     (done_valid),
+      .done_tag       (done_tag),
+      .done_aborted   (done_aborted),
+      .meas_valid     (phy_meas_valid),
+      .meas_word      (phy_meas_word),
+      .meas_bit       (phy_meas_bit),
+      .qw_valid       (qw_valid),
+      .qw_ready       (qw_ready),
+      .qw_start       (qw_start),
+      .qw_words       (qw_words),
+      .qw_last        (qw_last),
+      .qw_info        (qw_info),
+      .res_valid      (res_valid),
+      .res_ready      (res_ready),
+      .res_ok         (res_ok),
+      .res_onu        (res_onu),
+      .res_eqd        (res_eqd),
+      .ev_disc_ovf    (ev_disc_ovf),
+      .disc_log_data  (disc_log_data),
+      .disc_log_valid (disc_log_valid),
+      .disc_log_level (disc_log_level),
+      .disc_log_pop   (disc_log_pop)
   );
 
-  // UPDATE QUEUE
-  wire          q_push;
-  wire [OW-1:0] q_push_onu;
-  wire          q_valid;
-  wire [OW-1:0] q_onu;
-  wire          q_pop;
+  // SUSPENSIONS
+  // The monitor has no ready, so its requests wait here for a free op slot.
+  wire          susp_valid;
+  wire [OW-1:0] susp_onu;
+  wire          susp_take;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire          q_in_ready;
-  wire [   8:0] q_count;
+  wire          susp_in_ready;
+  wire [   4:0] susp_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   pk_fifo #(
-      .DEPTH(N),
+      .DEPTH(16),
       .WIDTH(OW)
-  ) u_queue (
+  ) u_susp (
       .clk      (clk),
       .rst      (rst),
-      .in_valid (q_push),
-      .in_data  (q_push_onu),
-      .in_ready (q_in_ready),
-      .out_valid(q_valid),
-      .out_data (q_onu),
-      .out_ready(q_pop),
-      .count    (q_count)
+      .in_valid (mon_suspend_valid),
+      .in_data  (mon_suspend_onu),
+      .in_ready (susp_in_ready),
+      .out_valid(susp_valid),
+      .out_data (susp_onu),
+      .out_ready(susp_take),
+      .count    (susp_count)
   );
 
-  // FETCH OF THE VALUE
-  reg           f1_valid_reg;
-  reg           f2_valid_reg;
-  reg  [OW-1:0] f1_onu_reg;
-  reg  [OW-1:0] f2_onu_reg;
-  reg           f1_fwd_reg;
-  reg           f2_fwd_reg;
-  reg  [EW-1:0] f1_val_reg;
-  reg  [EW-1:0] f2_val_reg;
+  // EVENT SLOT
+  // One event per cycle reaches the state vectors, the queues and the op FIFO:
+  // a table response, then the done walk, then a ranging result, a suspension
+  // and a drift correction.
+  wire walk_hit;
+  wire other_free = !resp && !walk_hit && (opq_count < 5'd11);
+  wire res_take = other_free && res_valid;
+  wire rng_ok = res_take && res_ok && wait_reg[res_onu];
+  wire rng_fail = res_take && !res_ok && wait_reg[res_onu];
+  assign res_ready = other_free;
+  assign susp_take = other_free && !res_valid && susp_valid;
+  wire mon_take = other_free && !res_valid && !susp_valid && mon_eqd_valid;
+  assign mon_eqd_ready = other_free && !res_valid && !susp_valid;
 
-  reg  [OW-1:0] buf_onu_reg                                             [0:BUF_DEPTH-1];
-  reg  [EW-1:0] buf_val_reg                                             [0:BUF_DEPTH-1];
-  reg  [   1:0] buf_rd_reg;
-  reg  [   1:0] buf_wr_reg;
-  reg  [   2:0] buf_count_reg;
+  // EQD VALUES AND UPDATE QUEUES
+  wire          val_wr_en = resp_preset || rng_ok || mon_take;
+  wire [OW-1:0] val_wr_onu = resp ? resp_onu : (res_take ? res_onu : mon_eqd_onu);
+  wire [EW-1:0] val_wr_data = resp ? new_preset : (res_take ? res_eqd : mon_eqd_value);
+  wire          q_push;
+  wire [OW-1:0] q_push_onu;
+  wire          pq_push;
+  wire [OW-1:0] pq_push_onu;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          q_in_ready;  // watched by the checker
+  wire          pq_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire          fetch_drop;
+  wire          fetch_rng;
+  wire [OW-1:0] fetch_onu;
+  wire          head_leave;
+  wire          head_sel;
+  wire [OW-1:0] head_onu;
+  wire          send;
 
-  wire [   2:0] buf_ahead = buf_count_reg + f1_valid_reg + f2_valid_reg;
-  assign q_pop = q_valid && (buf_ahead < BUF_DEPTH);
-  wire fetch = q_pop && want_reg[q_onu];
-  wire fetch_drop = q_pop && !want_reg[q_onu];
-
-  assign val_rd_en   = fetch;
-  assign val_rd_addr = q_onu;
-
-  // The value RAM is not read-through, so every write after the read is
-  // carried along with the fetch.
-  wire f1_hit = resp_preset && (resp_onu == f1_onu_reg);
-  wire f2_hit = resp_preset && (resp_onu == f2_onu_reg);
-  wire [EW-1:0] f2_value = f2_hit ? new_preset : (f2_fwd_reg ? f2_val_reg : val_rd_data);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      f1_valid_reg <= 1'b0;
-      f2_valid_reg <= 1'b0;
-    end else begin
-      f1_valid_reg <= fetch;
-      f2_valid_reg <= f1_valid_reg;
-    end
-    f1_onu_reg <= q_onu;
-    f1_fwd_reg <= resp_preset && (resp_onu == q_onu);
-    f1_val_reg <= new_preset;
-    f2_onu_reg <= f1_onu_reg;
-    f2_fwd_reg <= f1_hit || f1_fwd_reg;
-    f2_val_reg <= f1_hit ? new_preset : f1_val_reg;
-  end
-
-  // OUTPUT BUFFER
-  wire [OW-1:0] head_onu = buf_onu_reg[buf_rd_reg];
-  wire          head_here = buf_count_reg != 3'd0;
-  wire          head_want = want_reg[head_onu];
-  wire          send = head_here && head_want && !map_open && eqd_ready;
-  wire          head_leave = head_here && (!head_want || (!map_open && eqd_ready));
-
-  always @(posedge clk) begin
-    if (rst) begin
-      buf_rd_reg    <= 2'd0;
-      buf_wr_reg    <= 2'd0;
-      buf_count_reg <= 3'd0;
-    end else begin
-      if (f2_valid_reg) buf_wr_reg <= buf_wr_reg + 1'b1;
-      if (head_leave) buf_rd_reg <= buf_rd_reg + 1'b1;
-      if (f2_valid_reg && !head_leave) buf_count_reg <= buf_count_reg + 1'b1;
-      else if (head_leave && !f2_valid_reg) buf_count_reg <= buf_count_reg - 1'b1;
-    end
-    for (i = 0; i < BUF_DEPTH; i = i + 1) begin
-      if (resp_preset && (buf_onu_reg[i] == resp_onu)) buf_val_reg[i] <= new_preset;
-    end
-    if (f2_valid_reg) begin
-      buf_onu_reg[buf_wr_reg] <= f2_onu_reg;
-      buf_val_reg[buf_wr_reg] <= f2_value;
-    end
-  end
-
-  assign eqd_valid = head_here && head_want && !map_open;
-  assign eqd_onu   = head_onu;
-  assign eqd_value = buf_val_reg[buf_rd_reg];
+  pk_range_upd u_upd (
+      .clk        (clk),
+      .rst        (rst),
+      .val_wr_en  (val_wr_en),
+      .val_wr_onu (val_wr_onu),
+      .val_wr_data(val_wr_data),
+      .q_push     (q_push),
+      .q_push_onu (q_push_onu),
+      .q_in_ready (q_in_ready),
+      .pq_push    (pq_push),
+      .pq_push_onu(pq_push_onu),
+      .pq_in_ready(pq_in_ready),
+      .want       (want_reg),
+      .fetch_drop (fetch_drop),
+      .fetch_rng  (fetch_rng),
+      .fetch_onu  (fetch_onu),
+      .head_leave (head_leave),
+      .head_sel   (head_sel),
+      .head_onu   (head_onu),
+      .send       (send),
+      .map_open   (map_open),
+      .eqd_valid  (eqd_valid),
+      .eqd_ready  (eqd_ready),
+      .eqd_onu    (eqd_onu),
+      .eqd_value  (eqd_value)
+  );
 
   // MAP RECORD OF SENT UPDATES
   reg  [                  1:0] map_slot_reg;
@@ -281,10 +337,11 @@ module pk_range (
   wire [2:0] walk_tag = slot_tag_reg[walk_slot_reg*3+:3];
   wire walk_more = walk_idx_reg < slot_count_reg[walk_slot_reg*4+:4];
   wire walk_go = walk_reg && !resp && (opq_count < 5'd12);
-  wire walk_hit = walk_go && walk_more && sent_reg[walk_onu] &&
+  assign walk_hit = walk_go && walk_more && sent_reg[walk_onu] &&
       (sent_tag_reg[walk_onu*3+:3] == walk_tag);
   wire walk_serve = walk_hit && !walk_abort_reg && !want_reg[walk_onu];
   wire walk_requeue = walk_hit && walk_abort_reg && !want_reg[walk_onu];
+  wire walk_enter = walk_serve && enter_reg[walk_onu];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -312,14 +369,58 @@ module pk_range (
     end
   end
 
-  // QUEUE PUSH
-  wire resp_leaving = (head_leave && (head_onu == resp_onu)) || (fetch_drop && (q_onu == resp_onu));
-  wire walk_leaving = (head_leave && (head_onu == walk_onu)) || (fetch_drop && (q_onu == walk_onu));
-  wire resp_push = resp_preset && (!queued_reg[resp_onu] || resp_leaving);
-  wire walk_push = walk_requeue && (!queued_reg[walk_onu] || walk_leaving);
+  // DELIVERED UPDATES TO THE MONITOR
+  // Each waits for the frame it applies from.
+  wire        dn_valid;
+  wire [10:0] dn_data;
+  wire        dn_begun = (tb_frame[`PK_TAG_W-1:0] - dn_data[2:0]) < 3'd4;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        dn_in_ready;
+  wire [ 5:0] dn_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign q_push     = resp_push || walk_push;
-  assign q_push_onu = resp_push ? resp_onu : walk_onu;
+  pk_fifo #(
+      .DEPTH(32),
+      .WIDTH(OW + 3)
+  ) u_done (
+      .clk      (clk),
+      .rst      (rst),
+      .in_valid (walk_serve),
+      .in_data  ({walk_onu, walk_tag}),
+      .in_ready (dn_in_ready),
+      .out_valid(dn_valid),
+      .out_data (dn_data),
+      .out_ready(dn_begun),
+      .count    (dn_count)
+  );
+
+  assign eqd_done_valid = dn_valid && dn_begun;
+  assign eqd_done_onu   = dn_data[10:3];
+
+  // QUEUE PUSH
+  wire n_leaving_resp = (head_leave && !head_sel && (head_onu == resp_onu)) ||
+      (fetch_drop && !fetch_rng && (fetch_onu == resp_onu));
+  wire n_leaving_walk = (head_leave && !head_sel && (head_onu == walk_onu)) ||
+      (fetch_drop && !fetch_rng && (fetch_onu == walk_onu));
+  wire n_leaving_mon = (head_leave && !head_sel && (head_onu == mon_eqd_onu)) ||
+      (fetch_drop && !fetch_rng && (fetch_onu == mon_eqd_onu));
+  wire p_leaving_res = (head_leave && head_sel && (head_onu == res_onu)) ||
+      (fetch_drop && fetch_rng && (fetch_onu == res_onu));
+  wire p_leaving_walk = (head_leave && head_sel && (head_onu == walk_onu)) ||
+      (fetch_drop && fetch_rng && (fetch_onu == walk_onu));
+
+  wire resp_push = resp_preset && (!queued_reg[resp_onu] || n_leaving_resp);
+  wire walk_push = walk_requeue && !ranged_reg[walk_onu] &&
+      (!queued_reg[walk_onu] || n_leaving_walk);
+  wire mon_push = mon_take && (!queued_reg[mon_eqd_onu] || n_leaving_mon);
+  wire rng_push = rng_ok && (!pqueued_reg[res_onu] || p_leaving_res);
+  wire walk_ppush = walk_requeue && ranged_reg[walk_onu] &&
+      (!pqueued_reg[walk_onu] || p_leaving_walk);
+
+  assign q_push      = resp_push || walk_push || mon_push;
+  assign q_push_onu  = resp_push ? resp_onu : (walk_push ? walk_onu : mon_eqd_onu);
+  assign pq_push     = rng_push || walk_ppush;
+  assign pq_push_onu = rng_push ? res_onu : walk_onu;
 
   // STATE UPDATES
   // Statement order sets the winner when two events meet on one ONU. The swap
@@ -328,25 +429,42 @@ module pk_range (
   reg [  N-1:0] changed_next;
   reg [  N-1:0] want_next;
   reg [  N-1:0] queued_next;
+  reg [  N-1:0] pqueued_next;
   reg [  N-1:0] sent_next;
   reg [3*N-1:0] sent_tag_next;
+  reg [  N-1:0] mode_range_next;
+  reg [  N-1:0] wait_next;
+  reg [  N-1:0] enter_next;
+  reg [  N-1:0] ranged_next;
 
   always @(*) begin
-    active_next   = active_reg;
-    changed_next  = changed_reg;
-    want_next     = want_reg;
-    queued_next   = queued_reg;
-    sent_next     = sent_reg;
-    sent_tag_next = sent_tag_reg;
+    active_next     = active_reg;
+    changed_next    = changed_reg;
+    want_next       = want_reg;
+    queued_next     = queued_reg;
+    pqueued_next    = pqueued_reg;
+    sent_next       = sent_reg;
+    sent_tag_next   = sent_tag_reg;
+    mode_range_next = mode_range_reg;
+    wait_next       = wait_reg;
+    enter_next      = enter_reg;
+    ranged_next     = ranged_reg;
 
     if (rd_load) changed_next[scan_reg] = 1'b0;
 
-    if (head_leave) queued_next[head_onu] = 1'b0;
-    if (fetch_drop) queued_next[q_onu] = 1'b0;
+    if (head_leave && !head_sel) queued_next[head_onu] = 1'b0;
+    if (head_leave && head_sel) pqueued_next[head_onu] = 1'b0;
+    if (fetch_drop && !fetch_rng) queued_next[fetch_onu] = 1'b0;
+    if (fetch_drop && fetch_rng) pqueued_next[fetch_onu] = 1'b0;
     if (q_push) queued_next[q_push_onu] = 1'b1;
+    if (pq_push) pqueued_next[pq_push_onu] = 1'b1;
 
     if (walk_hit) sent_next[walk_onu] = 1'b0;
-    if (walk_serve) active_next[walk_onu] = 1'b1;
+    if (walk_enter) active_next[walk_onu] = 1'b1;
+    if (walk_serve) begin
+      enter_next[walk_onu]  = 1'b0;
+      ranged_next[walk_onu] = 1'b0;
+    end
     if (walk_requeue) want_next[walk_onu] = 1'b1;
 
     if (send) begin
@@ -355,34 +473,70 @@ module pk_range (
       sent_tag_next[head_onu*3+:3] = slot_tag_reg[map_slot_reg*3+:3];
     end
 
+    if (resp) begin
+      mode_range_next[resp_onu] = resp_range;
+      wait_next[resp_onu]       = resp_range;
+      enter_next[resp_onu]      = resp_preset;
+      ranged_next[resp_onu]     = 1'b0;
+    end
     if (resp_preset) want_next[resp_onu] = 1'b1;
 
+    if (rng_ok) begin
+      want_next[res_onu]   = 1'b1;
+      wait_next[res_onu]   = 1'b0;
+      enter_next[res_onu]  = 1'b1;
+      ranged_next[res_onu] = 1'b1;
+    end
+    if (rng_fail) wait_next[res_onu] = 1'b0;
+
+    if (susp_take) begin
+      active_next[susp_onu] = 1'b0;
+      enter_next[susp_onu]  = 1'b0;
+      wait_next[susp_onu]   = mode_range_reg[susp_onu];
+    end
+
+    if (mon_take) want_next[mon_eqd_onu] = 1'b1;
+
     if (cfg_swap) begin
-      changed_next = changed_next | cfg_onu_changed;
-      active_next  = active_next & ~cfg_onu_changed;
-      want_next    = want_next & ~cfg_onu_changed;
-      sent_next    = sent_next & ~cfg_onu_changed;
+      changed_next    = changed_next | cfg_onu_changed;
+      active_next     = active_next & ~cfg_onu_changed;
+      want_next       = want_next & ~cfg_onu_changed;
+      sent_next       = sent_next & ~cfg_onu_changed;
+      mode_range_next = mode_range_next & ~cfg_onu_changed;
+      wait_next       = wait_next & ~cfg_onu_changed;
+      enter_next      = enter_next & ~cfg_onu_changed;
+      ranged_next     = ranged_next & ~cfg_onu_changed;
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      active_reg    <= {N{1'b0}};
-      grant_en_reg  <= {N{1'b0}};
-      changed_reg   <= {N{1'b0}};
-      want_reg      <= {N{1'b0}};
-      queued_reg    <= {N{1'b0}};
-      sent_reg      <= {N{1'b0}};
-      sent_tag_reg  <= {3 * N{1'b0}};
-      init_done_reg <= 1'b0;
+      active_reg     <= {N{1'b0}};
+      grant_en_reg   <= {N{1'b0}};
+      changed_reg    <= {N{1'b0}};
+      want_reg       <= {N{1'b0}};
+      queued_reg     <= {N{1'b0}};
+      pqueued_reg    <= {N{1'b0}};
+      sent_reg       <= {N{1'b0}};
+      sent_tag_reg   <= {3 * N{1'b0}};
+      mode_range_reg <= {N{1'b0}};
+      wait_reg       <= {N{1'b0}};
+      enter_reg      <= {N{1'b0}};
+      ranged_reg     <= {N{1'b0}};
+      init_done_reg  <= 1'b0;
     end else begin
-      active_reg    <= active_next;
-      changed_reg   <= changed_next;
-      want_reg      <= want_next;
-      queued_reg    <= queued_next;
-      sent_reg      <= sent_next;
-      sent_tag_reg  <= sent_tag_next;
-      init_done_reg <= 1'b1;
+      active_reg     <= active_next;
+      changed_reg    <= changed_next;
+      want_reg       <= want_next;
+      queued_reg     <= queued_next;
+      pqueued_reg    <= pqueued_next;
+      sent_reg       <= sent_next;
+      sent_tag_reg   <= sent_tag_next;
+      mode_range_reg <= mode_range_next;
+      wait_reg       <= wait_next;
+      enter_reg      <= enter_next;
+      ranged_reg     <= ranged_next;
+      init_done_reg  <= 1'b1;
       if (tb_cutoff) grant_en_reg <= active_reg;
     end
   end
@@ -391,11 +545,46 @@ module pk_range (
   assign grant_en        = grant_en_reg;
   assign range_init_done = init_done_reg;
 
+  // EVENTS
+  reg ranged_ev_reg;
+  reg fail_ev_reg;
+  reg [OW-1:0] fail_onu_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ranged_ev_reg <= 1'b0;
+      fail_ev_reg   <= 1'b0;
+      fail_onu_reg  <= {OW{1'b0}};
+    end else begin
+      ranged_ev_reg <= rng_ok;
+      fail_ev_reg   <= rng_fail;
+      if (rng_fail) fail_onu_reg <= res_onu;
+    end
+  end
+
+  assign ev_ranged      = ranged_ev_reg;
+  assign ev_range_fail  = fail_ev_reg;
+  assign range_fail_onu = fail_onu_reg;
+
   // CONTEXT OPS
-  wire op_push = resp || walk_serve;
-  wire [OPQ_W-1:0] op_in = resp ?
-      {resp_onu, (resp_preset ? `PK_OP_WRITE : `PK_OP_SET_STATE), resp_state, new_preset} :
-      {walk_onu, `PK_OP_SET_STATE, `PK_OST_SERVICE, {EW{1'b0}}};
+  wire op_push = resp || walk_enter || rng_ok || rng_fail || susp_take || mon_take;
+  reg [OPQ_W-1:0] op_in;
+
+  always @(*) begin
+    if (resp) begin
+      op_in = {resp_onu, (resp_preset ? `PK_OP_WRITE : `PK_OP_SET_STATE), resp_state, new_preset};
+    end else if (walk_hit) begin
+      op_in = {walk_onu, `PK_OP_SET_STATE, `PK_OST_SERVICE, {EW{1'b0}}};
+    end else if (res_take) begin
+      op_in = res_ok ? {res_onu, `PK_OP_WRITE, `PK_OST_EQD_PEND, res_eqd} :
+          {res_onu, `PK_OP_SET_STATE, `PK_OST_FAILED, {EW{1'b0}}};
+    end else if (susp_take) begin
+      op_in = {susp_onu, `PK_OP_SET_STATE, `PK_OST_SUSPENDED, {EW{1'b0}}};
+    end else begin
+      op_in = {mon_eqd_onu, `PK_OP_SET_EQD, 3'd0, mon_eqd_value};
+    end
+  end
+
   wire [OPQ_W-1:0] op_out;
   /* verilator lint_off UNUSEDSIGNAL */
   wire opq_in_ready;
@@ -430,6 +619,8 @@ module pk_range (
     if (ctx_op_code == `PK_OP_WRITE) begin
       op_arg[`PK_OCX_STATE] = op_state;
       op_arg[`PK_OCX_EQD]   = op_eqd;
+    end else if (ctx_op_code == `PK_OP_SET_EQD) begin
+      op_arg[EW-1:0] = op_eqd;
     end else begin
       op_arg[2:0] = op_state;
     end

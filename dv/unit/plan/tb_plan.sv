@@ -30,6 +30,7 @@ module tb_plan;
   logic [ 16:0] qw_start = '0;
   logic [ 16:0] qw_words = '0;
   logic         qw_last = 1'b0;
+  logic [ 39:0] qw_info = '0;
   logic         eqd_valid = 1'b0;
   logic         eqd_ready;
   logic [  7:0] eqd_onu = '0;
@@ -49,7 +50,7 @@ module tb_plan;
   logic         rec_valid;
   logic [ 63:0] rec_data;
   logic         burst_valid;
-  logic [ 63:0] burst_data;
+  logic [ 98:0] burst_data;
   logic         map_open;
   logic [  2:0] map_tag;
   logic [ 31:0] map_frame;
@@ -80,6 +81,7 @@ module tb_plan;
       .qw_start(qw_start),
       .qw_words(qw_words),
       .qw_last(qw_last),
+      .qw_info(qw_info),
       .eqd_valid(eqd_valid),
       .eqd_ready(eqd_ready),
       .eqd_onu(eqd_onu),
@@ -108,9 +110,17 @@ module tb_plan;
   );
 
   // STIMULUS AND MODEL STATE
+  // A quiet window part; kind 2 or 3 is a ranging or discovery window part.
   typedef struct {
     int start;
     int words;
+    int kind;
+    int onu;
+    bit head;
+    bit tail;
+    bit grant;
+    int gword;
+    int blen;
   } qw_t;
 
   typedef struct {
@@ -129,6 +139,7 @@ module tb_plan;
     int alloc;
     int onu;
     int prof;
+    int qi;
   } obs_t;
 
   typedef struct {
@@ -144,12 +155,12 @@ module tb_plan;
   int grp_onu[$], grp_prof[$], grp_first[$];
   gnt_t grp_gnt[$][$];
   bit [63:0] exp_rec[$], got_rec[$];
-  bit [63:0] exp_desc[$], got_desc[$];
+  bit [98:0] exp_desc[$], got_desc[$];
   int exp_drops, got_drops;
   int exp_free, exp_k, exp_pinned;
   bit cap_seen, open_seen, close_seen;
   int errors;
-  int n_splits, n_cuts, n_skips, max_recs;
+  int n_splits, n_cuts, n_skips, max_recs, n_windows;
   int cycles;
   bit discard;
 
@@ -183,18 +194,37 @@ module tb_plan;
     return r;
   endfunction
 
-  function automatic bit [63:0] desc(int onu, int prof, int start);
-    bit [63:0] d = '0;
+  function automatic bit [98:0] desc_full(int kind, int onu, int prof, int start, int close_start,
+                                          bit head, bit tail, int first, int count);
+    bit [98:0] d = '0;
     int dw = start + guard[prof] + pre[prof];
-    int rs = dw - reset_lead[prof];
-    int op = dw - open_lead[prof];
-    int cl = dw + close_lag[prof];
+    int cw = close_start + guard[prof] + pre[prof];
+    int rs = head ? dw - reset_lead[prof] : -131072;
+    int op = head ? dw - open_lead[prof] : -131072;
+    int cl = tail ? cw + close_lag[prof] : -131072;
     d[17:0]  = rs[17:0];
     d[35:18] = op[17:0];
     d[53:36] = cl[17:0];
     d[55:54] = prof[1:0];
     d[63:56] = onu[7:0];
+    d[81:64] = dw[17:0];
+    d[91:82] = first[9:0];
+    d[96:92] = count[4:0];
+    d[98:97] = kind[1:0];
     return d;
+  endfunction
+
+  function automatic bit [98:0] desc(int kind, int onu, int prof, int start, int first, int count);
+    return desc_full(kind, onu, prof, start, start, 1, 1, first, count);
+  endfunction
+
+  function automatic bit [63:0] window_rec(int kind, int onu, int start, int len);
+    bit [63:0] r = '0;
+    r[63:60] = (kind == 3) ? `PK_RT_DISCOVERY : `PK_RT_RANGING;
+    r[59:52] = (kind == 3) ? 8'd0 : onu[7:0];
+    r[33:17] = start[16:0];
+    r[16:0]  = len[16:0];
+    return r;
   endfunction
 
   // MODEL: OBSTACLES
@@ -214,21 +244,21 @@ module tb_plan;
         if (pins[i].offset < qws[j].start + qws[j].words && qws[j].start < pstop) hit = 1;
       end
       while (qi < qws.size() && qws[qi].start <= pins[i].offset) begin
-        o = '{0, qws[qi].start, qws[qi].start + qws[qi].words, 0, 0, 0, 0};
+        o = '{0, qws[qi].start, qws[qi].start + qws[qi].words, 0, 0, 0, 0, qi};
         obs.push_back(o);
         qi++;
       end
       if (hit) begin
         exp_drops++;
       end else begin
-        o = '{1, pins[i].offset, pstop, pins[i].words, pins[i].alloc, pins[i].onu, pins[i].prof};
+        o = '{1, pins[i].offset, pstop, pins[i].words, pins[i].alloc, pins[i].onu, pins[i].prof, 0};
         obs.push_back(o);
         used += pstop - pins[i].offset;
         exp_pinned++;
       end
     end
     while (qi < qws.size()) begin
-      o = '{0, qws[qi].start, qws[qi].start + qws[qi].words, 0, 0, 0, 0};
+      o = '{0, qws[qi].start, qws[qi].start + qws[qi].words, 0, 0, 0, 0, qi};
       obs.push_back(o);
       qi++;
     end
@@ -261,7 +291,7 @@ module tb_plan;
         end else if (oi >= obs.size() || pos + len <= obs[oi].start) begin
           int gp = pos + ovh(prof);
           exp_rec.push_back(burst_rec(onu, prof, pos, len));
-          exp_desc.push_back(desc(onu, prof, pos));
+          exp_desc.push_back(desc(0, onu, prof, pos, exp_rec.size(), rem.size()));
           foreach (rem[k]) begin
             exp_rec.push_back(grant_rec(`PK_RT_GRANT, onu, rem[k].alloc, gp, rem[k].words));
             gp += rem[k].words;
@@ -271,9 +301,9 @@ module tb_plan;
         end else begin
           int gp = pos + ovh(prof);
           int lim = obs[oi].start;
+          int first = exp_rec.size() + 1;
           exp_rec.push_back(burst_rec(onu, prof, pos, lim - pos));
           n_splits++;
-          exp_desc.push_back(desc(onu, prof, pos));
           while (gp < lim) begin
             if (gp + rem[0].words <= lim) begin
               exp_rec.push_back(grant_rec(`PK_RT_GRANT, onu, rem[0].alloc, gp, rem[0].words));
@@ -286,6 +316,7 @@ module tb_plan;
               gp = lim;
             end
           end
+          exp_desc.push_back(desc(0, onu, prof, pos, first, exp_rec.size() - first));
           emit_obstacle(oi, pos);
         end
       end
@@ -297,8 +328,15 @@ module tb_plan;
     obs_t o = obs[oi];
     if (o.pin) begin
       exp_rec.push_back(burst_rec(o.onu, o.prof, o.start, o.stop - o.start));
-      exp_desc.push_back(desc(o.onu, o.prof, o.start));
+      exp_desc.push_back(desc(1, o.onu, o.prof, o.start, exp_rec.size(), 1));
       exp_rec.push_back(grant_rec(`PK_RT_PINNED, o.onu, o.alloc, o.stop - o.words, o.words));
+    end else if (qws[o.qi].kind >= 2) begin
+      qw_t q = qws[o.qi];
+      int first = q.grant ? exp_rec.size() : 0;
+      if (q.grant) exp_rec.push_back(window_rec(q.kind, q.onu, q.gword, q.blen));
+      exp_desc.push_back(desc_full(q.kind, q.onu, 0, o.start, o.stop - q.blen, q.head, q.tail,
+                                   first, 0));
+      n_windows++;
     end
     pos = o.stop;
     oi++;
@@ -339,6 +377,14 @@ module tb_plan;
       q.start = cur;
       q.words = $urandom_range(1, 4000);
       if (q.start + q.words > FRAME) break;
+      q.kind = $urandom_range(0, 3);
+      if (q.kind == 1) q.kind = 2;
+      q.onu = $urandom_range(0, 255);
+      q.head = $urandom_range(0, 1);
+      q.tail = $urandom_range(0, 1);
+      q.grant = $urandom_range(0, 1);
+      q.gword = q.start + $urandom_range(0, q.words - 1);
+      q.blen = $urandom_range(12, 1000);
       qws.push_back(q);
       cur = q.start + q.words + $urandom_range(0, 25000);
     end
@@ -412,12 +458,34 @@ module tb_plan;
 
   // DRIVERS
   // Stimulus changes at the falling edge and is taken at the rising edge.
+  // The window list always comes, an empty one as one beat of no words, and
+  // sometimes late.
   task automatic drive_lists();
+    repeat ($urandom_range(0, 1) * $urandom_range(0, 12)) @(negedge clk);
+    if (qws.size() == 0) begin
+      qw_valid = 1'b1;
+      qw_start = 17'($urandom());
+      qw_words = '0;
+      qw_last  = 1'b1;
+      qw_info  = {$urandom(), 8'($urandom())};
+      while (!qw_ready) @(negedge clk);
+      @(negedge clk);
+      qw_valid = 1'b0;
+    end
     foreach (qws[i]) begin
       qw_valid = 1'b1;
       qw_start = 17'(qws[i].start);
       qw_words = 17'(qws[i].words);
       qw_last  = (i == qws.size() - 1);
+      qw_info = {
+        2'(qws[i].kind),
+        8'(qws[i].onu),
+        qws[i].head,
+        qws[i].tail,
+        qws[i].grant,
+        17'(qws[i].gword),
+        10'(qws[i].blen)
+      };
       while (!qw_ready) @(negedge clk);
       @(negedge clk);
       qw_valid = 1'b0;
@@ -644,7 +712,8 @@ module tb_plan;
     end
     $display("splits %0d, cut grants %0d, obstacles stepped over %0d, most records %0d", n_splits,
              n_cuts, n_skips, max_recs);
-    if (n_splits == 0 || n_cuts == 0) begin
+    $display("window parts %0d", n_windows);
+    if (n_splits == 0 || n_cuts == 0 || n_windows == 0) begin
       $display("ERROR no burst was split at an obstacle");
       errors++;
     end

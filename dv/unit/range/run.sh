@@ -13,7 +13,7 @@ if ! verilator --binary --timing --assert -j 4 -Wno-fatal -Wno-lint -Wno-style -
   -I"$root/rtl/include" --top-module tb_range -Mdir "$obj" -o sim \
   "$root"/rtl/common/pk_ram_1r1w.v "$root"/rtl/common/pk_ram_tile_1r1w.v \
   "$root"/rtl/common/macros/fakeregfile_*.v \
-  "$root/rtl/common/pk_fifo.v" "$root/rtl/units/pk_range.v" "$root/dv/checkers/pk_range_chk.sv" \
+  "$root/rtl/common/pk_fifo.v" "$root/rtl/units/pk_range.v" "$root/rtl/units/pk_range_upd.v" "$root/rtl/units/pk_range_win.v" "$root/dv/checkers/pk_range_chk.sv" \
   "$here/tb_range.sv" >"$obj/build.log" 2>&1; then
   echo "FAIL $test: build failed, see $obj/build.log"
   exit 1

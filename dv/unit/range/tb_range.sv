@@ -4,7 +4,7 @@
 
 module tb_range;
 
-  localparam int WATCHDOG = 300000;
+  localparam int WATCHDOG = 600000;
   localparam int NONU = `PK_NUM_ONU;
 
   // CLOCK AND DUT
@@ -40,6 +40,42 @@ module tb_range;
   logic                   done_valid = 1'b0;
   logic [  `PK_TAG_W-1:0] done_tag = '0;
   logic                   done_aborted = 1'b0;
+  logic                   tb_slip = 1'b0;
+  logic [  `PK_TAG_W-1:0] tb_l0_tag = '0;
+  logic [ `PK_WORD_W-1:0] tb_l0_word = '0;
+  logic [  `PK_EQD_W-1:0] cfg_eqd_max = 22'd1600000;
+  logic [           15:0] cfg_resp_time = '0;
+  logic [ `PK_WORD_W-1:0] cfg_qw_allow = '0;
+  logic [           15:0] cfg_disc_period = '0;
+  logic [ `PK_WORD_W-1:0] cfg_disc_spread = '0;
+  logic [            3:0] cfg_range_retry = 4'd3;
+  logic [  `PK_PRF_W-1:0] cfg_prof0 = 64'h0000_0828_5020_4020;
+  logic                   disc_now = 1'b0;
+  logic                   disc_log_pop = 1'b0;
+  logic [           21:0] disc_log_data;
+  logic                   disc_log_valid;
+  logic [            5:0] disc_log_level;
+  logic                   ev_disc_ovf;
+  logic                   ev_ranged;
+  logic                   ev_range_fail;
+  logic [  `PK_ONU_W-1:0] range_fail_onu;
+  logic                   phy_meas_valid = 1'b0;
+  logic [ `PK_WORD_W-1:0] phy_meas_word = '0;
+  logic [            4:0] phy_meas_bit = '0;
+  logic                   qw_valid;
+  logic                   qw_ready = 1'b1;
+  logic [ `PK_WORD_W-1:0] qw_start;
+  logic [`PK_GRANT_W-1:0] qw_words;
+  logic                   qw_last;
+  logic [`PK_QW_INFO_W-1:0] qw_info;
+  logic                   mon_suspend_valid = 1'b0;
+  logic [  `PK_ONU_W-1:0] mon_suspend_onu = '0;
+  logic                   mon_eqd_valid = 1'b0;
+  logic                   mon_eqd_ready;
+  logic [  `PK_ONU_W-1:0] mon_eqd_onu = '0;
+  logic [  `PK_EQD_W-1:0] mon_eqd_value = '0;
+  logic                   eqd_done_valid;
+  logic [  `PK_ONU_W-1:0] eqd_done_onu;
 
   pk_range dut (
       .clk            (clk),
@@ -47,8 +83,44 @@ module tb_range;
       .range_init_done(range_init_done),
       .tb_frame       (tb_frame),
       .tb_cutoff      (tb_cutoff),
+      .tb_slip        (tb_slip),
+      .tb_l0_tag      (tb_l0_tag),
+      .tb_l0_word     (tb_l0_word),
       .cfg_swap       (cfg_swap),
       .cfg_onu_changed(cfg_onu_changed),
+      .cfg_eqd_max    (cfg_eqd_max),
+      .cfg_resp_time  (cfg_resp_time),
+      .cfg_qw_allow   (cfg_qw_allow),
+      .cfg_disc_period(cfg_disc_period),
+      .cfg_disc_spread(cfg_disc_spread),
+      .cfg_range_retry(cfg_range_retry),
+      .cfg_prof0      (cfg_prof0),
+      .disc_now       (disc_now),
+      .disc_log_pop   (disc_log_pop),
+      .disc_log_data  (disc_log_data),
+      .disc_log_valid (disc_log_valid),
+      .disc_log_level (disc_log_level),
+      .ev_disc_ovf    (ev_disc_ovf),
+      .ev_ranged      (ev_ranged),
+      .ev_range_fail  (ev_range_fail),
+      .range_fail_onu (range_fail_onu),
+      .phy_meas_valid (phy_meas_valid),
+      .phy_meas_word  (phy_meas_word),
+      .phy_meas_bit   (phy_meas_bit),
+      .qw_valid       (qw_valid),
+      .qw_ready       (qw_ready),
+      .qw_start       (qw_start),
+      .qw_words       (qw_words),
+      .qw_last        (qw_last),
+      .qw_info        (qw_info),
+      .mon_suspend_valid(mon_suspend_valid),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_eqd_valid  (mon_eqd_valid),
+      .mon_eqd_ready  (mon_eqd_ready),
+      .mon_eqd_onu    (mon_eqd_onu),
+      .mon_eqd_value  (mon_eqd_value),
+      .eqd_done_valid (eqd_done_valid),
+      .eqd_done_onu   (eqd_done_onu),
       .onu_rd_en      (onu_rd_en),
       .onu_rd_addr    (onu_rd_addr),
       .onu_rd_gnt     (onu_rd_gnt),
@@ -323,8 +395,383 @@ module tb_range;
     end
     @(posedge clk);
     done_valid <= 1'b0;
+    // the map's frame begins
+    tb_frame <= 32'(cur_tag);
     cur_tag = (cur_tag + 1) % 8;
     settle(40);
+  endtask
+
+  // WINDOW PHASE
+  // Time runs STEP words a cycle, so a frame is 2,000 cycles and the cutoff
+  // falls at word CUT_WORD of each frame.
+  localparam int STEP = 50;
+  localparam int FRAMEW = 100000;
+  localparam int CUT_WORD = 75000;
+  localparam int DONE_WORD = 90000;
+  localparam int G0 = 32, P0 = 64, D0 = 32, BLEN = G0 + P0 + D0 + 8;
+
+  typedef struct {
+    longint bits;  // arrival in bits from word 0 of frame 0
+  } arr_t;
+
+  typedef struct {
+    int kind;  // 0 none, 2 ranging, 3 discovery
+    int onu;
+    longint t;  // frame T
+    int w;
+    int len;
+    bit two;
+    longint g_abs;  // grant word from word 0 of frame T
+    longint result_abs;  // word from frame 0 by which the result is taken
+    bit ok;
+    bit final_fail;
+    int eqd;
+  } win_t;
+
+  bit tb_run = 0;
+  longint abs_now = 0;
+  arr_t arrivals[$];
+  int delay_left = 0;
+  win_t win;
+  bit win_out = 0;
+  bit p2_next = 0;
+  int last_onu = 255;
+  bit disc_pend = 0;
+  bit retry_pend = 0;
+  int attempts = 0;
+  bit model_wait[NONU];
+  bit model_mode1[NONU];
+  int e_req[NONU];
+  int behav[NONU][$];  // per attempt: 0 answer, 1 silent, 2 two answers
+  bit rng_in_q[NONU];
+  int abort_tag = -1;  // frame whose map is aborted
+  int exp_ranged[$], exp_fail[$];
+  int exp_done_onu[$];
+  longint exp_done_t[$];
+  int got_log[$];
+  longint logged_bits[$];
+  int n_windows = 0, n_ok = 0, n_failed = 0, n_ovf = 0, n_two = 0, n_done = 0, n_cancel = 0;
+  int exp_ovf = 0;
+
+  // time base and PHY
+  always @(posedge clk) begin
+    if (tb_run) begin
+      longint nxt;
+      nxt = abs_now + STEP;
+      if ((abs_now % FRAMEW) < CUT_WORD && (nxt % FRAMEW) >= CUT_WORD) cut_req = 1;
+      abs_now = nxt;
+      tb_frame   <= 32'(nxt / FRAMEW);
+      tb_l0_tag  <= 3'((nxt / FRAMEW) % 8);
+      tb_l0_word <= 17'(nxt % FRAMEW);
+      phy_meas_valid <= 1'b0;
+      if (delay_left > 0) delay_left--;
+      else if (arrivals.size() != 0 && nxt > arrivals[0].bits / 32) begin
+        phy_meas_valid <= 1'b1;
+        phy_meas_word  <= 17'((arrivals[0].bits / 32) % FRAMEW);
+        phy_meas_bit   <= 5'(arrivals[0].bits % 32);
+        void'(arrivals.pop_front());
+        delay_left = $urandom_range(0, 6);
+      end
+    end
+  end
+
+  // events
+  always @(posedge clk) begin
+    if (tb_run) begin
+      if (ev_ranged) begin
+        if (exp_ranged.size() == 0) fail("unexpected ranging success");
+        void'(exp_ranged.pop_front());
+        n_ok++;
+      end
+      if (ev_range_fail) begin
+        if (exp_fail.size() == 0 || exp_fail[0] != range_fail_onu)
+          fail($sformatf("unexpected ranging failure of ONU %0d", range_fail_onu));
+        void'(exp_fail.pop_front());
+        n_failed++;
+      end
+      if (ev_disc_ovf) n_ovf++;
+      if (eqd_done_valid) begin
+        int k;
+        k = -1;
+        foreach (exp_done_onu[j]) if (exp_done_onu[j] == eqd_done_onu && k < 0) k = j;
+        if (k < 0) fail($sformatf("update done for ONU %0d not expected", eqd_done_onu));
+        if (3'(tb_frame) != 3'(exp_done_t[k]))
+          fail($sformatf("update done for ONU %0d in frame tag %0d, expected %0d", eqd_done_onu,
+                         3'(tb_frame), 3'(exp_done_t[k])));
+        exp_done_onu.delete(k);
+        exp_done_t.delete(k);
+        n_done++;
+      end
+    end
+  end
+
+  function automatic void win_geometry(int kind, output int w, output int len, output bit two,
+                                       output bit fits);
+    int ew = (int'(cfg_eqd_max) + 31) / 32;
+    len = ew + int'(cfg_resp_time) + BLEN + ((kind == 3) ? int'(cfg_disc_spread) : 0);
+    fits = 1;
+    two = 0;
+    w = 0;
+    if (len <= int'(cfg_qw_allow) && len <= FRAMEW) begin
+      w = FRAMEW - len;
+    end else if (len <= 2 * int'(cfg_qw_allow) && len <= FRAMEW) begin
+      w = FRAMEW - int'(cfg_qw_allow);
+      two = 1;
+    end else begin
+      fits = 0;
+    end
+  endfunction
+
+  // one answer: delimiter at 32 x (D_r + RESP_TIME + r) - E_req bits
+  function automatic longint answer_bits(win_t x, int e, int r);
+    longint d_r = x.t * FRAMEW + x.g_abs + G0 + P0;
+    return 32 * (d_r + longint'(cfg_resp_time) + r) - e;
+  endfunction
+
+  function automatic void add_arrival(longint bits);
+    arr_t a;
+    int k;
+    a.bits = bits;
+    k = 0;
+    while (k < arrivals.size() && arrivals[k].bits <= bits) k++;
+    arrivals.insert(k, a);
+  endfunction
+
+  // ranging result per the specification, from the measurement
+  function automatic void judge(ref win_t x, input int n, input longint bits);
+    longint d_r = x.t * FRAMEW + x.g_abs + G0 + P0;
+    longint e = 32 * (d_r + longint'(cfg_resp_time)) - bits;
+    int limit = (cfg_range_retry == 0) ? 1 : int'(cfg_range_retry);
+    x.ok = (n == 1) && e >= 0 && e <= longint'(cfg_eqd_max);
+    x.eqd = int'(e);
+    x.final_fail = !x.ok && (attempts + 1 >= limit);
+  endfunction
+
+  task automatic model_decide(longint n);
+    int kind = 0;
+    int onu = 0;
+    int w, len;
+    bit two, fits;
+    longint cut_abs = n * FRAMEW + CUT_WORD;
+    win_t x;
+    if (win_out && cut_abs < win.result_abs + 2000) return;
+    if (retry_pend) begin
+      kind = 2;
+      onu  = win.onu;
+    end else begin
+      for (int k = 1; k <= NONU; k++) begin
+        int o = (last_onu + k) % NONU;
+        if (model_wait[o]) begin
+          kind = 2;
+          onu  = o;
+          break;
+        end
+      end
+    end
+    if (kind == 0 && disc_pend) kind = 3;
+    if (kind == 0) return;
+    win_geometry(kind, w, len, two, fits);
+    if (!fits) return;
+    if (kind == 3) disc_pend = 0;
+    if (kind == 2) last_onu = onu;
+    x.kind = kind;
+    x.onu = (kind == 2) ? onu : 0;
+    x.t = n + 2;
+    x.w = w;
+    x.len = len;
+    x.two = two;
+    x.g_abs = w + (int'(cfg_eqd_max) + 31) / 32;
+    x.result_abs = (n + 2) * FRAMEW + w + len - 1 + 520 * STEP;
+    x.ok = 0;
+    x.final_fail = 0;
+    win = x;
+    win_out = 1;
+    p2_next = two;
+    n_windows++;
+    if (two) n_two++;
+  endtask
+
+  // answers of the ONUs to the window just decided
+  task automatic model_answer();
+    if (win.kind == 2) begin
+      int b = 0;
+      longint bits;
+      if (behav[win.onu].size() != 0) b = behav[win.onu].pop_front();
+      bits = answer_bits(win, e_req[win.onu], 0);
+      if (b == 0) add_arrival(bits);
+      if (b == 2) begin
+        add_arrival(bits);
+        add_arrival(bits + 32 * 200);
+      end
+      judge(win, (b == 0) ? 1 : ((b == 1) ? 0 : 2), bits);
+      if (win.ok) begin
+        exp_ranged.push_back(win.onu);
+        retry_pend = 0;
+        attempts = 0;
+      end else if (win.final_fail) begin
+        exp_fail.push_back(win.onu);
+        retry_pend = 0;
+        attempts = 0;
+      end else begin
+        retry_pend = 1;
+        attempts++;
+      end
+    end else begin
+      logged_bits.delete();
+      for (int k = 0; k < 40; k++) begin
+        longint bits = answer_bits(win, $urandom_range(0, int'(cfg_eqd_max)),
+                                   $urandom_range(0, int'(cfg_disc_spread)));
+        add_arrival(bits);
+        logged_bits.push_back(bits);
+      end
+      logged_bits.sort();
+      exp_ovf += 8;
+    end
+  endtask
+
+  // effect of a ranging result on the ONU, the update queue and the context
+  task automatic model_result();
+    int o = win.onu;
+    if (win.kind != 2) return;
+    if (win.ok) begin
+      int k;
+      model_wait[o] = 0;
+      exp_state[o] = `PK_OST_EQD_PEND;
+      exp_eqd[o] = win.eqd;
+      exp_val[o] = win.eqd;
+      if (pending[o]) drop_from_queue(o);
+      k = 0;
+      while (k < exp_q.size() && rng_in_q[exp_q[k]]) k++;
+      exp_q.insert(k, o);
+      pending[o] = 1;
+      rng_in_q[o] = 1;
+    end else if (win.final_fail) begin
+      model_wait[o] = 0;
+      exp_state[o]  = `PK_OST_FAILED;
+    end
+  endtask
+
+  // the run side of one cutoff: the window list, the map and its done
+  task automatic plan_side(longint n);
+    int t0;
+    bit p2;
+    longint t = n + 2;
+    bit abort = (abort_tag == int'(t));
+    p2 = p2_next && win_out;
+    p2_next = 0;
+    if (!p2) model_decide(n);
+    t0 = cyc;
+    while (!qw_valid) begin
+      @(posedge clk);
+      if (cyc - t0 > 40) fail("no window list after the cutoff");
+    end
+    if (!qw_last) fail("window list of more than one beat");
+    if (qw_words != 0)
+      $display("cutoff %0d: part %0d+%0d info %h, model kind %0d ONU %0d", n, qw_start, qw_words,
+               qw_info, win.kind, win.onu);
+    if (p2) begin
+      if (qw_start != 0 || qw_words != 17'(win.len - (FRAMEW - win.w)) || qw_info[29] ||
+          !qw_info[28] || qw_info[27] != (win.g_abs >= FRAMEW))
+        fail($sformatf("second part %0d+%0d info %h", qw_start, qw_words, qw_info));
+    end else if (win_out && win.t == t) begin
+      bit g2 = win.g_abs >= FRAMEW;
+      int gw = g2 ? int'(win.g_abs) - FRAMEW : int'(win.g_abs);
+      if (qw_start != 17'(win.w) || qw_words != 17'(win.two ? FRAMEW - win.w : win.len))
+        fail($sformatf("window %0d+%0d, expected %0d+%0d", qw_start, qw_words, win.w,
+                       win.two ? FRAMEW - win.w : win.len));
+      if (qw_info[39:38] != 2'(win.kind) || qw_info[37:30] != 8'(win.onu) || !qw_info[29] ||
+          qw_info[28] != !win.two || qw_info[27] != !g2 || qw_info[26:10] != 17'(gw) ||
+          qw_info[9:0] != 10'(BLEN))
+        fail($sformatf("window info %h for kind %0d ONU %0d", qw_info, win.kind, win.onu));
+      if (!abort) model_answer();
+    end else begin
+      if (qw_words != 0) fail($sformatf("window %0d+%0d not expected", qw_start, qw_words));
+    end
+    @(posedge clk);
+
+    // the map of frame T
+    map_open <= 1'b1;
+    map_tag  <= 3'(t);
+    @(posedge clk);
+    map_open <= 1'b0;
+    pull_on = 1;
+    pull_count = 0;
+    map_list.delete();
+    repeat (40) @(posedge clk);
+    pull_on = 0;
+    @(posedge clk);
+    if (pull_count < 8 && exp_q.size() != 0) fail("queued update not offered to the map");
+
+    // done near the end of frame N
+    while ((abs_now % FRAMEW) < DONE_WORD) @(posedge clk);
+    done_valid <= 1'b1;
+    done_tag <= 3'(t);
+    done_aborted <= abort;
+    if (abort && win_out && (win.t == t || (win.two && win.t + 1 == t))) begin
+      win_out = 0;
+      p2_next = 0;
+      n_cancel++;
+    end
+    foreach (map_list[k]) begin
+      int o = map_list[k];
+      if (sent_in[o] == int'(t % 8)) begin
+        sent_in[o] = -1;
+        if (!pending[o]) begin
+          if (abort) begin
+            int j = 0;
+            if (rng_in_q[o]) while (j < exp_q.size() && rng_in_q[exp_q[j]]) j++;
+            else j = exp_q.size();
+            exp_q.insert(j, o);
+            pending[o] = 1;
+          end else begin
+            if (rng_in_q[o]) begin
+              exp_active[o] = 1;
+              exp_state[o] = `PK_OST_SERVICE;
+            end
+            rng_in_q[o] = 0;
+            exp_done_onu.push_back(o);
+            exp_done_t.push_back(t);
+          end
+        end
+      end
+    end
+    @(posedge clk);
+    done_valid <= 1'b0;
+  endtask
+
+  task automatic run_frames(int count);
+    repeat (count) begin
+      longint n;
+      @(posedge clk iff tb_cutoff);
+      n = longint'(tb_frame);
+      cur_tag = (n + 2) % 8;
+      if (win_out && win.result_abs + 2000 < abs_now) begin
+        model_result();
+        win_out = 0;
+      end
+      plan_side(n);
+    end
+  endtask
+
+  task automatic swap_range(int o, int e);
+    logic [NONU-1:0] ch;
+    logic [63:0] ent;
+    ch = '0;
+    ch[o] = 1'b1;
+    ent = '0;
+    ent[33:32] = 2'd1;
+    tbl[o] = ent;
+    model_swap(o, ent);
+    model_wait[o] = 1;
+    model_mode1[o] = 1;
+    e_req[o] = e;
+    @(posedge clk);
+    cfg_swap <= 1'b1;
+    cfg_onu_changed <= ch;
+    @(posedge clk);
+    cfg_swap <= 1'b0;
+    cfg_onu_changed <= '0;
+    repeat (20) @(posedge clk);
   endtask
 
   initial begin
@@ -431,6 +878,119 @@ module tb_range;
            ));
     $display("range: updates pulled %0d, served %0d, requeued %0d, grant checks %0d", n_pulled,
              n_served, n_requeued, n_grant_checks);
+    // WINDOW PHASE
+    // Reset in the middle, then range, discover and re-range with the time
+    // base running.
+    rst <= 1'b1;
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    for (int o = 0; o < NONU; o++) begin
+      tbl[o] = '0;
+      ocx[o] = '0;
+      exp_state[o] = `PK_OST_OFF;
+      exp_eqd[o] = '0;
+      exp_active[o] = 0;
+      pending[o] = 0;
+      sent_in[o] = -1;
+      model_wait[o] = 0;
+      model_mode1[o] = 0;
+      rng_in_q[o] = 0;
+    end
+    exp_q.delete();
+    repeat (5) @(posedge clk);
+    cfg_qw_allow  = 17'd60000;
+    cfg_resp_time = 16'd20;
+    cfg_eqd_max   = 22'd1600000;
+    tb_run = 1;
+    repeat (20) @(posedge clk);
+
+    // ranged at random, at exactly EQD_MAX, after a silent and a double
+    // answer, and one bit beyond EQD_MAX until it fails
+    swap_range(5, $urandom_range(0, 1600000));
+    swap_range(9, 1600000);
+    swap_range(12, $urandom_range(0, 1600000));
+    behav[12] = '{1, 2, 0};
+    swap_range(200, 1600001);
+    run_frames(26);
+    if (win_out || exp_ranged.size() != 0 || exp_fail.size() != 0)
+      fail($sformatf("ranging of the first ONUs not finished: out %0d ranged %0d failed %0d",
+                     win_out, exp_ranged.size(), exp_fail.size()));
+    check_state("after the first ranging");
+    if (!onu_active[5] || !onu_active[9] || !onu_active[12] || onu_active[200])
+      fail("ranged ONUs not in service");
+
+    // discovery on command, 40 answers into a log of 32
+    cfg_disc_spread = 17'd2000;
+    @(posedge clk);
+    disc_now <= 1'b1;
+    @(posedge clk);
+    disc_now <= 1'b0;
+    disc_pend = 1;
+    run_frames(4);
+    if (disc_log_level != 6'd32) fail($sformatf("discovery log holds %0d", disc_log_level));
+    for (int k = 0; k < 32; k++) begin
+      logic [21:0] want;
+      want = {5'(logged_bits[k] % 32), 17'((logged_bits[k] / 32) % FRAMEW)};
+      if (!disc_log_valid || disc_log_data != want)
+        fail($sformatf("log entry %0d %h, expected %h", k, disc_log_data, want));
+      @(posedge clk);
+      disc_log_pop <= 1'b1;
+      @(posedge clk);
+      disc_log_pop <= 1'b0;
+      @(posedge clk);
+    end
+    if (disc_log_valid || n_ovf != exp_ovf) fail($sformatf("log overflow %0d, expected %0d", n_ovf,
+                                                           exp_ovf));
+
+    // windows of two parts, answers in each part
+    cfg_qw_allow = 17'd30000;
+    swap_range(77, 1599000);
+    swap_range(78, 1000);
+    run_frames(6);
+
+    // an aborted map cancels the window, which comes again
+    swap_range(90, $urandom_range(0, 1600000));
+    abort_tag = int'(((abs_now % FRAMEW) < CUT_WORD - 500) ? abs_now / FRAMEW + 2 : abs_now / FRAMEW + 3);
+    run_frames(6);
+    abort_tag = -1;
+
+    // a suspended ONU is ranged again and gets the same EqD
+    e5 = exp_eqd[5];
+    @(posedge clk);
+    mon_suspend_valid <= 1'b1;
+    mon_suspend_onu   <= 8'd5;
+    @(posedge clk);
+    mon_suspend_valid <= 1'b0;
+    exp_active[5] = 0;
+    exp_state[5] = `PK_OST_SUSPENDED;
+    model_wait[5] = 1;
+    repeat (20) @(posedge clk);
+    check_state("after the suspension");
+    run_frames(6);
+    check_state("after the second ranging");
+    if (ocx[5][21:0] != 22'(e5) || !onu_active[5]) fail("second ranging gave another EqD");
+
+    // a drift correction goes out as an update and is reported done
+    while (!mon_eqd_ready) @(posedge clk);
+    mon_eqd_valid <= 1'b1;
+    mon_eqd_onu   <= 8'd9;
+    mon_eqd_value <= 22'd1234567;
+    @(posedge clk);
+    while (!mon_eqd_ready) @(posedge clk);
+    mon_eqd_valid <= 1'b0;
+    exp_eqd[9] = 22'd1234567;
+    exp_val[9] = 22'd1234567;
+    exp_q.push_back(9);
+    pending[9] = 1;
+    run_frames(3);
+    repeat (4000) @(posedge clk);
+    check_state("at the end of the window phase");
+    if (exp_done_onu.size() != 0) fail("update done not reported");
+    if (n_ok != 7 || n_failed != 1 || n_two < 2 || n_cancel != 1 || n_done < 7)
+      fail($sformatf("window coverage: ranged %0d failed %0d two-part %0d cancelled %0d done %0d",
+                     n_ok, n_failed, n_two, n_cancel, n_done));
+    $display("range: windows %0d, ranged %0d, failed %0d, two-part %0d, cancelled %0d, log overflow %0d",
+             n_windows, n_ok, n_failed, n_two, n_cancel, n_ovf);
     $display("PASS range");
     $finish;
   end
