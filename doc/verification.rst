@@ -63,6 +63,16 @@ Unit tests
    * - unit_brx
      - strobes on their words and lanes, leads across a frame boundary, dead
        frames skipped, slip
+   * - unit_plan (windows)
+     - ranging and discovery records and window descriptors of either part,
+       descriptor record index and count of every burst
+   * - unit_range (window phase)
+     - ranging and discovery windows against an independent model of the
+       window rules, with a fast time base: the list per cutoff, placement in
+       one or two parts, EqD at random, at exactly EQD_MAX and one bit beyond,
+       silent and double answers with retries and the failure, a discovery log
+       overflow, a window cancelled by an aborted map, a suspended ONU ranged
+       again to the same EqD, a drift correction and its done notice
 
 Directed cases of the second review
 -----------------------------------
@@ -81,6 +91,8 @@ Directed cases of the second review
        keeping its old EqD, and expect the same EqD both times
    * - S4, a later commit must not restore a preset EqD
      - unit_range (unchanged preset ONU across a second swap)
+   * - S3 at unit level
+     - unit_range (window phase: ONU 5 suspended, ranged again, same EqD)
    * - S5, maps too late for the ONUs
      - unit_map (abort at T_EQ + TX_LATENCY before the frame) and unit_csr
        (TIMELINE refusal of an abort lead before the deadline)

@@ -101,6 +101,90 @@ module pk_range_win (
     w2_reg     <= FRAME[WW-1:0] - cfg_qw_allow;
   end
 
+  // PLACEMENT PER KIND
+  // Kind 0 is ranging and kind 1 discovery. Each carry chain has its own stage.
+  wire [     1:0] place_fits;
+  wire [     1:0] place_two;
+  wire [     1:0] place_gin2;
+  wire [     1:0] place_end2;
+  wire [2*WW-1:0] place_w;
+  wire [2*WW-1:0] place_gword;
+  wire [2*WW-1:0] place_eword;
+  wire [    39:0] place_len;
+  wire [    39:0] place_k1;
+
+  genvar kind;
+  generate
+    for (kind = 0; kind < 2; kind = kind + 1) begin : g_place
+      wire [19:0] len = (kind == 0) ? len_r_reg : len_d_reg;
+      wire fit1 = (kind == 0) ? fit1_r_reg : fit1_d_reg;
+      wire fit2 = (kind == 0) ? fit2_r_reg : fit2_d_reg;
+      wire [WW-1:0] w1 = (kind == 0) ? w1_r_reg : w1_d_reg;
+
+      reg [19:0] a_len_reg;
+      reg [19:0] a_len_m1_reg;
+      reg [WW-1:0] a_w_reg;
+      reg a_fits_reg;
+      reg a_two_reg;
+      reg [19:0] b_len_reg;
+      reg [WW-1:0] b_w_reg;
+      reg [19:0] b_g_reg;
+      reg [19:0] b_e_reg;
+      reg [19:0] b_k1_reg;
+      reg b_fits_reg;
+      reg b_two_reg;
+      reg [19:0] c_len_reg;
+      reg [WW-1:0] c_w_reg;
+      reg [19:0] c_k1_reg;
+      reg c_fits_reg;
+      reg c_two_reg;
+      reg c_gin2_reg;
+      reg c_end2_reg;
+      reg [WW-1:0] c_g_reg;
+      reg [WW-1:0] c_gsub_reg;
+      reg [WW-1:0] c_e_reg;
+      reg [WW-1:0] c_esub_reg;
+
+      always @(posedge clk) begin
+        a_len_reg    <= len;
+        a_len_m1_reg <= len - 1'b1;
+        a_w_reg      <= fit1 ? w1 : w2_reg;
+        a_fits_reg   <= fit1 || fit2;
+        a_two_reg    <= !fit1;
+
+        b_len_reg    <= a_len_reg;
+        b_w_reg      <= a_w_reg;
+        b_g_reg      <= {3'd0, a_w_reg} + {2'd0, ew_reg};
+        b_e_reg      <= {3'd0, a_w_reg} + a_len_m1_reg;
+        b_k1_reg     <= FRAME - {3'd0, a_w_reg};
+        b_fits_reg   <= a_fits_reg;
+        b_two_reg    <= a_two_reg;
+
+        c_len_reg    <= b_len_reg;
+        c_w_reg      <= b_w_reg;
+        c_k1_reg     <= b_k1_reg;
+        c_fits_reg   <= b_fits_reg;
+        c_two_reg    <= b_two_reg;
+        c_gin2_reg   <= b_g_reg >= FRAME;
+        c_end2_reg   <= b_e_reg >= FRAME;
+        c_g_reg      <= b_g_reg[WW-1:0];
+        c_gsub_reg   <= b_g_reg[WW-1:0] - FRAME[WW-1:0];
+        c_e_reg      <= b_e_reg[WW-1:0];
+        c_esub_reg   <= b_e_reg[WW-1:0] - FRAME[WW-1:0];
+      end
+
+      assign place_fits[kind] = c_fits_reg;
+      assign place_two[kind] = c_two_reg;
+      assign place_gin2[kind] = c_gin2_reg;
+      assign place_end2[kind] = c_end2_reg;
+      assign place_w[kind*WW+:WW] = c_w_reg;
+      assign place_gword[kind*WW+:WW] = c_gin2_reg ? c_gsub_reg : c_g_reg;
+      assign place_eword[kind*WW+:WW] = c_end2_reg ? c_esub_reg : c_e_reg;
+      assign place_len[kind*20+:20] = c_len_reg;
+      assign place_k1[kind*20+:20] = c_k1_reg;
+    end
+  endgenerate
+
   // CANDIDATE SEARCH
   // Two priority encoders over 16 groups of 16, one on the ONUs from the start
   // pointer up and one on all, so the lower one covers the wrap.
@@ -224,14 +308,11 @@ module pk_range_win (
   // Candidate order: retry, waiting ONU, discovery.
   wire rng_cand = retry_reg || found_hi_reg || found_all_reg;
   wire [OW-1:0] rng_onu = retry_reg ? onu_reg : (found_hi_reg ? onu_hi_reg : onu_all_reg);
-  wire take_rng = c2_reg && !out_reg && rng_cand && (fit1_r_reg || fit2_r_reg);
-  wire take_disc = c2_reg && !out_reg && !rng_cand && disc_pend_reg && (fit1_d_reg || fit2_d_reg);
+  wire take_rng = c2_reg && !out_reg && rng_cand && place_fits[0];
+  wire take_disc = c2_reg && !out_reg && !rng_cand && disc_pend_reg && place_fits[1];
   wire take = take_rng || take_disc;
-  wire take_one = take_rng ? fit1_r_reg : fit1_d_reg;
-  wire [WW-1:0] take_w = take_one ? (take_rng ? w1_r_reg : w1_d_reg) : w2_reg;
-  wire [19:0] take_len = take_rng ? len_r_reg : len_d_reg;
-  wire [19:0] take_g = {3'd0, take_w} + {2'd0, ew_reg};
-  wire [19:0] take_end = {3'd0, take_w} + take_len - 1'b1;
+  wire take_kind = !take_rng;
+  wire take_one = !place_two[take_kind];
 
   wire cancel_abort = done_valid && done_aborted &&
       ((done_tag == win_tag_reg) || (two_reg && (done_tag == win_tag_reg + 1'b1)));
@@ -377,16 +458,16 @@ module pk_range_win (
   always @(posedge clk) begin
     if (take) begin
       win_tag_reg  <= tag_t_reg;
-      w_reg        <= take_w;
-      len_reg      <= take_len;
-      k1_reg       <= FRAME - {3'd0, take_w};
-      gin2_reg     <= take_g >= FRAME;
-      gword_reg    <= (take_g >= FRAME) ? (take_g[WW-1:0] - FRAME[WW-1:0]) : take_g[WW-1:0];
+      w_reg        <= place_w[take_kind*WW+:WW];
+      len_reg      <= place_len[take_kind*20+:20];
+      k1_reg       <= place_k1[take_kind*20+:20];
+      gin2_reg     <= place_gin2[take_kind];
+      gword_reg    <= place_gword[take_kind*WW+:WW];
       wblen_reg    <= blen_reg;
       wrconst_reg  <= rconst_reg;
       weqd_max_reg <= cfg_eqd_max;
-      end_tag_reg  <= (take_end >= FRAME) ? tag_t_reg + 1'b1 : tag_t_reg;
-      end_word_reg <= (take_end >= FRAME) ? (take_end[WW-1:0] - FRAME[WW-1:0]) : take_end[WW-1:0];
+      end_tag_reg  <= place_end2[take_kind] ? tag_t_reg + 1'b1 : tag_t_reg;
+      end_word_reg <= place_eword[take_kind*WW+:WW];
     end
   end
 
