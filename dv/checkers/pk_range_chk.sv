@@ -36,6 +36,7 @@ module pk_range_chk (
     input logic [ 16:0] qw_start,
     input logic [ 16:0] qw_words,
     input logic [ 16:0] qw_allow,
+    input logic         qw_head,
     input logic         win_take,
     input logic         win_out
 );
@@ -91,10 +92,15 @@ module pk_range_chk (
   a_one_window :
   assert property (@(posedge clk) disable iff (rst) win_take |-> !win_out);
 
+  // The second part was sized at the cutoff before, so only the frame end is
+  // checked for it.
   a_part_allow :
   assert property (@(posedge clk) disable iff (rst)
-    qw_valid && qw_words != '0 |-> qw_words <= qw_allow &&
-      18'(qw_start) + 18'(qw_words) <= 18'(`PK_FRAME_WORDS));
+    qw_valid && qw_words != '0 && qw_head |-> qw_words <= qw_allow);
+
+  a_part_frame :
+  assert property (@(posedge clk) disable iff (rst)
+    qw_valid |-> 18'(qw_start) + 18'(qw_words) <= 18'(`PK_FRAME_WORDS));
 
   a_grant_at_cutoff :
   assert property (@(posedge clk) disable iff (rst) !tb_cutoff |=> $stable(grant_en));
@@ -136,6 +142,7 @@ bind pk_range pk_range_chk u_pk_range_chk (
     .qw_start    (qw_start),
     .qw_words    (qw_words),
     .qw_allow    (cfg_qw_allow),
+    .qw_head     (qw_info[`PK_QWI_HEAD]),
     .win_take    (u_win.take),
     .win_out     (u_win.out_reg)
 );

@@ -355,7 +355,7 @@ module pk_range_win (
   wire [19:0] p2_words = len_reg - k1_reg;
 
   assign qw_valid = list_reg;
-  assign qw_start = list_p2_reg ? {WW{1'b0}} : w_reg;
+  assign qw_start = (list_p2_reg || list_empty_reg) ? {WW{1'b0}} : w_reg;
   assign qw_words = list_empty_reg ? {`PK_GRANT_W{1'b0}} :
       (list_p2_reg ? p2_words[`PK_GRANT_W-1:0] : p1_words[`PK_GRANT_W-1:0]);
   assign qw_last = 1'b1;
