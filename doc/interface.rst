@@ -463,7 +463,10 @@ in each frame must stay within QW_ALLOW:
 - ``L <= QW_ALLOW``: one part, ``W = 100,000 - L``, all in frame T;
 - ``QW_ALLOW < L <= 2 x QW_ALLOW`` and ``L <= 100,000``: two parts,
   ``W = 100,000 - QW_ALLOW``, the first ``[W, 100,000)`` in frame T and the
-  second ``[0, L - QW_ALLOW)`` in frame T + 1;
+  second ``[0, W + L - 100,000)`` in frame T + 1. A grant never straddles a
+  frame, so when ``G < 100,000 < G + B`` the window moves to
+  ``W = 100,000 - EW`` and its grant to word 0 of frame T + 1. It then fits
+  only if ``L - EW <= QW_ALLOW``;
 - otherwise the window does not fit and is not decided. The candidate stays
   where it is and is tried again at the next cutoff, so with these settings it
   waits until a commit changes them.

@@ -103,6 +103,9 @@ module pk_range_win (
 
   // PLACEMENT PER KIND
   // Kind 0 is ranging and kind 1 discovery. Each carry chain has its own stage.
+  // A grant that would cross the end of frame T moves the window later, so the
+  // grant starts at word 0 of the next frame, because no grant may straddle a
+  // frame.
   wire [     1:0] place_fits;
   wire [     1:0] place_two;
   wire [     1:0] place_gin2;
@@ -123,6 +126,16 @@ module pk_range_win (
 
       reg [19:0] a_len_reg;
       reg [19:0] a_len_m1_reg;
+      reg [19:0] a_ewb_reg;
+      reg [19:0] a_p2alt_reg;
+      reg b_p2alt_ok_reg;
+      reg [WW-1:0] b_ealt_reg;
+      reg [WW-1:0] b_walt_reg;
+      reg [19:0] b_gb_reg;
+      reg c_straddle_reg;
+      reg c_p2alt_ok_reg;
+      reg [WW-1:0] c_ealt_reg;
+      reg [WW-1:0] c_walt_reg;
       reg [WW-1:0] a_w_reg;
       reg a_fits_reg;
       reg a_two_reg;
@@ -146,42 +159,54 @@ module pk_range_win (
       reg [WW-1:0] c_esub_reg;
 
       always @(posedge clk) begin
-        a_len_reg    <= len;
-        a_len_m1_reg <= len - 1'b1;
-        a_w_reg      <= fit1 ? w1 : w2_reg;
-        a_fits_reg   <= fit1 || fit2;
-        a_two_reg    <= !fit1;
+        a_len_reg      <= len;
+        a_len_m1_reg   <= len - 1'b1;
+        a_ewb_reg      <= {2'd0, ew_reg} + {9'd0, blen_reg};
+        a_p2alt_reg    <= len - {2'd0, ew_reg};
+        a_w_reg        <= fit1 ? w1 : w2_reg;
+        a_fits_reg     <= fit1 || fit2;
+        a_two_reg      <= !fit1;
 
-        b_len_reg    <= a_len_reg;
-        b_w_reg      <= a_w_reg;
-        b_g_reg      <= {3'd0, a_w_reg} + {2'd0, ew_reg};
-        b_e_reg      <= {3'd0, a_w_reg} + a_len_m1_reg;
-        b_k1_reg     <= FRAME - {3'd0, a_w_reg};
-        b_fits_reg   <= a_fits_reg;
-        b_two_reg    <= a_two_reg;
+        b_len_reg      <= a_len_reg;
+        b_w_reg        <= a_w_reg;
+        b_g_reg        <= {3'd0, a_w_reg} + {2'd0, ew_reg};
+        b_e_reg        <= {3'd0, a_w_reg} + a_len_m1_reg;
+        b_k1_reg       <= FRAME - {3'd0, a_w_reg};
+        b_fits_reg     <= a_fits_reg;
+        b_two_reg      <= a_two_reg;
+        b_gb_reg       <= {3'd0, a_w_reg} + a_ewb_reg;
+        b_p2alt_ok_reg <= a_p2alt_reg <= {3'd0, cfg_qw_allow};
+        b_ealt_reg     <= a_len_m1_reg[WW-1:0] - ew_reg[WW-1:0];
+        b_walt_reg     <= FRAME[WW-1:0] - ew_reg[WW-1:0];
 
-        c_len_reg    <= b_len_reg;
-        c_w_reg      <= b_w_reg;
-        c_k1_reg     <= b_k1_reg;
-        c_fits_reg   <= b_fits_reg;
-        c_two_reg    <= b_two_reg;
-        c_gin2_reg   <= b_g_reg >= FRAME;
-        c_end2_reg   <= b_e_reg >= FRAME;
-        c_g_reg      <= b_g_reg[WW-1:0];
-        c_gsub_reg   <= b_g_reg[WW-1:0] - FRAME[WW-1:0];
-        c_e_reg      <= b_e_reg[WW-1:0];
-        c_esub_reg   <= b_e_reg[WW-1:0] - FRAME[WW-1:0];
+        c_len_reg      <= b_len_reg;
+        c_w_reg        <= b_w_reg;
+        c_k1_reg       <= b_k1_reg;
+        c_fits_reg     <= b_fits_reg;
+        c_two_reg      <= b_two_reg;
+        c_gin2_reg     <= b_g_reg >= FRAME;
+        c_end2_reg     <= b_e_reg >= FRAME;
+        c_g_reg        <= b_g_reg[WW-1:0];
+        c_gsub_reg     <= b_g_reg[WW-1:0] - FRAME[WW-1:0];
+        c_e_reg        <= b_e_reg[WW-1:0];
+        c_esub_reg     <= b_e_reg[WW-1:0] - FRAME[WW-1:0];
+        c_straddle_reg <= (b_g_reg < FRAME) && (b_gb_reg > FRAME);
+        c_p2alt_ok_reg <= b_p2alt_ok_reg;
+        c_ealt_reg     <= b_ealt_reg;
+        c_walt_reg     <= b_walt_reg;
       end
 
-      assign place_fits[kind] = c_fits_reg;
+      assign place_fits[kind] = c_fits_reg && (!c_straddle_reg || c_p2alt_ok_reg);
       assign place_two[kind] = c_two_reg;
-      assign place_gin2[kind] = c_gin2_reg;
-      assign place_end2[kind] = c_end2_reg;
-      assign place_w[kind*WW+:WW] = c_w_reg;
-      assign place_gword[kind*WW+:WW] = c_gin2_reg ? c_gsub_reg : c_g_reg;
-      assign place_eword[kind*WW+:WW] = c_end2_reg ? c_esub_reg : c_e_reg;
+      assign place_gin2[kind] = c_gin2_reg || c_straddle_reg;
+      assign place_end2[kind] = c_end2_reg || c_straddle_reg;
+      assign place_w[kind*WW+:WW] = c_straddle_reg ? c_walt_reg : c_w_reg;
+      assign place_gword[kind*WW+:WW] = c_straddle_reg ? {WW{1'b0}} :
+          (c_gin2_reg ? c_gsub_reg : c_g_reg);
+      assign place_eword[kind*WW+:WW] = c_straddle_reg ? c_ealt_reg :
+          (c_end2_reg ? c_esub_reg : c_e_reg);
       assign place_len[kind*20+:20] = c_len_reg;
-      assign place_k1[kind*20+:20] = c_k1_reg;
+      assign place_k1[kind*20+:20] = c_straddle_reg ? {2'd0, ew_reg} : c_k1_reg;
     end
   endgenerate
 

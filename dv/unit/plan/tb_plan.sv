@@ -380,11 +380,13 @@ module tb_plan;
       q.kind = $urandom_range(0, 3);
       if (q.kind == 1) q.kind = 2;
       q.onu = $urandom_range(0, 255);
+      // a part holds the window start, its end or both
       q.head = $urandom_range(0, 1);
-      q.tail = $urandom_range(0, 1);
+      q.tail = q.head ? $urandom_range(0, 1) : 1'b1;
       q.grant = $urandom_range(0, 1);
-      q.gword = q.start + $urandom_range(0, q.words - 1);
-      q.blen = $urandom_range(12, 1000);
+      // the grant record lies inside its part
+      q.blen = $urandom_range(1, (q.words < 1000) ? q.words : 1000);
+      q.gword = q.start + $urandom_range(0, q.words - q.blen);
       qws.push_back(q);
       cur = q.start + q.words + $urandom_range(0, 25000);
     end

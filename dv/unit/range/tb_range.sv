@@ -452,6 +452,7 @@ module tb_range;
   longint logged_bits[$];
   int n_windows = 0, n_ok = 0, n_failed = 0, n_ovf = 0, n_two = 0, n_done = 0, n_cancel = 0;
   int exp_ovf = 0;
+  int n_straddle = 0;
 
   // time base and PHY
   always @(posedge clk) begin
@@ -517,6 +518,12 @@ module tb_range;
     end else if (len <= 2 * int'(cfg_qw_allow) && len <= FRAMEW) begin
       w = FRAMEW - int'(cfg_qw_allow);
       two = 1;
+      // a grant across the frame end moves to word 0 of the next frame
+      if (w + ew < FRAMEW && w + ew + BLEN > FRAMEW) begin
+        w = FRAMEW - ew;
+        fits = (len - ew <= int'(cfg_qw_allow));
+        n_straddle++;
+      end
     end else begin
       fits = 0;
     end
@@ -948,6 +955,12 @@ module tb_range;
     swap_range(78, 1000);
     run_frames(6);
 
+    // a grant that would cross the frame end starts the next frame
+    cfg_qw_allow = 17'd50100;
+    swap_range(79, $urandom_range(0, 1600000));
+    run_frames(4);
+    cfg_qw_allow = 17'd30000;
+
     // an aborted map cancels the window, which comes again
     swap_range(90, $urandom_range(0, 1600000));
     abort_tag = int'(((abs_now % FRAMEW) < CUT_WORD - 500) ? abs_now / FRAMEW + 2 : abs_now / FRAMEW + 3);
@@ -986,7 +999,7 @@ module tb_range;
     repeat (4000) @(posedge clk);
     check_state("at the end of the window phase");
     if (exp_done_onu.size() != 0) fail("update done not reported");
-    if (n_ok != 7 || n_failed != 1 || n_two < 2 || n_cancel != 1 || n_done < 7)
+    if (n_ok != 8 || n_failed != 1 || n_two < 2 || n_cancel != 1 || n_done < 8 || n_straddle == 0)
       fail($sformatf("window coverage: ranged %0d failed %0d two-part %0d cancelled %0d done %0d",
                      n_ok, n_failed, n_two, n_cancel, n_done));
     $display("range: windows %0d, ranged %0d, failed %0d, two-part %0d, cancelled %0d, log overflow %0d",
