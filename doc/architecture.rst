@@ -223,6 +223,27 @@ the ONU's MODE, or its PRESET while MODE is preset. A change of PROFILE, FIRST
 or COUNT alone leaves the bit clear, so an ONU in service is never put back
 through its preset by an unrelated commit.
 
+Quiet windows
+~~~~~~~~~~~~~
+
+pk_range offers pk_plan one window list per cutoff on ``qw_valid``,
+``qw_start``, ``qw_words``, ``qw_last`` and ``qw_info`` (the ``PK_QWI_`` fields:
+kind, ONU, whether the part holds the window start, its end and the grant, the
+grant word and the answer length). An empty list is one beat of no words, and
+pk_plan waits for the list before it counts the obstacles. pk_plan writes the
+ranging or discovery record when the placement reaches a part that holds the
+grant, and one descriptor per part with the absent strobes set to
+``PK_BD_NONE``.
+
+The window geometry depends only on the active globals and profile 0, so
+pk_range recomputes it for both kinds in a free-running pipeline, one carry
+chain a stage, and the cutoff only selects. The candidate ONU comes from two
+priority encoders over 16 groups of 16 of the waiting vector (from the last
+ranged ONU up, and from 0), two cycles after the cutoff. The EqD is formed from
+the measured offset into the window with one subtract and a shift, so no divide
+is needed. Ranging results have their own queue and output buffer, served ahead
+of the other updates.
+
 Configuration buses
 ~~~~~~~~~~~~~~~~~~~
 
