@@ -514,8 +514,8 @@ word, so a measurement given later than 256 cycles after its word can be lost.
 discovery log, in order, with its word of the frame and its bit offset. The log
 holds 32 entries. Reading DISC_LOG returns the oldest entry with bit 31 set and
 removes it; on an empty log it returns 0. DISC_LOG_LEVEL gives the number of
-entries. A measurement that finds the log full is lost, counts in DISC_OVF and
-sets the DISC_OVF flag.
+entries. A measurement that finds the log full is lost, counts in the DISC_OVF
+counter (0x0E8) and sets the DISC_OVF flag (FLAGS bit 15).
 
 .. list-table::
    :header-rows: 1
