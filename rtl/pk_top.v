@@ -193,7 +193,7 @@ module pk_top #(
   wire [`PK_WORD_W-1:0] range_qw_start;
   wire [`PK_GRANT_W-1:0] range_qw_words;
   wire range_qw_last;
-  wire [`PK_QW_INFO_W-1:0] range_qw_info;
+  wire [`PK_QWI_W-1:0] range_qw_info;
   wire [15:0] cfg_disc_period;
   wire [`PK_WORD_W-1:0] cfg_disc_spread;
   wire [3:0] cfg_range_retry;

@@ -217,7 +217,7 @@
 
 // RANGE
 `define PK_BD_NONE          18'h20000    // strobe field of a window part without that strobe
-`define PK_QW_INFO_W        40
+`define PK_QWI_W            40
 `define PK_QWI_KIND         39:38
 `define PK_QWI_ONU          37:30
 `define PK_QWI_HEAD         29           // part holds the window start

@@ -4,31 +4,31 @@
 module pk_plan_obs #(
     parameter QW_MAX = 4
 ) (
-    input  wire                     clk,
-    input  wire                     rst,
-    input  wire                     start,
-    input  wire [             39:0] prof_ovh,
-    input  wire                     pin_valid,
-    output wire                     pin_ready,
-    input  wire [   `PK_WORD_W-1:0] pin_offset,
-    input  wire [  `PK_GRANT_W-1:0] pin_words,
-    input  wire [  `PK_ALLOC_W-1:0] pin_alloc,
-    input  wire [    `PK_ONU_W-1:0] pin_onu,
-    input  wire [   `PK_PROF_W-1:0] pin_prof,
-    input  wire                     pin_last,
-    input  wire                     qw_valid,
-    output wire                     qw_ready,
-    input  wire [   `PK_WORD_W-1:0] qw_start,
-    input  wire [  `PK_GRANT_W-1:0] qw_words,
-    input  wire                     qw_last,
-    input  wire [`PK_QW_INFO_W-1:0] qw_info,
-    output reg                      obs_push,
-    output reg  [             74:0] obs_data,
-    output reg                      done,
-    output reg  [   `PK_WORD_W-1:0] free_words,
-    output reg  [              5:0] obstacles,
-    output reg  [              5:0] pinned,
-    output reg                      ev_pin_drop
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire                   start,
+    input  wire [           39:0] prof_ovh,
+    input  wire                   pin_valid,
+    output wire                   pin_ready,
+    input  wire [ `PK_WORD_W-1:0] pin_offset,
+    input  wire [`PK_GRANT_W-1:0] pin_words,
+    input  wire [`PK_ALLOC_W-1:0] pin_alloc,
+    input  wire [  `PK_ONU_W-1:0] pin_onu,
+    input  wire [ `PK_PROF_W-1:0] pin_prof,
+    input  wire                   pin_last,
+    input  wire                   qw_valid,
+    output wire                   qw_ready,
+    input  wire [ `PK_WORD_W-1:0] qw_start,
+    input  wire [`PK_GRANT_W-1:0] qw_words,
+    input  wire                   qw_last,
+    input  wire [  `PK_QWI_W-1:0] qw_info,
+    output reg                    obs_push,
+    output reg  [           74:0] obs_data,
+    output reg                    done,
+    output reg  [ `PK_WORD_W-1:0] free_words,
+    output reg  [            5:0] obstacles,
+    output reg  [            5:0] pinned,
+    output reg                    ev_pin_drop
 );
 
   // STATES
@@ -46,43 +46,44 @@ module pk_plan_obs #(
   localparam [2:0] GRACE = 3'd4;  // cycles to wait for the first beat of a list
   localparam integer QI_W = $clog2(QW_MAX + 1);
 
-  reg [3:0] state_reg;
-  reg [2:0] wait_reg;
-  reg first_reg;
+  reg  [            3:0] state_reg;
+  reg  [            2:0] wait_reg;
+  reg                    first_reg;
 
   // QUIET WINDOWS
-  reg [`PK_WORD_W-1:0] qw_s_reg[0:QW_MAX-1];
-  reg [`PK_WORD_W-1:0] qw_e_reg[0:QW_MAX-1];
-  reg [`PK_QW_INFO_W-1:0] qw_i_reg[0:QW_MAX-1];
-  reg [QI_W-1:0] qw_count_reg;
-  reg [QI_W-1:0] qw_ptr_reg;
+  reg  [ `PK_WORD_W-1:0] qw_s_reg                                          [0:QW_MAX-1];
+  reg  [ `PK_WORD_W-1:0] qw_e_reg                                          [0:QW_MAX-1];
+  reg  [  `PK_QWI_W-1:0] qw_i_reg                                          [0:QW_MAX-1];
+  reg  [       QI_W-1:0] qw_count_reg;
+  reg  [       QI_W-1:0] qw_ptr_reg;
 
   // PINNED SLOT UNDER TEST
-  reg [`PK_WORD_W-1:0] p_off_reg;
-  reg [`PK_GRANT_W-1:0] p_words_reg;
-  reg [`PK_ALLOC_W-1:0] p_alloc_reg;
-  reg [`PK_ONU_W-1:0] p_onu_reg;
-  reg [`PK_PROF_W-1:0] p_prof_reg;
-  reg p_last_reg;
-  reg [`PK_WORD_W-1:0] p_len_reg;
-  reg [`PK_WORD_W-1:0] p_end_reg;
-  reg p_drop_reg;
+  reg  [ `PK_WORD_W-1:0] p_off_reg;
+  reg  [`PK_GRANT_W-1:0] p_words_reg;
+  reg  [`PK_ALLOC_W-1:0] p_alloc_reg;
+  reg  [  `PK_ONU_W-1:0] p_onu_reg;
+  reg  [ `PK_PROF_W-1:0] p_prof_reg;
+  reg                    p_last_reg;
+  reg  [ `PK_WORD_W-1:0] p_len_reg;
+  reg  [ `PK_WORD_W-1:0] p_end_reg;
+  reg                    p_drop_reg;
 
-  reg [`PK_WORD_W-1:0] used_reg;
+  reg  [ `PK_WORD_W-1:0] used_reg;
 
-  wire take_qw = (state_reg == S_QW) && qw_valid;
-  wire take_pin = (state_reg == S_PIN_WAIT) && pin_valid;
-  wire qw_room = (qw_count_reg != QW_MAX[QI_W-1:0]);
-  wire qw_keep = take_qw && qw_room && (qw_words != {`PK_GRANT_W{1'b0}});
+  wire                   take_qw = (state_reg == S_QW) && qw_valid;
+  wire                   take_pin = (state_reg == S_PIN_WAIT) && pin_valid;
+  wire                   qw_room = (qw_count_reg != QW_MAX[QI_W-1:0]);
 
   assign qw_ready  = (state_reg == S_QW);
   assign pin_ready = (state_reg == S_PIN_WAIT);
+
+  wire qw_keep = take_qw && qw_room && (qw_words != {`PK_GRANT_W{1'b0}});
 
   wire [9:0] p_ovh = prof_ovh[p_prof_reg*10+:10];
   wire qw_pending = (qw_ptr_reg != qw_count_reg);
   wire [`PK_WORD_W-1:0] qw_head_s = qw_s_reg[qw_ptr_reg[$clog2(QW_MAX)-1:0]];
   wire [`PK_WORD_W-1:0] qw_head_e = qw_e_reg[qw_ptr_reg[$clog2(QW_MAX)-1:0]];
-  wire [`PK_QW_INFO_W-1:0] qw_head_i = qw_i_reg[qw_ptr_reg[$clog2(QW_MAX)-1:0]];
+  wire [`PK_QWI_W-1:0] qw_head_i = qw_i_reg[qw_ptr_reg[$clog2(QW_MAX)-1:0]];
 
   // OVERLAP WITH ANY QUIET WINDOW
   reg overlap;

@@ -67,7 +67,7 @@ module tb_range;
   logic [ `PK_WORD_W-1:0] qw_start;
   logic [`PK_GRANT_W-1:0] qw_words;
   logic                   qw_last;
-  logic [`PK_QW_INFO_W-1:0] qw_info;
+  logic [`PK_QWI_W-1:0] qw_info;
   logic                   mon_suspend_valid = 1'b0;
   logic [  `PK_ONU_W-1:0] mon_suspend_onu = '0;
   logic                   mon_eqd_valid = 1'b0;
