@@ -453,6 +453,9 @@ module tb_range;
   int n_windows = 0, n_ok = 0, n_failed = 0, n_ovf = 0, n_two = 0, n_done = 0, n_cancel = 0;
   int exp_ovf = 0;
   int n_straddle = 0;
+  int n_disc = 0;
+  int disc_answers = 40;
+  int period_cnt = 0;
 
   // time base and PHY
   always @(posedge clk) begin
@@ -625,14 +628,15 @@ module tb_range;
       end
     end else begin
       logged_bits.delete();
-      for (int k = 0; k < 40; k++) begin
+      n_disc++;
+      for (int k = 0; k < disc_answers; k++) begin
         longint bits = answer_bits(win, $urandom_range(0, int'(cfg_eqd_max)),
                                    $urandom_range(0, int'(cfg_disc_spread)));
         add_arrival(bits);
         logged_bits.push_back(bits);
       end
       logged_bits.sort();
-      exp_ovf += 8;
+      if (disc_answers > 32) exp_ovf += disc_answers - 32;
     end
   endtask
 
@@ -752,6 +756,15 @@ module tb_range;
       @(posedge clk iff tb_cutoff);
       n = longint'(tb_frame);
       cur_tag = (n + 2) % 8;
+      // periodic discovery counts cutoffs
+      if (cfg_disc_period != 0) begin
+        if (period_cnt + 1 >= int'(cfg_disc_period)) begin
+          period_cnt = 0;
+          disc_pend  = 1;
+        end else begin
+          period_cnt++;
+        end
+      end
       if (win_out && win.result_abs + 2000 < abs_now) begin
         model_result();
         win_out = 0;
@@ -982,6 +995,14 @@ module tb_range;
     run_frames(6);
     check_state("after the second ranging");
     if (ocx[5][21:0] != 22'(e5) || !onu_active[5]) fail("second ranging gave another EqD");
+
+    // periodic discovery, no answers
+    disc_answers = 0;
+    cfg_disc_period = 16'd2;
+    run_frames(9);
+    cfg_disc_period = 16'd0;
+    run_frames(4);
+    if (n_disc < 3) fail($sformatf("%0d discovery windows", n_disc));
 
     // a drift correction goes out as an update and is reported done
     while (!mon_eqd_ready) @(posedge clk);
