@@ -456,6 +456,7 @@ module tb_range;
   int n_disc = 0;
   int disc_answers = 40;
   int period_cnt = 0;
+  bit slip_next = 0;
 
   // time base and PHY
   always @(posedge clk) begin
@@ -695,6 +696,21 @@ module tb_range;
           qw_info[9:0] != 10'(BLEN))
         fail($sformatf("window info %h for kind %0d ONU %0d", qw_info, win.kind, win.onu));
       if (!abort) model_answer();
+      // a slip right after the decision cancels the window
+      if (slip_next) begin
+        slip_next = 0;
+        tb_slip <= 1'b1;
+        @(posedge clk);
+        tb_slip  <= 1'b0;
+        win_out  = 0;
+        p2_next  = 0;
+        retry_pend = (attempts != 0);
+        if (win.ok || win.final_fail) begin
+          if (win.ok) void'(exp_ranged.pop_back());
+          else void'(exp_fail.pop_back());
+        end
+        n_cancel++;
+      end
     end else begin
       if (qw_words != 0) fail($sformatf("window %0d+%0d not expected", qw_start, qw_words));
     end
@@ -980,6 +996,11 @@ module tb_range;
     run_frames(6);
     abort_tag = -1;
 
+    // a slip cancels the window, which comes again
+    swap_range(95, $urandom_range(0, 1600000));
+    slip_next = 1;
+    run_frames(6);
+
     // a suspended ONU is ranged again and gets the same EqD
     e5 = exp_eqd[5];
     @(posedge clk);
@@ -1020,7 +1041,7 @@ module tb_range;
     repeat (4000) @(posedge clk);
     check_state("at the end of the window phase");
     if (exp_done_onu.size() != 0) fail("update done not reported");
-    if (n_ok != 8 || n_failed != 1 || n_two < 2 || n_cancel != 1 || n_done < 8 || n_straddle == 0)
+    if (n_ok != 9 || n_failed != 1 || n_two < 2 || n_cancel != 2 || n_done < 9 || n_straddle == 0)
       fail($sformatf("window coverage: ranged %0d failed %0d two-part %0d cancelled %0d done %0d",
                      n_ok, n_failed, n_two, n_cancel, n_done));
     $display("range: windows %0d, ranged %0d, failed %0d, two-part %0d, cancelled %0d, log overflow %0d",
