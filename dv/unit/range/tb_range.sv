@@ -457,6 +457,8 @@ module tb_range;
   int disc_answers = 40;
   int period_cnt = 0;
   bit slip_next = 0;
+  bit swap_next = 0;
+  bit enter_m[NONU];  // enters service when its update is delivered
 
   // time base and PHY
   always @(posedge clk) begin
@@ -657,6 +659,7 @@ module tb_range;
       exp_q.insert(k, o);
       pending[o] = 1;
       rng_in_q[o] = 1;
+      enter_m[o] = 1;
     end else if (win.final_fail) begin
       model_wait[o] = 0;
       exp_state[o]  = `PK_OST_FAILED;
@@ -711,6 +714,32 @@ module tb_range;
         end
         n_cancel++;
       end
+      // a swap that gives the ONU a preset cancels its window
+      if (swap_next) begin
+        logic [63:0] ent;
+        swap_next = 0;
+        ent = '0;
+        ent[33:32] = 2'd2;
+        ent[21:0] = 22'd777;
+        tbl[win.onu] = ent;
+        model_swap(win.onu, ent);
+        model_wait[win.onu] = 0;
+        enter_m[win.onu] = 1;
+        cfg_swap <= 1'b1;
+        cfg_onu_changed <= '0;
+        cfg_onu_changed[win.onu] <= 1'b1;
+        @(posedge clk);
+        cfg_swap <= 1'b0;
+        cfg_onu_changed <= '0;
+        // the table read of the changed ONU comes after a scan
+        repeat (350) @(posedge clk);
+        win_out = 0;
+        p2_next = 0;
+        retry_pend = 0;
+        attempts = 0;
+        if (win.ok) void'(exp_ranged.pop_back());
+        n_cancel++;
+      end
     end else begin
       if (qw_words != 0) fail($sformatf("window %0d+%0d not expected", qw_start, qw_words));
     end
@@ -751,9 +780,10 @@ module tb_range;
             exp_q.insert(j, o);
             pending[o] = 1;
           end else begin
-            if (rng_in_q[o]) begin
+            if (enter_m[o]) begin
               exp_active[o] = 1;
               exp_state[o] = `PK_OST_SERVICE;
+              enter_m[o] = 0;
             end
             rng_in_q[o] = 0;
             exp_done_onu.push_back(o);
@@ -931,6 +961,7 @@ module tb_range;
       model_wait[o] = 0;
       model_mode1[o] = 0;
       rng_in_q[o] = 0;
+      enter_m[o] = 0;
     end
     exp_q.delete();
     repeat (5) @(posedge clk);
@@ -1001,6 +1032,11 @@ module tb_range;
     slip_next = 1;
     run_frames(6);
 
+    // a swap cancels the window of its ONU
+    swap_range(96, $urandom_range(0, 1600000));
+    swap_next = 1;
+    run_frames(5);
+
     // a suspended ONU is ranged again and gets the same EqD
     e5 = exp_eqd[5];
     @(posedge clk);
@@ -1041,7 +1077,7 @@ module tb_range;
     repeat (4000) @(posedge clk);
     check_state("at the end of the window phase");
     if (exp_done_onu.size() != 0) fail("update done not reported");
-    if (n_ok != 9 || n_failed != 1 || n_two < 2 || n_cancel != 2 || n_done < 9 || n_straddle == 0)
+    if (n_ok != 9 || n_failed != 1 || n_two < 2 || n_cancel != 3 || n_done < 9 || n_straddle == 0)
       fail($sformatf("window coverage: ranged %0d failed %0d two-part %0d cancelled %0d done %0d",
                      n_ok, n_failed, n_two, n_cancel, n_done));
     $display("range: windows %0d, ranged %0d, failed %0d, two-part %0d, cancelled %0d, log overflow %0d",
