@@ -225,7 +225,5 @@
 `define PK_QWI_GRANT        27           // part holds the grant
 `define PK_QWI_GWORD        26:10
 `define PK_QWI_BLEN         9:0
-`define PK_FL_DISC_OVF      15
-`define PK_FL_RANGED        16
 
 `endif
