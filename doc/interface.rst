@@ -533,8 +533,8 @@ counter (0x0E8) and sets the DISC_OVF flag (FLAGS bit 15).
      - RANGE_ONU
      - 7:0 ONU of the last ranging failure
 
-**Ranging result.** Let A and b be the word and bit offset of a measurement inside the
-window, both counted in the same frame. The attempt succeeds when exactly one
+**Ranging result.** Let A and b be the word and bit offset of a measurement
+inside the window, both counted in the same frame as D_r. The attempt succeeds when exactly one
 measurement is inside the window and ``EqD = 32 x (D_r + RESP_TIME) - (32 x A +
 b)`` lies in 0 to EQD_MAX. It fails with no measurement inside, with two or
 more, or with EqD below 0 or above EQD_MAX. An ONU whose required EqD is exactly
@@ -556,13 +556,14 @@ counts as 1), the ONU's ranging fails: its state becomes 5 (ranging failed), the
 RANGE_FAIL flag (FLAGS bit 10) is set, the RANGE_FAIL counter (0x0E4) counts
 once and RANGE_ONU holds the ONU. It stays out of service and is not ranged
 again until a swap changes its table entry. Otherwise the ONU is ranged again at
-the next cutoff (candidate 1 above).
+the next window decision (candidate 1 above).
 
 A window is **cancelled** when a slip comes while it is outstanding, when the
 map of frame T or (with two parts) of frame T + 1 is not sent, or when a swap
 changes the table entry of its ONU. A cancelled window gives no result, counts
-no attempt and logs nothing more, and the ONU stays waiting. A cancelled
-discovery is not repeated.
+no attempt and logs nothing more. After a slip or an unsent map the ONU stays
+waiting, and after a swap it follows its new entry. A cancelled discovery is
+not repeated.
 
 **Drift corrections and suspension.** The arrival monitor can suspend an ONU
 (state 4, out of service from the next cutoff on) and can queue a drift
