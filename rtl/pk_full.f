@@ -51,6 +51,8 @@ rtl/units/pk_plan.v
 rtl/units/pk_plan_desc.v
 rtl/units/pk_plan_obs.v
 rtl/units/pk_range.v
+rtl/units/pk_range_upd.v
+rtl/units/pk_range_win.v
 rtl/units/pk_rpt.v
 rtl/units/pk_stat.v
 rtl/units/pk_stat_gnt.v

@@ -255,12 +255,10 @@ module pk_top #(
       assign ntc_pin_last = 1'b0;
       assign ev_ntc_accepted = 1'b0;
       assign ev_ntc_miss = {`PK_NTC_MISS_N{1'b0}};
-      wire unused_pin_list = ^{cfg_pin_onu, cfg_pin_prof, cfg_pin_order, plan_pin_ready};
+      wire unused_pin_list = ^{cfg_pinned, cfg_pin_onu, cfg_pin_prof, cfg_pin_order, plan_pin_ready};
     end
   endgenerate
   // MON NETS
-  // Configuration and the pk_range handshakes sit at their reset values until
-  // pk_csr and pk_range take them.
   wire onu_op_valid;
   wire onu_op_ready;
   wire [`PK_ONU_W-1:0] onu_op_addr;
@@ -281,17 +279,15 @@ module pk_top #(
   wire [1:0] exp_slot;
   wire mon_init_done;
   wire mon_eqd_valid;
-  wire mon_eqd_ready = 1'b0;
+  wire mon_eqd_ready;
   wire [`PK_ONU_W-1:0] mon_eqd_onu;
   wire [`PK_EQD_W-1:0] mon_eqd_value;
-  wire eqd_done_valid = 1'b0;
-  wire [`PK_ONU_W-1:0] eqd_done_onu = {`PK_ONU_W{1'b0}};
+  wire eqd_done_valid;
+  wire [`PK_ONU_W-1:0] eqd_done_onu;
   wire mon_suspend_valid;
   wire [`PK_ONU_W-1:0] mon_suspend_onu;
   wire [1:0] mon_suspend_cause;
   // CSR NETS
-  // Read by the notice queue, ranging windows, monitor and statistics once they are connected.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] cfg_disc_period;
   wire [16:0] cfg_disc_spread;
   wire [3:0] cfg_range_retry;
@@ -305,12 +301,9 @@ module pk_top #(
   wire [1:0] stat_op;
   wire [`PK_ALLOC_W-1:0] stat_index;
   wire stat_sel;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // STAT NETS
-  // The ring read port is served by pk_map once it is connected. The burst events are only read
-  // when pk_stat is built.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // The ring port and the burst events have no load without pk_stat.
   wire stat_ring_rd_en;
   wire [1:0] stat_ring_rd_slot;
   wire [`PK_REC_CNT_W-1:0] stat_ring_rd_index;
@@ -327,7 +320,6 @@ module pk_top #(
   wire ev_mon_suspend;
   wire [1:0] ev_rogue;
   wire [31:0] rogue_frame_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // UNIT EVENT NETS
   wire stat_init_done;
@@ -341,6 +333,13 @@ module pk_top #(
   wire stat_ack;
   wire [47:0] stat_rdata;
   wire stat_busy;
+
+  // RANGE NETS
+  wire range_qw_valid;
+  wire [`PK_WORD_W-1:0] range_qw_start;
+  wire [`PK_GRANT_W-1:0] range_qw_words;
+  wire range_qw_last;
+  wire [`PK_QWI_W-1:0] range_qw_info;
 
   // CSR
   pk_csr #(
@@ -637,11 +636,12 @@ module pk_top #(
       .pin_onu(ntc_pin_onu),
       .pin_prof(ntc_pin_prof),
       .pin_last(ntc_pin_last),
-      .qw_valid(1'b0),
+      .qw_valid(range_qw_valid),
       .qw_ready(plan_qw_ready),
-      .qw_start({`PK_WORD_W{1'b0}}),
-      .qw_words({`PK_GRANT_W{1'b0}}),
-      .qw_last(1'b0),
+      .qw_start(range_qw_start),
+      .qw_words(range_qw_words),
+      .qw_last(range_qw_last),
+      .qw_info(range_qw_info),
       .eqd_valid(range_eqd_valid),
       .eqd_ready(plan_eqd_ready),
       .eqd_onu(range_eqd_onu),
@@ -756,8 +756,44 @@ module pk_top #(
       .range_init_done(range_init_done),
       .tb_frame(tb_frame),
       .tb_cutoff(tb_cutoff),
+      .tb_slip(tb_slip),
+      .tb_l0_tag(tb_l0_tag),
+      .tb_l0_word(tb_l0_word),
       .cfg_swap(cfg_swap),
       .cfg_onu_changed(cfg_onu_changed),
+      .cfg_eqd_max(cfg_eqd_max),
+      .cfg_resp_time(cfg_resp_time),
+      .cfg_qw_allow(cfg_qw_allow),
+      .cfg_disc_period(cfg_disc_period),
+      .cfg_disc_spread(cfg_disc_spread),
+      .cfg_range_retry(cfg_range_retry),
+      .cfg_prof0(cfg_profiles[`PK_PRF_W-1:0]),
+      .disc_now(disc_now),
+      .disc_log_pop(disc_log_pop),
+      .disc_log_data(disc_log_data),
+      .disc_log_valid(disc_log_valid),
+      .disc_log_level(disc_log_level),
+      .ev_disc_ovf(ev_disc_ovf),
+      .ev_ranged(ev_ranged),
+      .ev_range_fail(ev_range_fail),
+      .range_fail_onu(range_fail_onu),
+      .phy_meas_valid(phy_meas_valid),
+      .phy_meas_word(phy_meas_word),
+      .phy_meas_bit(phy_meas_bit),
+      .qw_valid(range_qw_valid),
+      .qw_ready(plan_qw_ready),
+      .qw_start(range_qw_start),
+      .qw_words(range_qw_words),
+      .qw_last(range_qw_last),
+      .qw_info(range_qw_info),
+      .mon_suspend_valid(mon_suspend_valid),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_eqd_valid(mon_eqd_valid),
+      .mon_eqd_ready(mon_eqd_ready),
+      .mon_eqd_onu(mon_eqd_onu),
+      .mon_eqd_value(mon_eqd_value),
+      .eqd_done_valid(eqd_done_valid),
+      .eqd_done_onu(eqd_done_onu),
       .onu_rd_en(range_onu_rd_en),
       .onu_rd_addr(range_onu_rd_addr),
       .onu_rd_gnt(range_onu_rd_gnt),
@@ -900,18 +936,21 @@ module pk_top #(
       assign stat_ring_rd_en    = 1'b0;
       assign stat_ring_rd_slot  = 2'd0;
       assign stat_ring_rd_index = {`PK_REC_CNT_W{1'b0}};
+      wire unused_stat = ^{
+        stat_req,
+        stat_op,
+        stat_index,
+        stat_sel,
+        stat_ring_rd_gnt,
+        stat_ring_rd_data,
+        rx_valid,
+        rx_onu,
+        rx_tag,
+        rx_slot,
+        rx_first,
+        rx_count
+      };
     end
   endgenerate
-
-  // UNBUILT UNIT TIES
-  // Placeholders for the notice queue, ranging windows, monitor and statistics, replaced as each
-  // unit is connected. Until then every event is quiet and every unit reports its sweep done.
-  assign ev_range_fail  = 1'b0;
-  assign range_fail_onu = {`PK_ONU_W{1'b0}};
-  assign ev_ranged      = 1'b0;
-  assign ev_disc_ovf    = 1'b0;
-  assign disc_log_data  = 22'd0;
-  assign disc_log_valid = 1'b0;
-  assign disc_log_level = 6'd0;
 
 endmodule

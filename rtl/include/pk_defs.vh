@@ -259,5 +259,15 @@
 `define PK_FL_N             19
 `define PK_INIT_N           8            // rpt, ctx, dba, map, range, notice, mon, stat
 `define PK_STAT_W           48           // granted and received words per allocation
+// RANGE
+`define PK_BD_NONE          18'h20000    // strobe field of a window part without that strobe
+`define PK_QWI_W            40
+`define PK_QWI_KIND         39:38
+`define PK_QWI_ONU          37:30
+`define PK_QWI_HEAD         29           // part holds the window start
+`define PK_QWI_TAIL         28           // part holds the window end
+`define PK_QWI_GRANT        27           // part holds the grant
+`define PK_QWI_GWORD        26:10
+`define PK_QWI_BLEN         9:0
 
 `endif

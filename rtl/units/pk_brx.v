@@ -197,9 +197,10 @@ module pk_brx (
   reg  [`PK_WORD_W-1:0] conv_word_reg;
   reg  [`PK_PROF_W-1:0] conv_profile_reg;
 
+  // A window part without a strobe of this kind carries the none marker.
   always @(posedge clk) begin
     if (rst || flush) conv_valid_reg <= 1'b0;
-    else conv_valid_reg <= data_valid_reg;
+    else conv_valid_reg <= data_valid_reg && (offset != `PK_BD_NONE);
   end
 
   always @(posedge clk) begin
