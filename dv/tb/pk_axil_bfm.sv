@@ -57,12 +57,11 @@ module pk_axil_bfm (
   endtask
 
   // WRITE
-  task automatic write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
-                       output bit [1:0] resp, output bit ok);
+  task automatic write_body(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
+                            output bit [1:0] resp, output bit ok);
     bit aw_done = 1'b0;
     bit w_done = 1'b0;
     int waited = 0;
-    acquire(1'b1);
     ok = 1'b0;
     resp = 2'b11;
     @(posedge aclk);
@@ -97,15 +96,13 @@ module pk_axil_bfm (
     wvalid <= 1'b0;
     bready <= 1'b0;
     accesses++;
-    write_busy = 1'b0;
   endtask
 
   // READ
-  task automatic read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp,
-                      output bit ok);
+  task automatic read_body(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp,
+                           output bit ok);
     bit ar_done = 1'b0;
     int waited = 0;
-    acquire(1'b0);
     ok = 1'b0;
     data = '0;
     resp = 2'b11;
@@ -134,6 +131,60 @@ module pk_axil_bfm (
     arvalid <= 1'b0;
     rready <= 1'b0;
     accesses++;
+  endtask
+
+  // ACCESS SERVERS
+  // Every access runs in one of these two processes, so each AXI pin has a
+  // single assignment site. Verilator inlines a task into every caller, and
+  // thousands of call sites on the pins made the whole testbench slow.
+  bit wr_req = 1'b0;
+  bit [11:0] wr_addr;
+  bit [31:0] wr_data;
+  bit [3:0] wr_strb;
+  bit [1:0] wr_resp;
+  bit wr_ok;
+  bit rd_req = 1'b0;
+  bit [11:0] rd_addr;
+  bit [31:0] rd_data;
+  bit [1:0] rd_resp;
+  bit rd_ok;
+
+  initial
+    forever begin
+      wait (wr_req);
+      write_body(wr_addr, wr_data, wr_strb, wr_resp, wr_ok);
+      wr_req = 1'b0;
+    end
+
+  initial
+    forever begin
+      wait (rd_req);
+      read_body(rd_addr, rd_data, rd_resp, rd_ok);
+      rd_req = 1'b0;
+    end
+
+  task automatic write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strb,
+                       output bit [1:0] resp, output bit ok);
+    acquire(1'b1);
+    wr_addr = addr;
+    wr_data = data;
+    wr_strb = strb;
+    wr_req  = 1'b1;
+    wait (!wr_req);
+    resp = wr_resp;
+    ok = wr_ok;
+    write_busy = 1'b0;
+  endtask
+
+  task automatic read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp,
+                      output bit ok);
+    acquire(1'b0);
+    rd_addr = addr;
+    rd_req  = 1'b1;
+    wait (!rd_req);
+    data = rd_data;
+    resp = rd_resp;
+    ok = rd_ok;
     read_busy = 1'b0;
   endtask
 
