@@ -153,13 +153,13 @@ module pk_top #(
   wire rec_valid;
   wire [`PK_STREAM_W-1:0] rec_data;
   wire burst_valid;
-  wire [63:0] burst_data;
+  wire [`PK_BURST_W-1:0] burst_data;
   wire map_open;
   wire [`PK_TAG_W-1:0] map_tag;
   wire [`PK_FRAME_W-1:0] map_frame;
   wire map_close;
   wire ev_pin_drop;
-  wire [63:0] ring_rd_data;
+  wire [`PK_BURST_W-1:0] ring_rd_data;
   wire [7:0] slot_state;
   wire [11:0] slot_tag;
   wire [39:0] slot_bursts;
@@ -230,6 +230,45 @@ module pk_top #(
   wire stat_ack;
   wire [47:0] stat_rdata;
   wire stat_busy;
+  // MON NETS
+  // Configuration and the pk_range handshakes sit at their reset values until
+  // pk_csr and pk_range take them.
+  wire onu_op_valid;
+  wire onu_op_ready;
+  wire [`PK_ONU_W-1:0] onu_op_addr;
+  wire [`PK_OP_W-1:0] onu_op_code;
+  wire [63:0] onu_op_arg;
+  wire onu_op_rvalid;
+  wire [63:0] onu_op_rdata;
+  wire mon_ctx_valid;
+  wire mon_ctx_ready;
+  wire [`PK_ONU_W-1:0] mon_ctx_addr;
+  wire [`PK_OP_W-1:0] mon_ctx_code;
+  wire [63:0] mon_ctx_arg;
+  wire mon_ctx_rvalid;
+  wire [63:0] mon_ctx_rdata;
+  wire exp_valid;
+  wire [`PK_BURST_W-1:0] exp_data;
+  wire [`PK_TAG_W-1:0] exp_tag;
+  wire [1:0] exp_slot;
+  wire mon_eqd_valid;
+  wire mon_eqd_ready = 1'b0;
+  wire [`PK_ONU_W-1:0] mon_eqd_onu;
+  wire [`PK_EQD_W-1:0] mon_eqd_value;
+  wire eqd_done_valid = 1'b0;
+  wire [`PK_ONU_W-1:0] eqd_done_onu = {`PK_ONU_W{1'b0}};
+  wire mon_suspend_valid;
+  wire rx_valid;
+  wire [`PK_ONU_W-1:0] rx_onu;
+  wire [`PK_TAG_W-1:0] rx_tag;
+  wire [1:0] rx_slot;
+  wire [9:0] rx_first;
+  wire [4:0] rx_count;
+  wire stat_ring_rd_en = 1'b0;
+  wire [1:0] stat_ring_rd_slot = 2'd0;
+  wire [9:0] stat_ring_rd_index = 10'd0;
+  wire stat_ring_rd_gnt;
+  wire [63:0] stat_ring_rd_data;
 
   // NOTICE PORT
   // The notice queue is not built yet, so the port accepts and discards in every build.
@@ -450,13 +489,13 @@ module pk_top #(
       .dba_wr_en(dba_ctx_wr_en),
       .dba_wr_addr(dba_ctx_wr_addr),
       .dba_wr_data(dba_ctx_wr_data),
-      .onu_op_valid(range_ctx_valid),
-      .onu_op_ready(range_ctx_ready),
-      .onu_op_addr(range_ctx_addr),
-      .onu_op_code(range_ctx_code),
-      .onu_op_arg(range_ctx_arg),
-      .onu_op_rvalid(range_ctx_rvalid),
-      .onu_op_rdata(range_ctx_rdata),
+      .onu_op_valid(onu_op_valid),
+      .onu_op_ready(onu_op_ready),
+      .onu_op_addr(onu_op_addr),
+      .onu_op_code(onu_op_code),
+      .onu_op_arg(onu_op_arg),
+      .onu_op_rvalid(onu_op_rvalid),
+      .onu_op_rdata(onu_op_rdata),
       .dbg_req(dbg_req),
       .dbg_sel(dbg_sel),
       .dbg_addr(dbg_addr),
@@ -592,6 +631,11 @@ module pk_top #(
       .ring_rd_slot(ring_rd_slot),
       .ring_rd_index(ring_rd_index),
       .ring_rd_data(ring_rd_data),
+      .stat_ring_rd_en(stat_ring_rd_en),
+      .stat_ring_rd_slot(stat_ring_rd_slot),
+      .stat_ring_rd_index(stat_ring_rd_index),
+      .stat_ring_rd_gnt(stat_ring_rd_gnt),
+      .stat_ring_rd_data(stat_ring_rd_data),
       .slot_state(slot_state),
       .slot_tag(slot_tag),
       .slot_bursts(slot_bursts),
@@ -629,7 +673,11 @@ module pk_top #(
       .brx_lock_open_lane(brx_lock_open_lane),
       .brx_lock_close(brx_lock_close),
       .brx_lock_close_lane(brx_lock_close_lane),
-      .ev_late(ev_brx_late)
+      .ev_late(ev_brx_late),
+      .exp_valid(exp_valid),
+      .exp_data(exp_data),
+      .exp_tag(exp_tag),
+      .exp_slot(exp_slot)
   );
 
   // RANGE
@@ -670,7 +718,6 @@ module pk_top #(
   // Placeholders for the notice queue, ranging windows, monitor and statistics, replaced as each
   // unit is connected. Until then every event is quiet and every unit reports its sweep done.
   assign notice_init_done  = 1'b1;
-  assign mon_init_done     = 1'b1;
   assign stat_init_done    = 1'b1;
   assign ev_ntc_accepted   = 1'b0;
   assign ev_ntc_miss       = 7'd0;
@@ -678,18 +725,91 @@ module pk_top #(
   assign range_fail_onu    = {`PK_ONU_W{1'b0}};
   assign ev_ranged         = 1'b0;
   assign ev_disc_ovf       = 1'b0;
-  assign ev_mon_unmatched  = 1'b0;
-  assign ev_mon_missing    = 1'b0;
-  assign ev_mon_suspend    = 1'b0;
-  assign mon_suspend_onu   = {`PK_ONU_W{1'b0}};
-  assign mon_suspend_cause = 2'd0;
-  assign ev_rogue          = 2'd0;
-  assign rogue_frame_count = 32'd0;
   assign disc_log_data     = 22'd0;
   assign disc_log_valid    = 1'b0;
   assign disc_log_level    = 6'd0;
   assign stat_ack          = stat_req;
   assign stat_rdata        = 48'd0;
   assign stat_busy         = 1'b0;
+  // CTX ARB
+  pk_ctx_arb u_ctx_arb (
+      .clk(clk),
+      .rst(rst),
+      .range_op_valid(range_ctx_valid),
+      .range_op_ready(range_ctx_ready),
+      .range_op_addr(range_ctx_addr),
+      .range_op_code(range_ctx_code),
+      .range_op_arg(range_ctx_arg),
+      .range_op_rvalid(range_ctx_rvalid),
+      .range_op_rdata(range_ctx_rdata),
+      .mon_op_valid(mon_ctx_valid),
+      .mon_op_ready(mon_ctx_ready),
+      .mon_op_addr(mon_ctx_addr),
+      .mon_op_code(mon_ctx_code),
+      .mon_op_arg(mon_ctx_arg),
+      .mon_op_rvalid(mon_ctx_rvalid),
+      .mon_op_rdata(mon_ctx_rdata),
+      .onu_op_valid(onu_op_valid),
+      .onu_op_ready(onu_op_ready),
+      .onu_op_addr(onu_op_addr),
+      .onu_op_code(onu_op_code),
+      .onu_op_arg(onu_op_arg),
+      .onu_op_rvalid(onu_op_rvalid),
+      .onu_op_rdata(onu_op_rdata)
+  );
+
+  // MON
+  pk_mon #(
+      .ROGUE_EN(ROGUE_EN)
+  ) u_mon (
+      .clk(clk),
+      .rst(rst),
+      .mon_init_done(mon_init_done),
+      .tb_l0_tag(tb_l0_tag),
+      .tb_l0_word(tb_l0_word),
+      .tb_l1_valid(tb_l1_valid),
+      .tb_l1_tag(tb_l1_tag),
+      .tb_l1_word(tb_l1_word),
+      .tb_slip(tb_slip),
+      .phy_meas_valid(phy_meas_valid),
+      .phy_meas_word(phy_meas_word),
+      .phy_meas_bit(phy_meas_bit),
+      .phy_energy(phy_energy),
+      .exp_valid(exp_valid),
+      .exp_data(exp_data),
+      .exp_tag(exp_tag),
+      .exp_slot(exp_slot),
+      .cfg_drift_window(cfg_drift_window),
+      .cfg_drift_thresh(cfg_drift_thresh),
+      .cfg_drift_shift(cfg_drift_shift),
+      .cfg_miss_limit(cfg_miss_limit),
+      .ctx_op_valid(mon_ctx_valid),
+      .ctx_op_ready(mon_ctx_ready),
+      .ctx_op_addr(mon_ctx_addr),
+      .ctx_op_code(mon_ctx_code),
+      .ctx_op_arg(mon_ctx_arg),
+      .ctx_op_rvalid(mon_ctx_rvalid),
+      .ctx_op_rdata(mon_ctx_rdata),
+      .mon_eqd_valid(mon_eqd_valid),
+      .mon_eqd_ready(mon_eqd_ready),
+      .mon_eqd_onu(mon_eqd_onu),
+      .mon_eqd_value(mon_eqd_value),
+      .eqd_done_valid(eqd_done_valid),
+      .eqd_done_onu(eqd_done_onu),
+      .mon_suspend_valid(mon_suspend_valid),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_suspend_cause(mon_suspend_cause),
+      .rx_valid(rx_valid),
+      .rx_onu(rx_onu),
+      .rx_tag(rx_tag),
+      .rx_slot(rx_slot),
+      .rx_first(rx_first),
+      .rx_count(rx_count),
+      .ev_mon_unmatched(ev_mon_unmatched),
+      .ev_mon_missing(ev_mon_missing),
+      .ev_mon_suspend(ev_mon_suspend),
+      .ev_rogue(ev_rogue),
+      .rogue_frame_count(rogue_frame_count)
+  );
 
 endmodule
