@@ -717,20 +717,20 @@ module pk_top #(
   // UNBUILT UNIT TIES
   // Placeholders for the notice queue, ranging windows, monitor and statistics, replaced as each
   // unit is connected. Until then every event is quiet and every unit reports its sweep done.
-  assign notice_init_done  = 1'b1;
-  assign stat_init_done    = 1'b1;
-  assign ev_ntc_accepted   = 1'b0;
-  assign ev_ntc_miss       = 7'd0;
-  assign ev_range_fail     = 1'b0;
-  assign range_fail_onu    = {`PK_ONU_W{1'b0}};
-  assign ev_ranged         = 1'b0;
-  assign ev_disc_ovf       = 1'b0;
-  assign disc_log_data     = 22'd0;
-  assign disc_log_valid    = 1'b0;
-  assign disc_log_level    = 6'd0;
-  assign stat_ack          = stat_req;
-  assign stat_rdata        = 48'd0;
-  assign stat_busy         = 1'b0;
+  assign notice_init_done = 1'b1;
+  assign stat_init_done   = 1'b1;
+  assign ev_ntc_accepted  = 1'b0;
+  assign ev_ntc_miss      = 7'd0;
+  assign ev_range_fail    = 1'b0;
+  assign range_fail_onu   = {`PK_ONU_W{1'b0}};
+  assign ev_ranged        = 1'b0;
+  assign ev_disc_ovf      = 1'b0;
+  assign disc_log_data    = 22'd0;
+  assign disc_log_valid   = 1'b0;
+  assign disc_log_level   = 6'd0;
+  assign stat_ack         = stat_req;
+  assign stat_rdata       = 48'd0;
+  assign stat_busy        = 1'b0;
   // CTX ARB
   pk_ctx_arb u_ctx_arb (
       .clk(clk),
