@@ -124,3 +124,38 @@ unit test named in its row. A unit's rows are drawn once its own test passes,
 and the table is committed before any run. A fault that does not build, or
 whose line is gone, leaves the table; a survivor gets a new test or a written
 waiver in ``dv/mutants_waived.list``.
+
+Register and statistics tests
+-----------------------------
+
+These tests read the register map as the specification lists it, so a register
+added to the design but not to the specification shows up as a mismatch. They
+drive the PHY measurement, energy and notice inputs themselves by forcing the
+ports, so they do not depend on the burst-receiver and notice models. The
+register header ``sw/pk_regs.h`` is read by ``regs_reset`` at run time and its
+offsets, counter offsets, flag bits and refusal codes are compared with the
+tables of the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - regs_reset
+     - every offset of the register map after reset, every unmapped offset
+       reading 0 and a sample ignoring writes, the writable bits of every
+       register, the register header, and the clearing write of every flag
+       and counter that the testbench can provoke (LOCK, RPT_DROP, UNMATCHED,
+       ROGUE, REFUSED, SHADOW_WR, SWAPPED, DEADLINE, ABORT, MISSING)
+   * - stat_counts
+     - granted words against the grant records of delivered maps and received
+       words against the measured bursts, with one ONU silent, a clear of one
+       allocation in mid-traffic, and a clear-all sweep during which a map is
+       delivered, an allocation is cleared and a counter is read
+   * - min_options
+     - in the min build, notices taken and dropped, a statistics window of
+       zeros, no rogue count and CAPABILITY bits 2:0 at 0; in the full build
+       the same stimulus expects each unit present
+   * - commit_records
+     - a table with a record count of 513 refused with reason 9, the active
+       bank and the maps unchanged, then the table at 512 swapped in

@@ -753,6 +753,9 @@ module tb_top;
     return swap_frame + (onus + 7) / 8 + 4;
   endfunction
 
+  // REGISTER AND STATISTICS CHECKS
+`include "tb_regs.sv"
+
   // TESTS
 `include "saturate_64.sv"
 `include "strobe_cross.sv"
@@ -770,13 +773,18 @@ module tb_top;
 `include "surplus_capped.sv"
 `include "share_1024.sv"
 `include "smoke.sv"
+`include "regs_reset.sv"
+`include "stat_counts.sv"
+`include "min_options.sv"
+`include "commit_records.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
   string test_names[$] = '{"saturate_64", "strobe_cross", "map_deadline", "commit_traffic",
                            "commit_flag_clear", "reset_rst", "reset_axi", "reset_axi_inflight",
                            "report_full", "report_drop", "map_backpressure", "poll_zero",
-                           "rotation_512", "surplus_capped", "share_1024", "smoke"};
+                           "rotation_512", "surplus_capped", "share_1024", "smoke",
+                           "regs_reset", "stat_counts", "min_options", "commit_records"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -803,6 +811,10 @@ module tb_top;
   `PK_TEST(surplus_capped)
   `PK_TEST(share_1024)
   `PK_TEST(smoke)
+  `PK_TEST(regs_reset)
+  `PK_TEST(stat_counts)
+  `PK_TEST(min_options)
+  `PK_TEST(commit_records)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
