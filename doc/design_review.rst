@@ -62,13 +62,14 @@ Findings
      - serious
      - Cells hold the allocation and a 5-bit frame tag, and the read-out runs
        behind earlier notices.
-     - not covered: the notice queue is not built
+     - unit_notice (expired and reassigned cells, a table change between a
+       notice and its cutoff, notices in the cycle before the cutoff, a slip)
    * - R7
      - Pinned grants went to suspended and unranged ONUs.
      - serious
      - The read-out drops a pinned grant whose ONU is clear in the
        grant-enable vector.
-     - not covered: the notice queue is not built
+     - unit_notice (read-out with ONUs clear in the grant-enable vector)
    * - R8
      - Nothing polled an allocation with a zero or stale estimate, so it could
        never report again.
@@ -106,14 +107,17 @@ Findings
      - Pinned grants never reduced the estimate.
      - minor
      - Pinned grants are applied to the estimate before pass 1.
-     - not covered: the notice queue is not built
+     - unit_dba (random pinned grants against its model of the DBA, which
+       takes them off the estimate in pass 1 and keeps them in the history;
+       the allocations are drawn at random, so the case is reached by chance)
    * - R14
      - The ranging grant was chosen first, so a maximum-EqD window started in
        a frame whose map had left.
      - minor
      - The window opens in the frame being planned and the grant is EQD_MAX
        later.
-     - not covered: ranging windows are not built
+     - unit_range (EqD at exactly EQD_MAX, two-part windows, a grant moved
+       past the frame end), unit_plan (window parts and records)
    * - S1
      - When the overhead of the ONUs waiting for surplus exceeds the capacity
        left after pass 2 (100 ONUs at 700 assured words and 156 surplus-only
@@ -140,8 +144,7 @@ Findings
      - serious
      - A ranging grant is always answered with EqD 0, and the testbench's ONU
        model must do the same.
-     - not covered: ranging windows are not built; the rule is in the
-       specification and the case in the test plan
+     - unit_range (a suspended ONU ranged again gets the same EqD)
    * - S4
      - A later commit of an unrelated change re-sent a preset ONU's table EqD
        and undid drift corrections.
