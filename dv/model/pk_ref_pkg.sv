@@ -47,6 +47,46 @@ package pk_ref_pkg;
     int        seq;
   } ref_eqd_update_t;
 
+  // notice fates, in counter order from NTC_LATE
+  localparam int REF_NTC_DISCARDED = -2;  // min build
+  localparam int REF_NTC_STORED = -1;
+  localparam int REF_NTC_LATE = 0;
+  localparam int REF_NTC_HORIZON = 1;
+  localparam int REF_NTC_NO_SLOT = 2;
+  localparam int REF_NTC_REASSIGNED = 3;
+  localparam int REF_NTC_DISABLED = 4;
+  localparam int REF_NTC_EXPIRED = 5;
+  localparam int REF_NTC_TRUNCATED = 6;
+  localparam int REF_NTC_QW_DROP = 7;
+  localparam int REF_NTC_CAUSES = 8;
+  localparam bit [63:0] REF_NTC_RSVD = 64'hFFFE_0000_0000_F000;
+
+  typedef struct {
+    longint unsigned accepted;
+    longint unsigned miss[REF_NTC_CAUSES];
+  } ref_ntc_counts_t;
+
+  typedef struct {
+    int slot;
+    int alloc;
+    int onu;
+    int profile;
+    int start;   // burst start, the slot OFFSET
+    int length;  // overhead plus words
+    int words;
+  } ref_pin_t;
+
+  // a burst or a pinned burst of the map being built
+  typedef struct {
+    int start;
+    int length;
+    int onu;
+    int profile;
+    bit pinned;
+    int alloc[$];
+    int words[$];
+  } ref_burst_t;
+
   class ref_map;
     int unsigned     frame;
     bit [63:0]       beats[$];   // header to trailer
@@ -83,6 +123,8 @@ package pk_ref_pkg;
     // called in the cutoff cycle before the reports of that cycle.
     extern function int ref_report(bit [63:0] beat, int unsigned frame, int unsigned fcycle);
     extern function ref_map ref_run(int unsigned n);  // plans frame n + 2
+    // An accepted notice beat, with the frame and frame cycle of its acceptance.
+    extern function int ref_notice(bit [63:0] beat, int unsigned frame, int unsigned fcycle);
     extern function void ref_map_delivered(int unsigned t);
     extern function void ref_map_aborted(int unsigned t);
 
@@ -132,6 +174,19 @@ package pk_ref_pkg;
     bit run_done;
     bit [63:0] held_reports[$];
 
+    // NOTICE STORE
+    bit notice_en;
+    bit [16:0] ntc_demand[16][32];
+    bit [9:0] ntc_alloc[16][32];
+    bit [4:0] ntc_tag[16][32];
+    ref_ntc_counts_t ntc;
+    ref_pin_t pins[$];  // pinned grants kept for the run
+    int pin_words[1024];
+
+    // Quiet windows of the frame being planned, as start and length.
+    int quiet_start[$];
+    int quiet_length[$];
+
     // RUN STATE
     int cap;
     int recs;
@@ -144,12 +199,18 @@ package pk_ref_pkg;
     extern function void apply_report(bit [63:0] beat);
     extern function void queue_update(int o, bit [21:0] value, int seq);
     extern function int take(int o, int a, int want);
+    extern function int ntc_slot(int alloc);
+    extern function void ntc_readout(int unsigned t);
+    extern function void ntc_capacity();
+    extern function void pack(ref_map m, int sweep[$], int allocs[256][$]);
+    extern function void emit_burst(ref_map m, ref_burst_t b);
     extern function int ovh(int o);
     extern function bit [31:0] glob(int addr);
     extern function bit [7:0] prof_field(int p, int lsb);
     extern function bit [7:0] shadow_prof_field(int p, int lsb);
 
     function new();
+      notice_en = 1;
       ref_reset();
     endfunction
   endclass
@@ -235,6 +296,16 @@ package pk_ref_pkg;
     held_reports.delete();
     maps.delete();
     count = '{default: 0};
+    for (int f = 0; f < 16; f++)
+      for (int k = 0; k < 32; k++) begin
+        ntc_demand[f][k] = '0;
+        ntc_alloc[f][k] = '0;
+        ntc_tag[f][k] = '0;
+      end
+    ntc = '{default: 0};
+    pins.delete();
+    quiet_start.delete();
+    quiet_length.delete();
     errors = 0;
     refuse_reason = 0;
     refuse_index = 0;
@@ -660,7 +731,6 @@ package pk_ref_pkg;
     longint unsigned w_all = 0, w_open = 0, l_room = 0, o_sum = 0;
     longint unsigned base, weight_sum, o_eff, num, share;
     bit all_open;
-    int word;
     ref_map m = new();
 
     if (n != cur_frame || run_done) begin
@@ -683,9 +753,11 @@ package pk_ref_pkg;
       opened[o] = 0;
     end
     foreach (tot[a]) tot[a] = 0;
-    cap = 100000;
-    recs = 512;
     cut_rank = 256;
+
+    // pinned grants and capacity
+    ntc_readout(t);
+    ntc_capacity();
 
     // pass 1
     foreach (sweep[i]) begin
@@ -700,6 +772,7 @@ package pk_ref_pkg;
           if (est[a] != 0) count.stale++;
           est[a] = 0;
         end
+        est[a] = (est[a] > pin_words[a]) ? 24'(est[a] - pin_words[a]) : 24'd0;
         fixed_credit[a] = f[5:0];
         if (poll_period != 0 && 16'(t[15:0] - last_grant[a]) >= poll_period && polls > 0) begin
           want += poll_words;
@@ -780,8 +853,8 @@ package pk_ref_pkg;
         tot[a] += g;
         est[a] -= g;
         if (est[a] == 0) deficit[a] = 0;
-        if (tot[a] > 0) last_grant[a] = t[15:0];
-        hist_grant[a][t%3] = tot[a][16:0];
+        if (tot[a] + pin_words[a] > 0) last_grant[a] = t[15:0];
+        hist_grant[a][t%3] = 17'(tot[a] + pin_words[a]);
         hist_tag[a][t%3] = t[2:0];
       end
     end
@@ -803,32 +876,7 @@ package pk_ref_pkg;
       m.updates.push_back(u);
       m.beats.push_back({4'h7, u.onu[7:0], 30'd0, u.eqd});
     end
-    word = 0;
-    foreach (sweep[i]) begin
-      int o = sweep[i];
-      int p = onu_active[o][37:36];
-      int len = ovh(o);
-      int at;
-      int delim;
-      foreach (allocs[o][j]) len += tot[allocs[o][j]];
-      if (len == ovh(o)) continue;
-      m.beats.push_back(ref_record(4'h3, o, p, word, len));
-      at = word + ovh(o);
-      foreach (allocs[o][j]) begin
-        int a = allocs[o][j];
-        if (tot[a] == 0) continue;
-        m.beats.push_back(ref_record(4'h2, o, a, at, tot[a]));
-        at += tot[a];
-      end
-      delim = word + prof_field(p, 0) + prof_field(p, 8);
-      m.strobes.push_back('{kind: STB_RESET, frame: t, word: delim - prof_field(p, 24),
-                            profile: p[1:0], cycle: 0, lane: 0});
-      m.strobes.push_back('{kind: STB_OPEN, frame: t, word: delim - prof_field(p, 32),
-                            profile: p[1:0], cycle: 0, lane: 0});
-      m.strobes.push_back('{kind: STB_CLOSE, frame: t, word: delim + prof_field(p, 40),
-                            profile: p[1:0], cycle: 0, lane: 0});
-      word += len;
-    end
+    pack(m, sweep, allocs);
     begin
       int count_records = m.beats.size() - 1;
       bit [31:0] crc = ref_crc32(m.beats);
@@ -856,6 +904,263 @@ package pk_ref_pkg;
     run_done = 1;
     while (held_reports.size() != 0) apply_report(held_reports.pop_front());
     return m;
+  endfunction
+
+  // NOTICE STORE
+  // Lowest enabled pinned slot of the active table owned by the allocation, or -1.
+  function int pk_ref_model::ntc_slot(int alloc);
+    for (int k = 0; k < 32; k++) begin
+      bit [31:0] a = reg_active[('h200 >> 2) + 2 * k];
+      bit [31:0] b = reg_active[('h204 >> 2) + 2 * k];
+      if (a[31] && b[29:20] == alloc[9:0]) return k;
+    end
+    return -1;
+  endfunction
+
+  function int pk_ref_model::ref_notice(bit [63:0] beat, int unsigned frame, int unsigned fcycle);
+    int a = beat[11:0];
+    bit [16:0] demand = beat[48:32];
+    int unsigned open = frame + ((fcycle < ref_cutoff()) ? 2 : 3);
+    int d = 16'(beat[31:16] - open[15:0]);
+    int unsigned target = open + d;
+    int row = target % 16;
+    bit [4:0] tag = target[4:0];
+    int k;
+    if (!notice_en) return REF_NTC_DISCARDED;
+    ntc.accepted++;
+
+    // checks at acceptance
+    k = ((beat & REF_NTC_RSVD) != 0 || a >= 1024) ? -1 : ntc_slot(a);
+    if (k < 0) begin
+      ntc.miss[REF_NTC_NO_SLOT]++;
+      return REF_NTC_NO_SLOT;
+    end
+    if (d >= 32768) begin
+      ntc.miss[REF_NTC_LATE]++;
+      return REF_NTC_LATE;
+    end
+    if (d >= 16) begin
+      ntc.miss[REF_NTC_HORIZON]++;
+      return REF_NTC_HORIZON;
+    end
+
+    // cell update
+    if (ntc_demand[row][k] == 0) begin
+      ntc_demand[row][k] = demand;
+      ntc_alloc[row][k] = a[9:0];
+      ntc_tag[row][k] = tag;
+      return REF_NTC_STORED;
+    end
+    if (ntc_tag[row][k] == tag && ntc_alloc[row][k] == a[9:0]) begin
+      int sum = int'(ntc_demand[row][k]) + int'(demand);
+      ntc_demand[row][k] = (sum > 131071) ? 17'd131071 : 17'(sum);
+      return REF_NTC_STORED;
+    end
+    if (ntc_tag[row][k] == tag) ntc.miss[REF_NTC_REASSIGNED]++;
+    else ntc.miss[REF_NTC_EXPIRED]++;
+    ntc_demand[row][k] = demand;
+    ntc_alloc[row][k] = a[9:0];
+    ntc_tag[row][k] = tag;
+    return REF_NTC_STORED;
+  endfunction
+
+  // Reads and empties the cells of frame t, keeping the pinned grants that no quiet window hits.
+  function void pk_ref_model::ntc_readout(int unsigned t);
+    int row = t % 16;
+    ref_pin_t found[$];
+    pins.delete();
+    foreach (pin_words[a]) pin_words[a] = 0;
+    if (!notice_en) return;
+
+    for (int k = 0; k < 32; k++) begin
+      bit [31:0] slot_a = reg_active[('h200 >> 2) + 2 * k];
+      bit [31:0] slot_b = reg_active[('h204 >> 2) + 2 * k];
+      int a = ntc_alloc[row][k];
+      int o = sla_active[a][103:96];
+      int demand = ntc_demand[row][k];
+      int size = slot_b[16:0];
+      if (demand == 0) continue;
+      ntc_demand[row][k] = '0;
+      if (ntc_tag[row][k] != t[4:0]) ntc.miss[REF_NTC_EXPIRED]++;
+      else if (!slot_a[31] || slot_b[29:20] != a[9:0]) ntc.miss[REF_NTC_REASSIGNED]++;
+      else if (onu_state[o] != REF_OST_SERVICE) ntc.miss[REF_NTC_DISABLED]++;
+      else begin
+        ref_pin_t pin;
+        if (demand > size) ntc.miss[REF_NTC_TRUNCATED]++;
+        pin.slot = k;
+        pin.alloc = a;
+        pin.onu = o;
+        pin.profile = onu_active[o][37:36];
+        pin.start = slot_a[16:0];
+        pin.words = (demand > size) ? size : demand;
+        pin.length = ovh(o) + pin.words;
+        if (pin.words != 0) found.push_back(pin);
+      end
+    end
+
+    // quiet windows win over pinned bursts
+    foreach (found[i]) begin
+      bit hit = 0;
+      foreach (quiet_start[q])
+        if (found[i].start < quiet_start[q] + quiet_length[q] &&
+            quiet_start[q] < found[i].start + found[i].length)
+          hit = 1;
+      if (hit) ntc.miss[REF_NTC_QW_DROP]++;
+      else pins.push_back(found[i]);
+    end
+    pins.sort(x) with (x.start);
+    foreach (pins[i]) pin_words[pins[i].alloc] += pins[i].words;
+  endfunction
+
+  // Capacity and record budget with the kept pinned bursts and the quiet windows as obstacles.
+  function void pk_ref_model::ntc_capacity();
+    int free_words = 100000;
+    int obstacles = pins.size() + quiet_start.size();
+    int ovh_max = 0;
+    for (int p = 0; p < 4; p++) begin
+      int o = prof_field(p, 0) + prof_field(p, 8) + prof_field(p, 16);
+      if (o > ovh_max) ovh_max = o;
+    end
+    foreach (pins[i]) free_words -= pins[i].length;
+    foreach (quiet_length[q]) free_words -= quiet_length[q];
+    cap = free_words - obstacles * ovh_max;
+    recs = 512 - pins.size() - obstacles;
+  endfunction
+
+  // PACKING
+  function void pk_ref_model::emit_burst(ref_map m, ref_burst_t b);
+    int p = b.profile;
+    int at = b.start + prof_field(p, 0) + prof_field(p, 8) + prof_field(p, 16);
+    int delim = b.start + prof_field(p, 0) + prof_field(p, 8);
+    m.beats.push_back(ref_record(4'h3, b.onu, p, b.start, b.length));
+    foreach (b.alloc[i]) begin
+      m.beats.push_back(ref_record(b.pinned ? 4'h4 : 4'h2, b.onu, b.alloc[i], at, b.words[i]));
+      at += b.words[i];
+    end
+    m.strobes.push_back('{kind: STB_RESET, frame: m.frame, word: delim - prof_field(p, 24),
+                          profile: p[1:0], cycle: 0, lane: 0});
+    m.strobes.push_back('{kind: STB_OPEN, frame: m.frame, word: delim - prof_field(p, 32),
+                          profile: p[1:0], cycle: 0, lane: 0});
+    m.strobes.push_back('{kind: STB_CLOSE, frame: m.frame, word: delim + prof_field(p, 40),
+                          profile: p[1:0], cycle: 0, lane: 0});
+  endfunction
+
+  // Bursts in sweep order from word 0, split at pinned bursts and quiet windows, then every
+  // burst in start order.
+  function void pk_ref_model::pack(ref_map m, int sweep[$], int allocs[256][$]);
+    ref_burst_t placed[$];
+    ref_burst_t pinned[$];
+    int obstacle_start[$];
+    int obstacle_end[$];
+    int pos = 0;
+    int next = 0;
+    int i = 0;
+    int j = 0;
+
+    // obstacles in start order
+    foreach (pins[k]) begin
+      obstacle_start.push_back(pins[k].start);
+      obstacle_end.push_back(pins[k].start + pins[k].length);
+    end
+    foreach (quiet_start[q]) begin
+      obstacle_start.push_back(quiet_start[q]);
+      obstacle_end.push_back(quiet_start[q] + quiet_length[q]);
+    end
+    for (int x = 1; x < obstacle_start.size(); x++)
+      for (int y = x; y > 0 && obstacle_start[y-1] > obstacle_start[y]; y--) begin
+        int s0 = obstacle_start[y];
+        int e0 = obstacle_end[y];
+        obstacle_start[y] = obstacle_start[y-1];
+        obstacle_end[y] = obstacle_end[y-1];
+        obstacle_start[y-1] = s0;
+        obstacle_end[y-1] = e0;
+      end
+
+    // DBA bursts
+    foreach (sweep[k]) begin
+      int o = sweep[k];
+      int p = onu_active[o][37:36];
+      int head = ovh(o);
+      int left_alloc[$];
+      int left_words[$];
+      foreach (allocs[o][g])
+        if (tot[allocs[o][g]] > 0) begin
+          left_alloc.push_back(allocs[o][g]);
+          left_words.push_back(tot[allocs[o][g]]);
+        end
+      while (left_alloc.size() != 0) begin
+        int limit;
+        int total = 0;
+        ref_burst_t b;
+        while (next < obstacle_start.size() && obstacle_end[next] <= pos) next++;
+        if (next < obstacle_start.size() && obstacle_start[next] <= pos) begin
+          pos = obstacle_end[next];
+          continue;
+        end
+        limit = (next < obstacle_start.size()) ? obstacle_start[next] : 100000;
+        foreach (left_words[g]) total += left_words[g];
+        b.start = pos;
+        b.onu = o;
+        b.profile = p;
+        b.pinned = 0;
+        if (pos + head + total <= limit) begin
+          b.length = head + total;
+          b.alloc = left_alloc;
+          b.words = left_words;
+          left_alloc.delete();
+          left_words.delete();
+          placed.push_back(b);
+          pos += b.length;
+        end else if (next < obstacle_start.size() && pos + head < limit) begin
+          int room = limit - pos - head;
+          b.length = limit - pos;
+          while (room > 0) begin
+            int part = (left_words[0] < room) ? left_words[0] : room;
+            b.alloc.push_back(left_alloc[0]);
+            b.words.push_back(part);
+            left_words[0] -= part;
+            room -= part;
+            if (left_words[0] == 0) begin
+              void'(left_alloc.pop_front());
+              void'(left_words.pop_front());
+            end
+          end
+          placed.push_back(b);
+          pos = obstacle_end[next];
+        end else if (next < obstacle_start.size()) begin
+          pos = obstacle_end[next];
+        end else begin
+          $display("pk_ref: burst of ONU %0d at word %0d does not fit frame %0d", o, pos, m.frame);
+          errors++;
+          left_alloc.delete();
+          left_words.delete();
+        end
+      end
+    end
+
+    // pinned bursts
+    foreach (pins[k]) begin
+      ref_burst_t b;
+      b.start = pins[k].start;
+      b.length = pins[k].length;
+      b.onu = pins[k].onu;
+      b.profile = pins[k].profile;
+      b.pinned = 1;
+      b.alloc.push_back(pins[k].alloc);
+      b.words.push_back(pins[k].words);
+      pinned.push_back(b);
+    end
+
+    // records in start order
+    while (i < placed.size() || j < pinned.size()) begin
+      if (j == pinned.size() || (i < placed.size() && placed[i].start < pinned[j].start)) begin
+        emit_burst(m, placed[i]);
+        i++;
+      end else begin
+        emit_burst(m, pinned[j]);
+        j++;
+      end
+    end
   endfunction
 
   // DELIVERY

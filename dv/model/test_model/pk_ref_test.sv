@@ -124,6 +124,53 @@ module pk_ref_test;
     check("model call errors", model.errors, 0);
   endfunction
 
+  // NOTICES AND PINNED GRANTS
+  function automatic bit [63:0] notice(int alloc, int target, int demand);
+    return {15'd0, 17'(demand), 16'(target), 4'd0, 12'(alloc)};
+  endfunction
+
+  function automatic bit [63:0] pinned(int onu, int alloc, int start, int length);
+    return {4'h4, 8'(onu), 2'd0, 10'(alloc), 6'd0, 17'(start), 17'(length)};
+  endfunction
+
+  // A pinned slot at word 600 in the way of a 1,000-word fixed grant of the same ONU, which
+  // is split around it, with notices that miss by each cause checked at acceptance.
+  task automatic case_pinned();
+    ref_map m;
+    bit [63:0] want[$];
+    start_case("pinned grant and a split burst");
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 0, 2));
+    model.ref_write_sla(0, sla(1, 1, 64 * 1000, 0, 100000, 0));
+    model.ref_write_sla(1, sla(1, 1, 0, 0, 100000, 0));
+    model.ref_write_reg(12'h200, 32'h8000_0000 | 600);
+    model.ref_write_reg(12'h204, (1 << 20) | 200);
+    bring_up();
+
+    check("notice stored", model.ref_notice(notice(1, 11, 150), 9, 1000), REF_NTC_STORED);
+    check("notice added", model.ref_notice(notice(1, 11, 100), 9, 1001), REF_NTC_STORED);
+    check("no slot", model.ref_notice(notice(0, 11, 100), 9, 1002), REF_NTC_NO_SLOT);
+    check("reserved bit", model.ref_notice(notice(1, 11, 100) | 64'h2000, 9, 1003), REF_NTC_NO_SLOT);
+    check("late", model.ref_notice(notice(1, 10, 100), 9, 1004), REF_NTC_LATE);
+    check("horizon", model.ref_notice(notice(1, 27, 100), 9, 1005), REF_NTC_HORIZON);
+    check("last frame of the horizon", model.ref_notice(notice(1, 26, 5), 9, 1006), REF_NTC_STORED);
+    check("late at the cutoff", model.ref_notice(notice(1, 11, 100), 9, 50000), REF_NTC_LATE);
+
+    m = model.ref_run(9);
+    want = '{header(11), burst(1, 0, 0, 600), grant(1, 0, 128, 472), burst(1, 0, 600, 328),
+             pinned(1, 1, 728, 200), burst(1, 0, 928, 656), grant(1, 0, 1056, 528)};
+    check_map(m, want);
+    check_strobe(m, 3, STB_RESET, 616, 1000 + 66666 + 66667 + 66667 + 410, 1);
+    check("accepted", model.ntc.accepted, 8);
+    check("late", model.ntc.miss[REF_NTC_LATE], 2);
+    check("horizon", model.ntc.miss[REF_NTC_HORIZON], 1);
+    check("no slot", model.ntc.miss[REF_NTC_NO_SLOT], 2);
+    check("truncated", model.ntc.miss[REF_NTC_TRUNCATED], 1);
+    check("pinned grant in the history", model.hist_grant[1][11 % 3], 200);
+    check("last grant frame of the pinned allocation", model.last_grant[1], 11);
+    model.ref_map_delivered(11);
+    finish_case();
+  endtask
+
   // CASES
   task automatic case_crc();
     bit [63:0] beats[$];
@@ -618,6 +665,7 @@ module pk_ref_test;
     case_all_open_limited();
     case_cutoff();
     case_commit_check();
+    case_pinned();
     $display("%0d checks", checks);
     if (failures == 0) begin
       $display("PASS test_model");
