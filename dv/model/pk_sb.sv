@@ -9,6 +9,9 @@ module pk_sb #(
     input wire        s_rpt_tvalid,
     input wire        s_rpt_tready,
     input wire [63:0] s_rpt_tdata,
+    input wire        s_ntc_tvalid,
+    input wire        s_ntc_tready,
+    input wire [63:0] s_ntc_tdata,
     input wire        m_map_tvalid,
     input wire        m_map_tready,
     input wire [63:0] m_map_tdata,
@@ -98,7 +101,7 @@ module pk_sb #(
         compare_field(map_frame, index, "length", want[16:0], seen[16:0]);
         used = 64'hFFFC_0003_FFFF_FFFF;
       end
-      4'h2: begin
+      4'h2, 4'h4: begin
         compare_field(map_frame, index, "onu", want[59:52], seen[59:52]);
         compare_field(map_frame, index, "allocation", want[49:40], seen[49:40]);
         compare_field(map_frame, index, "start", want[33:17], seen[33:17]);
@@ -232,9 +235,38 @@ module pk_sb #(
     end
   endfunction
 
+  // NOTICE PORT
+  // Before the first strobe the design runs free from frame 0, which starts in the first cycle
+  // after rst falls.
+  longint free_cycle0;
+  bit ntc_open;  // s_ntc_tready seen high since reset
+  int notices_seen;
+  int ntc_ready_errors;
+
+  function automatic void notice_cycle();
+    longint fcycle = aligned ? cycle - frame_cycle0 : cycle - free_cycle0;
+    int unsigned cutoff = model.ref_cutoff();
+    bit want;
+    if (s_ntc_tvalid && s_ntc_tready) begin
+      notices_seen++;
+      void'(model.ref_notice(s_ntc_tdata, aligned ? frame : 0, int'(fcycle)));
+    end
+    if (s_ntc_tready) ntc_open = 1;
+    if (!ntc_open) return;
+    want = !(model.notice_en && fcycle >= cutoff && fcycle < cutoff + 32);
+    if (s_ntc_tready != want) begin
+      ntc_ready_errors++;
+      if (ntc_ready_errors <= 4)
+        fail($sformatf("s_ntc_tready %0d in frame cycle %0d, expected %0d", s_ntc_tready, fcycle,
+                       want));
+    end
+  endfunction
+
   // MAIN
   always @(posedge clk) begin
     if (rst) begin
+      free_cycle0 = cycle + 1;
+      ntc_open = 0;
       model.ref_reset();
       aligned = 0;
       frame = 0;
@@ -252,6 +284,7 @@ module pk_sb #(
         if (aligned) void'(model.ref_report(s_rpt_tdata, frame, int'(cycle - frame_cycle0)));
         else fail("report accepted before the first frame strobe");
       end
+      notice_cycle();
       if (m_map_tvalid && m_map_tready) map_beat(m_map_tdata, m_map_tlast);
       check_strobe(0, brx_reset, brx_reset_lane, brx_profile);
       check_strobe(1, brx_lock_open, brx_lock_open_lane, 2'd0);
@@ -292,6 +325,10 @@ module pk_sb #(
     cycle = 0;
     errors = 0;
     messages = 0;
+    notices_seen = 0;
+    ntc_ready_errors = 0;
+    free_cycle0 = 0;
+    ntc_open = 0;
   end
 
 endmodule

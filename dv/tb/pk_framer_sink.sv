@@ -43,6 +43,9 @@ module pk_framer_sink (
   int grant_alloc[RING][MAX_GRANTS];
   int grant_start[RING][MAX_GRANTS];
   int grant_len[RING][MAX_GRANTS];
+  bit grant_pinned[RING][MAX_GRANTS];
+  bit burst_pinned[RING][MAX_BURSTS];
+  int map_npinned[RING];
   int eqd_onu[RING][8];
   int eqd_value[RING][8];
 
@@ -112,6 +115,7 @@ module pk_framer_sink (
     map_nburst[slot] = 0;
     map_ngrant[slot] = 0;
     map_neqd[slot] = 0;
+    map_npinned[slot] = 0;
     crc = crc32_beat(32'hFFFF_FFFF, beat);
     next_word = 0;
     any_burst = 1'b0;
@@ -154,19 +158,25 @@ module pk_framer_sink (
         burst_len[slot][b] = len;
         burst_first[slot][b] = map_ngrant[slot];
         burst_count[slot][b] = 0;
+        burst_pinned[slot][b] = 1'b0;
         map_nburst[slot]++;
         next_word = start + len;
         grant_next = start + ovh;
         grant_sum = 0;
         any_burst = 1'b1;
       end
-      RT_GRANT: begin
+      RT_GRANT, RT_PINNED: begin
         int g = map_ngrant[slot];
         int b = map_nburst[slot] - 1;
+        bit pinned = beat[63:60] == RT_PINNED;
         if (!any_burst) begin
           fail("grant before any burst");
           return;
         end
+        // a pinned burst holds its pinned grant alone
+        if (burst_count[slot][b] != 0 && (pinned || burst_pinned[slot][b]))
+          fail($sformatf("pinned and other grants of allocation %0d share the burst at word %0d", beat[49:40],
+                         burst_start[slot][b]));
         if (beat[51:50] != 0 || beat[39:34] != 0) fail($sformatf("grant reserved bits 0x%016h", beat));
         if (beat[59:52] != burst_onu[slot][b])
           fail($sformatf("grant of ONU %0d inside the burst of ONU %0d", beat[59:52], burst_onu[slot][b]));
@@ -182,6 +192,11 @@ module pk_framer_sink (
         grant_alloc[slot][g] = beat[49:40];
         grant_start[slot][g] = beat[33:17];
         grant_len[slot][g] = beat[16:0];
+        grant_pinned[slot][g] = pinned;
+        if (pinned) begin
+          burst_pinned[slot][b] = 1'b1;
+          map_npinned[slot]++;
+        end
         map_ngrant[slot]++;
         burst_count[slot][b]++;
         grant_next = beat[33:17] + beat[16:0];

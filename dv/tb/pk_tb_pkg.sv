@@ -174,6 +174,21 @@ package pk_tb_pkg;
     return p;
   endfunction
 
+  // NOTICES
+  localparam bit [11:0] REG_NTC_BASE = 12'h0C0;
+  localparam int NTC_COUNTERS = 9;  // NTC_ACCEPTED, then the misses from NTC_LATE to NTC_QW_DROP
+  localparam int FL_NOTICE_MISS = 12;
+  localparam bit [3:0] RT_PINNED = 4'h4;
+  localparam bit [63:0] NTC_RSVD_MASK = 64'hFFFE_0000_0000_F000;
+
+  function automatic bit [63:0] notice_beat(int alloc, int target, int demand);
+    bit [63:0] beat = '0;
+    beat[11:0] = alloc[11:0];
+    beat[31:16] = target[15:0];
+    beat[48:32] = demand[16:0];
+    return beat;
+  endfunction
+
   // CRC-32 IEEE 802.3, REFLECTED
   function automatic bit [31:0] crc32_byte(bit [31:0] crc, bit [7:0] data);
     bit [31:0] c = crc ^ {24'h0, data};

@@ -1,5 +1,6 @@
 `timescale 1ps / 1ps
 `include "pk_defs.vh"
+`include "pk_ntc_src.sv"
 
 module tb_top;
   import pk_tb_pkg::*;
@@ -43,9 +44,9 @@ module tb_top;
   logic s_rpt_tvalid;
   logic s_rpt_tready;
   logic [63:0] s_rpt_tdata;
-  logic s_ntc_tvalid = 1'b0;
+  logic s_ntc_tvalid;
   logic s_ntc_tready;
-  logic [63:0] s_ntc_tdata = '0;
+  logic [63:0] s_ntc_tdata;
   logic m_map_tvalid;
   logic m_map_tready;
   logic [63:0] m_map_tdata;
@@ -148,6 +149,13 @@ module tb_top;
       .tdata(s_rpt_tdata)
   );
 
+  pk_ntc_src ntc (
+      .clk(clk),
+      .tvalid(s_ntc_tvalid),
+      .tready(s_ntc_tready),
+      .tdata(s_ntc_tdata)
+  );
+
   pk_framer_sink sink (
       .clk(clk),
       .tvalid(m_map_tvalid),
@@ -178,6 +186,9 @@ module tb_top;
       .s_rpt_tvalid(s_rpt_tvalid),
       .s_rpt_tready(s_rpt_tready),
       .s_rpt_tdata(s_rpt_tdata),
+      .s_ntc_tvalid(s_ntc_tvalid),
+      .s_ntc_tready(s_ntc_tready),
+      .s_ntc_tdata(s_ntc_tdata),
       .m_map_tvalid(m_map_tvalid),
       .m_map_tready(m_map_tready),
       .m_map_tdata(m_map_tdata),
@@ -429,6 +440,7 @@ module tb_top;
       pop.map_delivered(slot);
       brx.map_delivered(slot);
     end
+    notice_map_done(slot);
     stats_map(slot);
   endfunction
 
@@ -607,6 +619,8 @@ module tb_top;
     brx.clear();
     pop.clear();
     rpt.clear();
+    ntc.clear();
+    pins_clear();
     tb_running = 1'b0;
     tb_frame = 0;
     repeat (cycles) @(posedge clk);
@@ -753,6 +767,9 @@ module tb_top;
     return swap_frame + (onus + 7) / 8 + 4;
   endfunction
 
+  // NOTICES
+`include "pk_ntc_tasks.svh"
+
   // TESTS
 `include "saturate_64.sv"
 `include "strobe_cross.sv"
@@ -770,13 +787,19 @@ module tb_top;
 `include "surplus_capped.sv"
 `include "share_1024.sv"
 `include "smoke.sv"
+`include "notice_load.sv"
+`include "notice_late.sv"
+`include "notice_corner.sv"
+`include "notice_reset.sv"
+`include "notice_qw.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
   string test_names[$] = '{"saturate_64", "strobe_cross", "map_deadline", "commit_traffic",
                            "commit_flag_clear", "reset_rst", "reset_axi", "reset_axi_inflight",
                            "report_full", "report_drop", "map_backpressure", "poll_zero",
-                           "rotation_512", "surplus_capped", "share_1024", "smoke"};
+                           "rotation_512", "surplus_capped", "share_1024", "smoke", "notice_load",
+                           "notice_late", "notice_corner", "notice_reset", "notice_qw"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -803,6 +826,11 @@ module tb_top;
   `PK_TEST(surplus_capped)
   `PK_TEST(share_1024)
   `PK_TEST(smoke)
+  `PK_TEST(notice_load)
+  `PK_TEST(notice_late)
+  `PK_TEST(notice_corner)
+  `PK_TEST(notice_reset)
+  `PK_TEST(notice_qw)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
@@ -812,6 +840,8 @@ module tb_top;
     rpt.seed_rng(seed * 3 + 1);
     sink.seed_rng(seed * 5 + 2);
     pop.seed_rng(seed * 7 + 3);
+    ntc_rng = seed * 11 + 5;
+    sb.model.notice_en = NOTICE_EN != 0;
     mirror_reset();
     if (test_name inside {test_names}) test_go = 1'b1;
     else begin
