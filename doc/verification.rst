@@ -96,3 +96,48 @@ unit test named in its row. A unit's rows are drawn once its own test passes,
 and the table is committed before any run. A fault that does not build, or
 whose line is gone, leaves the table; a survivor gets a new test or a written
 waiver in ``dv/mutants_waived.list``.
+
+Notice tests
+------------
+
+The notice tests drive ``s_ntc`` through ``pk_ntc_src``, which can hold a beat
+at a given cycle until it is accepted or offer a new beat in every cycle. The
+scoreboard passes every accepted beat to the reference model, which keeps the
+notice store, reads it out at each cutoff and compares the pinned bursts and
+pinned grants of every map field for field. It also checks that
+``s_ntc_tready`` is low exactly in the 32 read-out cycles after each cutoff.
+Every test ends by reading NTC_ACCEPTED to NTC_QW_DROP and NOTICE_MISS over
+AXI and comparing them with the model's counts. The directed tests also check
+their counts and grants against values worked out from the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - notice_load
+     - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
+       two profiles, among 32 saturated allocations whose bursts split around
+       the pinned ones; every notice accepted in time becomes a grant of
+       exactly its demand (checked by a separate tally in the testbench), and
+       the misses by cause are printed. In the min build the same stimulus
+       checks that every beat is accepted, nothing is pinned, CAPABILITY bit 0
+       is 0 and every counter stays 0
+   * - notice_late
+     - notices in cycle CUTOFF - 1 (granted) and in the cutoff cycle (held
+       through the read-out, then late), for a frame already cut, for the
+       horizon's last frame and the one past it, without a slot, with a
+       reserved bit, and above SIZE
+   * - notice_corner
+     - three notices to one cell in consecutive cycles, saturated demand, and
+       a commit between notices and their cutoff that reassigns one slot,
+       disables another and takes an ONU out of service, with notices for the
+       old and the new owner of one cell
+   * - notice_reset
+     - ``rst`` alone with demand stored for 16 frames and a beat on the port,
+       a beat offered from the first cycle after ``rst`` falls, and no pinned
+       grant from before the reset once the slots are committed again
+   * - notice_qw
+     - a discovery window over a pinned slot: the pinned burst is dropped and
+       counted in NTC_QW_DROP, the other pinned grant of the frame stays, and
+       no burst overlaps the window
