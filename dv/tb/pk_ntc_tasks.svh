@@ -111,6 +111,8 @@
   // FULL-LOAD GENERATOR
   // Targets inside the horizon up to ntc_gen_last, with a few beats that must miss at
   // acceptance. The planned demand of a cell never exceeds its slot, so nothing is truncated.
+  // A beat held through a read-out is accepted with the next first open frame, so beats meant
+  // to miss the horizon aim one frame further out.
   int unsigned ntc_rng = 1;
   int ntc_gen_last = 0;
   int ntc_gen_bad = 40;  // per mille
@@ -141,7 +143,7 @@
       return beat;
     end
     if (r < 3 * ntc_gen_bad / 4) return notice_beat(act_alloc[s], open - 1 - ntc_rnd() % 40, 1 + ntc_rnd() % 8);
-    if (r < ntc_gen_bad) return notice_beat(act_alloc[s], open + 16 + ntc_rnd() % 1000, 1 + ntc_rnd() % 8);
+    if (r < ntc_gen_bad) return notice_beat(act_alloc[s], open + 17 + ntc_rnd() % 1000, 1 + ntc_rnd() % 8);
     if (span > 16) span = 16;
     if (span < 1) return notice_beat(act_alloc[s], open, 0);
     target = open + ntc_rnd() % span;
