@@ -42,17 +42,18 @@ module pk_ntc_src (
   endfunction
 
   function automatic bit idle();
-    return beats.size() == 0 && !tvalid;
+    return beats.size() == 0 && !tvalid && !drop;
   endfunction
 
-  // Drops everything queued and the beat on the port.
+  // Drops everything queued, and the beat on the port at the next edge.
+  bit drop = 1'b0;
+
   function automatic void clear();
     beats.delete();
     from_cycle.delete();
     beat_id.delete();
     full_load = 1'b0;
-    live_id = -1;
-    tvalid <= 1'b0;
+    drop = 1'b1;
   endfunction
 
   always @(posedge clk) begin
@@ -66,7 +67,11 @@ module pk_ntc_src (
       tb_top.notice_accepted(tdata);
     end else if (tvalid) stalled++;
 
-    if (!(tvalid && !tready)) begin
+    if (drop) begin
+      drop = 1'b0;
+      live_id = -1;
+      tvalid <= 1'b0;
+    end else if (!(tvalid && !tready)) begin
       if (beats.size() != 0 && from_cycle[0] <= tb_top.cycle + 1) begin
         tvalid <= 1'b1;
         tdata <= beats.pop_front();
