@@ -76,3 +76,8 @@ Weaknesses
   clears, so it is believed equivalent. An eqy proof with the update stage left
   unmatched did not close, because the partitions that hold the RAM write port
   see the sweep's done flag as a free input.
+- notice_qw fails. The test asks for a discovery window over a pinned slot, but
+  no build yet holds both the window path of pk_plan and the pinned path, so
+  the pinned grant is placed and NTC_QW_DROP stays 0. The reference model also
+  still keeps two packers, one for pinned bursts and one for quiet windows,
+  which must become one before the scoreboard can check such a frame.
