@@ -1,5 +1,6 @@
 `timescale 1ps / 1ps
 `include "pk_defs.vh"
+// The notice source comes in here, so the build scripts keep their list of testbench files.
 `include "pk_ntc_src.sv"
 
 module tb_top;
