@@ -9,10 +9,8 @@ registers of ``pk_top``. It is written so that the reference model and the tests
 can be built from it without reading the RTL. Where this document and the RTL
 disagree, this document decides which one is fixed.
 
-Parts of the block that are not built yet (the arrival monitor,
-the statistics, discovery and ranging windows) are specified here at the level
-of their formats and registers, and marked *not built*. Their ports exist and
-behave as stated for the current build.
+Every unit of the block is built. The notice queue, the statistics and the
+rogue-energy counter are build options (see Build parameters).
 
 Ports
 -----
@@ -82,12 +80,12 @@ AXI4-Lite slave and ``irq`` are synchronous to ``s_axil_aclk`` (200 MHz).
      - in
      - 1, 17, 5, 1
      - clk
-     - delimiter arrival measurement (used by the arrival monitor, not built)
+     - delimiter arrival measurement, see Arrival monitor
    * - ``phy_energy[1:0]``
      - in
      - 2
      - clk
-     - energy detect per lane of the cycle (not built)
+     - energy detect per lane of the cycle, see Arrival monitor
    * - ``brx_reset``, ``brx_reset_lane``, ``brx_profile[1:0]``
      - out
      - 1, 1, 2
@@ -113,10 +111,9 @@ Build parameters
 ``pk_top`` has three parameters, ``NOTICE_EN``, ``STAT_EN`` and ``ROGUE_EN``,
 each 1 by default. The min build sets all three to 0. The ports stay the same in
 every build. The CAPABILITY register tells firmware which options are present.
-CAPABILITY bit 0 is 1 exactly when the notice queue is built (``NOTICE_EN`` =
-1). Without it the notice port accepts every beat after READY and discards it.
-In the current release the statistics and the rogue-energy counter are not
-built, so CAPABILITY bits 2:1 read 0 and the statistics window is absent.
+CAPABILITY bits 2:0 read the three parameters, so a unit is present exactly
+when its bit is 1. Without the notice queue the notice port accepts every beat
+after READY and discards it.
 
 Reset and the RAM sweep
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -977,6 +974,184 @@ dropped and counted in NOTICE_MISS. A burst is split only when at least one
 payload word fits before the obstacle; otherwise it starts after the obstacle.
 At most 4 quiet windows are taken per frame.
 
+Arrival monitor
+---------------
+
+The arrival monitor compares every delimiter that the PHY reports with the
+burst the block expected there. It keeps a drift accumulator per ONU and
+corrects the ONU's EqD through the EqD update queue, it suspends an ONU whose
+arrival leaves the drift window or whose bursts go missing, and it counts
+energy in words where no ONU should transmit.
+
+Expected bursts
+~~~~~~~~~~~~~~~
+
+Every burst and every ranging or discovery window of a sent frame is an
+**expected burst**. A frame not sent or discarded by a slip has none. Each
+expected burst carries the times of its strobes as given under Burst layout
+and strobes, with its frame:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Time
+     - Burst
+     - Ranging or discovery window
+   * - R, reset
+     - D - RESET_LEAD(p)
+     - the reset strobe of the window
+   * - O, lock open
+     - D - OPEN_LEAD(p)
+     - the lock-open strobe of the window
+   * - C, lock close
+     - D + CLOSE_LAG(p)
+     - the lock-close strobe of the window
+   * - D, delimiter
+     - S + g + pre
+     - as planned for the window
+   * - L, last word
+     - S + length - 1
+     - the last word of the quiet window
+
+The **lock window** of an expected burst is the words O to C, both included.
+Its **extent** is the words R to the later of C and L. Times are compared
+with their frames, so a window may cross a frame boundary. A slip drops every
+expected burst known at that time, and only frames planned after the slip are
+monitored again.
+
+Measurements
+~~~~~~~~~~~~
+
+In a cycle with ``phy_meas_valid`` high, ``phy_meas_word`` (A, 0 to 99,999)
+is the word that holds the first bit of a delimiter and ``phy_meas_bit`` (b, 0
+to 31) the position of that bit in the word. ``phy_meas_lane`` is not used,
+because the word gives its own lane. The PHY reports a delimiter 0 to 256
+cycles after the cycle holding its word, so A lies in the frame of that cycle
+when A is at or before the cycle's last word, and in the frame before
+otherwise. The monitor takes one measurement in every cycle and never stalls
+the PHY.
+
+A measurement is **matched** to the earliest expected burst (by O) whose lock
+window holds A and which can still take it. A burst takes one delimiter, its
+first. A ranging or discovery window takes any number. No burst or window
+takes a delimiter once it has been decided (see Missing bursts), so a
+delimiter reported later than the PHY allows can find its burst gone.
+
+A measurement that is not matched is **unmatched**: it counts in
+MON_UNMATCHED and sets the UNMATCHED flag.
+
+A measurement matched to a ranging or discovery window is left to ranging and
+discovery and has no effect here. For a measurement matched to a burst:
+
+- the burst is **received**. The statistics count its grants as received
+  words, and the ONU's run of missing bursts is cleared to 0;
+- the arrival error in bits is ``err = (32 x A + b) - 32 x D``, with A - D
+  counted across frames. A positive error means the ONU answered late;
+- if ``err > DRIFT_WINDOW`` or ``err < -DRIFT_WINDOW`` the ONU is suspended
+  with cause 1 (window) and the error is not accumulated;
+- otherwise the error is a drift sample of the ONU.
+
+Drift accumulator
+~~~~~~~~~~~~~~~~~
+
+Each ONU has a drift sum (16 bits, two's complement, wrapping), a sample
+count and a hold bit, all 0 after reset. With ``k`` = DRIFT_THRESH[19:16]
+(values above 7 act as 7) and ``N = 2^k``:
+
+- A drift sample of an ONU that is not held adds ``err`` to its sum and 1 to
+  its count. A sample of a held ONU is discarded.
+- The sample that brings the count to N closes a block. Its mean is
+  ``m = floor(sum / N)``, and sum and count start again from 0. Samples are thus averaged in consecutive blocks
+  of N, in the order the measurements arrive.
+- If ``m > T`` or ``m < -T``, with T = DRIFT_THRESH[15:0], a **correction**
+  is made. The ONU's EqD E (as held in the ONU context when the block
+  closed) is replaced by ``E - m``, limited to 0 to 4,194,303, and this value
+  is queued as an EqD update exactly as for ranging. It goes out in the next
+  map with room and applies from that map's frame on. The ONU is then held.
+- The hold ends, and sum and count return to 0, when the frame of a
+  delivered map carrying an EqD update for that ONU begins. This
+  happens for any EqD update of the ONU (correction, ranging or preset), held
+  or not.
+
+The sum cannot wrap when ``DRIFT_WINDOW x 2^k`` stays below 32,768, which
+firmware must ensure (the reset values give 8,192). A correction that finds
+four corrections already waiting for the update queue is dropped, the ONU is
+not held, and its accumulator goes on with the next block.
+
+The ONU context (table 5 of the table window) shows the sum in bits 47:32,
+the missing run in 55:48, the sample count in 63:56 and the hold bit in bit
+31.
+
+Missing bursts
+~~~~~~~~~~~~~~
+
+A burst whose lock window closes without a delimiter is decided **missing**
+257 cycles after the cycle holding C, in the first cycle whose lane-0 word
+lies after C + 384. Ranging and discovery windows are never missing. A
+missing burst counts in MON_MISSING, sets the MISS_BURST flag and adds one to
+its ONU's missing run (saturating at 255). When the run reaches MISS_LIMIT
+exactly, and MISS_LIMIT is not 0, the ONU is suspended with cause 2
+(missing).
+
+Suspension
+~~~~~~~~~~
+
+A suspension event counts in MON_SUSPEND, sets the SUSPEND flag and loads
+MON_ONU with the ONU in bits 7:0 and the cause in bits 9:8. Every event is
+counted, including those of an ONU already suspended. The ONU's grant-enable
+bit clears and its state becomes suspended (4), so maps planned from the next
+cutoff on grant it nothing. Frames already planned keep its bursts, which
+still get their strobes and are still monitored. An ONU leaves the suspended
+state only through a new swap of its ONU table entry.
+
+Rogue energy
+~~~~~~~~~~~~
+
+``phy_energy[l]`` high reports energy in the word of lane l of the same
+cycle, lane 0 first. In a one-word cycle ``phy_energy[1]`` is not used. A
+word with energy is **rogue** when it lies outside the extent of every
+expected burst. Each rogue word counts in ROGUE_TOTAL (so it may step by 2 in
+one cycle) and sets the ROGUE flag. ROGUE_FRAME holds the rogue words of the
+last complete frame. It is loaded when word 0 of the next frame passes, with
+the words 0 to 99,999 of that frame, and is 0 until the first frame has
+completed. With ``ROGUE_EN = 0`` none of this is built: ROGUE_TOTAL and
+ROGUE_FRAME read 0 and the ROGUE flag is never set.
+
+Monitor registers
+~~~~~~~~~~~~~~~~~
+
+The configuration registers take effect at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x0B4
+     - DRIFT_WINDOW
+     - 512
+     - 15:0 largest arrival error in bits that does not suspend
+   * - 0x0B8
+     - DRIFT_THRESH
+     - 0x0004_0010
+     - 15:0 mean drift threshold T in bits, 19:16 k, log2 of the samples
+       averaged
+   * - 0x0BC
+     - MISS_LIMIT
+     - 4
+     - 7:0 run of missing bursts that suspends, 0 never
+   * - 0x350
+     - MON_ONU
+     - 0
+     - 7:0 ONU of the last suspension, 9:8 its cause (1 window, 2 missing)
+
+Flags 11 (SUSPEND), 13 (ROGUE), 17 (UNMATCHED) and 18 (MISS_BURST) and the
+counters MON_UNMATCHED (0x0EC), MON_MISSING (0x0F0), MON_SUSPEND (0x0F4),
+ROGUE_TOTAL (0x0F8) and ROGUE_FRAME (0x0FC, read only) follow the rules of
+Flags and Counters.
+
 Register access
 ---------------
 
@@ -1008,7 +1183,7 @@ applied there.
      - CAPABILITY
      - RO
      - see text
-     - 0 notice queue, 1 statistics, 2 rogue counter, 23:16 log2 ONUs (8),
+     - 0 NOTICE_EN, 1 STAT_EN, 2 ROGUE_EN, 23:16 log2 ONUs (8),
        31:24 log2 allocations (10)
    * - 0x010
      - CTRL
@@ -1029,12 +1204,12 @@ applied there.
      - FLAGS
      - W1C
      - 0
-     - see Flags
+     - 18:0, see Flags
    * - 0x024
      - IRQ_EN
      - RW
      - 0
-     - one enable per flag, takes effect at once
+     - 18:0, one enable per flag, takes effect at once
    * - 0x030
      - TIME_FRAME
      - RO
@@ -1100,6 +1275,51 @@ applied there.
      - shadow
      - 0
      - 15:0 ranging response time in words
+   * - 0x0A4
+     - DISC_PERIOD
+     - shadow
+     - 0
+     - 15:0 frames between discovery windows, 0 for none
+   * - 0x0A8
+     - DISC_SPREAD
+     - shadow
+     - 0
+     - 16:0 random response spread in words
+   * - 0x0AC
+     - RANGE_RETRY
+     - shadow
+     - 3
+     - 3:0 ranging attempts before a ranging failure
+   * - 0x0B0
+     - RANGE_CMD
+     - RW, self-clearing
+     - 0
+     - 0 DISC_NOW: write 1 requests one discovery window, reads 0
+   * - 0x0B4
+     - DRIFT_WINDOW
+     - RW
+     - 512
+     - 15:0 bits, an arrival error beyond plus or minus this suspends the ONU
+   * - 0x0B8
+     - DRIFT_THRESH
+     - RW
+     - 0x0004_0010
+     - 15:0 mean-drift threshold in bits, 19:16 log2 of the samples averaged
+   * - 0x0BC
+     - MISS_LIMIT
+     - RW
+     - 4
+     - 7:0 missing bursts in a row that suspend the ONU, 0 never
+   * - 0x0C0 to 0x0F8
+     - counters
+     - RO, write clears
+     - 0
+     - see Counters
+   * - 0x0FC
+     - ROGUE_FRAME
+     - RO
+     - 0
+     - rogue words of the last complete frame, a write is ignored
    * - 0x100 to 0x11C
      - PROFp_A, PROFp_B
      - shadow
@@ -1120,9 +1340,68 @@ applied there.
      - RW
      - 0
      - staging words of a table entry
+   * - 0x320
+     - STAT_INDEX
+     - RW
+     - 0
+     - 9:0 allocation, 16 counter (0 granted, 1 received)
+   * - 0x324
+     - STAT_LO
+     - RO
+     - 0
+     - 31:0 of the selected counter, the read snapshots 47:32 into STAT_HI
+   * - 0x328
+     - STAT_HI
+     - RO
+     - 0
+     - 15:0 snapshot of bits 47:32
+   * - 0x32C
+     - STAT_CLEAR
+     - WO
+     - 0
+     - 9:0 allocation whose two counters are cleared, 31 clear all; reads 0
+   * - 0x330
+     - STAT_STATUS
+     - RO
+     - 0
+     - 0 clear-all sweep running
+   * - 0x340
+     - DISC_LOG
+     - RO, read pops
+     - 0
+     - 31 VALID, 21:17 bit offset, 16:0 arrival word (lane-free word of the frame)
+   * - 0x344
+     - DISC_LOG_LEVEL
+     - RO
+     - 0
+     - 5:0 entries in the discovery log (depth 32)
+   * - 0x350
+     - MON_ONU
+     - RO
+     - 0
+     - 7:0 ONU of the last suspension, 9:8 cause (1 drift window, 2 missing bursts)
+   * - 0x354
+     - RANGE_ONU
+     - RO
+     - 0
+     - 7:0 ONU of the last ranging failure
 
-Shadow registers read back the shadow value. The active copy is what the
-scheduler uses, and it changes only at a swap.
+Fields and bits not listed read 0 and ignore writes. Shadow registers read back
+the shadow value. The active copy is what the scheduler uses, and it changes
+only at a swap. RW registers of the ranging and monitor configuration
+(DRIFT_WINDOW, DRIFT_THRESH, MISS_LIMIT) take effect at once and are not
+refused while a commit is pending. A shadow write of DISC_PERIOD, DISC_SPREAD or
+RANGE_RETRY while a commit is pending is refused like every other shadow write.
+
+A DISC_LOG read returns the oldest entry and removes it from the log. With the
+log empty it reads 0 and removes nothing. MON_ONU and RANGE_ONU hold
+the ONU of the last event of their kind, and are only overwritten by the next
+one.
+
+CAPABILITY bits 2:0 read the build parameters NOTICE_EN, STAT_EN and ROGUE_EN.
+With STAT_EN = 0 the five statistics registers read 0 and ignore writes. With
+ROGUE_EN = 0, ROGUE_TOTAL and ROGUE_FRAME read 0 and the ROGUE flag never
+sets.
 
 Table window
 ~~~~~~~~~~~~
@@ -1174,8 +1453,8 @@ Allocation context entry (read through the window): 23:0 estimate, 39:24 last
 report frame, 55:40 last grant frame, then three history entries at 75:56, 95:76
 and 115:96, each with the grant in its bits 16:0 and the frame tag in 19:17.
 ONU context entry: 21:0 EqD in bits, 26:24 state (0 off, 1 unranged, 2 EqD
-pending, 3 in service, 4 suspended, 5 ranging failed), 47:32 drift, 55:48
-missing bursts, 63:56 correction frame.
+pending, 3 in service, 4 suspended, 5 ranging failed), 31 drift hold, 47:32
+drift sum, 55:48 missing run, 63:56 drift sample count.
 
 Flags
 ~~~~~
@@ -1222,26 +1501,42 @@ its flag.
      - the time base locked
    * - 10
      - RANGE_FAIL
-     - ranging failed (not built)
+     - ranging of an ONU failed (RANGE_ONU names it)
    * - 11
      - SUSPEND
-     - an ONU was suspended (not built)
+     - an ONU was suspended (MON_ONU names it)
    * - 12
      - NOTICE_MISS
-     - a notice or pinned grant was missed
+     - a notice or pinned grant was missed, for any cause of Counters
    * - 13
      - ROGUE
-     - rogue energy (not built)
+     - energy was seen in a word where no burst was expected
    * - 14
      - BRX_LATE
      - a strobe was dropped because its word had passed
+   * - 15
+     - DISC_OVF
+     - a discovery response was lost because the discovery log was full
+   * - 16
+     - RANGED
+     - ranging of an ONU succeeded
+   * - 17
+     - UNMATCHED
+     - a measured arrival matched no expected burst
+   * - 18
+     - MISS_BURST
+     - a lock window closed without a delimiter
+
+Bits 31:19 read 0. The interrupt is the OR of FLAGS and IRQ_EN, formed in
+``clk`` and synchronized to ``s_axil_aclk``.
 
 Counters
 ~~~~~~~~
 
 Every counter is 32 bits and saturates at 0xFFFFFFFF. A write of any value
 clears it. An event in the cycle of the clearing write is kept, so the counter
-then reads 1.
+then reads 1 (or the step of that cycle, for the counters that can step by more
+than 1).
 
 .. list-table::
    :header-rows: 1
@@ -1279,11 +1574,93 @@ then reads 1.
    * - 0x078
      - BRX_LATE
    * - 0x07C
-     - NOTICE_MISS
+     - NOTICE_MISS, steps by the number of causes in the cycle
+   * - 0x0C0
+     - NTC_ACCEPTED, notices accepted
+   * - 0x0C4
+     - NTC_LATE, notice accepted at or after its frame's cutoff
+   * - 0x0C8
+     - NTC_HORIZON, target frame outside the open horizon
+   * - 0x0CC
+     - NTC_NO_SLOT, allocation owns no pinned slot
+   * - 0x0D0
+     - NTC_REASSIGNED, slot no longer owned by the allocation at read-out
+   * - 0x0D4
+     - NTC_DISABLED, ONU not grant-enabled at the cutoff
+   * - 0x0D8
+     - NTC_EXPIRED, stored demand overwritten by a later frame's notice
+   * - 0x0DC
+     - NTC_TRUNCATED, demand above the slot size
+   * - 0x0E0
+     - NTC_QW_DROP, pinned grant dropped by a quiet window
+   * - 0x0E4
+     - RANGE_FAIL
+   * - 0x0E8
+     - DISC_OVF
+   * - 0x0EC
+     - MON_UNMATCHED
+   * - 0x0F0
+     - MON_MISSING
+   * - 0x0F4
+     - MON_SUSPEND
+   * - 0x0F8
+     - ROGUE_TOTAL, steps by the rogue words of the cycle (0 to 2)
+
+NOTICE_MISS counts every cause (0x0C4 to 0x0E0) of a cycle, so it always equals
+the sum of those eight counters as long as none saturates or is cleared alone.
+ROGUE_FRAME (0x0FC) is not a counter of this block but the rogue-word count of
+the last complete frame, kept by the arrival monitor, and a write does not
+clear it.
 
 Flags, counters and STATUS reflect an event at most 8 ``clk`` cycles after it.
 ``irq`` follows FLAGS and IRQ_EN within 8 ``clk`` cycles plus 3 ``s_axil_aclk``
 cycles.
+
+Statistics window
+~~~~~~~~~~~~~~~~~
+
+The statistics keep two 48-bit counters per allocation, granted words and
+received words. Both saturate at 2^48 - 1 and are 0 after reset.
+
+- Every grant record (type 2) and pinned grant record (type 4) of a delivered
+  map adds its length to the granted counter of its allocation. Records of an
+  aborted map add nothing, even those sent before the abort.
+- Every burst that the arrival monitor matches to a delimiter measurement adds
+  the length of each of its grant records to the received counter of the
+  record's allocation. A missing burst adds nothing, so the difference of the
+  two counters is the words granted but not received.
+
+An update is applied at most 4,096 ``clk`` cycles after its event, the
+acceptance of the map's trailer for granted words and the monitor's match for
+received words. Updates are applied one at a time in a fixed order, so two
+updates of one counter never lose each other.
+
+To read a counter, firmware writes STAT_INDEX with the allocation and the
+counter, then reads STAT_LO. That read returns bits 31:0 and copies bits 47:32
+into STAT_HI at the same instant, so STAT_LO followed by STAT_HI gives one
+consistent 48-bit value. STAT_HI holds the copy until the next STAT_LO read.
+
+A STAT_CLEAR write with bit 31 clear sets both counters of allocation 9:0 to 0.
+A write with bit 31 set clears every counter in a sweep of 1,024 ``clk``
+cycles, and STAT_STATUS bit 0 reads 1 while the sweep runs. The write answers
+when the sweep has started. Updates that fall due during the sweep are held and
+applied after it, so they are never lost and never cleared by that sweep. A
+read of STAT_LO or a clear of one allocation made during the sweep waits until
+the sweep has ended, then runs ahead of the held updates, so such a read returns
+0 and its AXI access can take up to about 1,100 ``clk`` cycles. A clear-all written during a sweep waits for it to end and then
+starts its own.
+
+Firmware reads and clears and the updates are applied in one order. Where one of
+each falls due for the same allocation in the same cycle, the firmware access is
+applied first. A read then returns the value without that update, and a clear
+leaves the counter holding that update alone. Because an update can be applied
+up to 4,096 cycles after its event, a clear or read whose request comes within
+that time of an event may or may not include that event's words, but every
+record is counted whole or not at all.
+
+With STAT_EN = 0 the statistics are not built. STAT_INDEX, STAT_LO, STAT_HI and
+STAT_STATUS read 0, writes to them and to STAT_CLEAR are ignored, and
+CAPABILITY bit 1 reads 0.
 
 Resets of one domain
 --------------------
@@ -1359,3 +1736,27 @@ Meeting requests
        read-out always uses the table active at the cutoff
    * - A pinned burst and a quiet window on one word
      - the pinned burst is dropped and counted in NTC_QW_DROP
+   * - Two measurements in the lock window of one burst
+     - the first is matched; the second is matched to a later burst whose lock
+       window also holds it, or else is unmatched
+   * - A measurement in the overlap of two lock windows
+     - matched to the earlier burst if it has no delimiter yet, else to the
+       later one
+   * - A drift sample and the start of the frame that ends the ONU's hold in
+     the same cycle
+     - order is free: the sample is either discarded or counted in the new
+       block
+   * - A drift sample that closes a block while an earlier correction of the
+     ONU is still waiting
+     - cannot happen, the ONU is held from the correction on
+   * - An arrival beyond the drift window and the missing run reaching
+     MISS_LIMIT for one ONU at once
+     - two suspension events, both counted, MON_ONU holds the one decided last
+   * - A statistics update and a STAT_LO read of the same counter in the same cycle
+     - the read returns the value without the update, which is applied next
+   * - A statistics update and a STAT_CLEAR of the same allocation in the same cycle
+     - the clear is applied first and the counter then holds the update
+   * - A statistics update during a clear-all sweep
+     - held and applied after the sweep
+   * - A STAT_LO read or a clear of one allocation during a clear-all sweep
+     - waits for the end of the sweep, and a read returns 0

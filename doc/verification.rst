@@ -23,6 +23,14 @@ runs the CI list of ``dv/ci.list`` and ends with the tally line. A test listed
 in ``dv/known_failures.list`` still runs, is reported, and does not fail the
 tally. Every such test is also listed in ``doc/known_issues.rst``.
 
+``make test-both`` runs the CI list of both builds in one run, as ``.ci/run``
+does. The list runs ``JOBS`` tests at a time, by default one per core
+(``nproc``). The simulator of each build is compiled once, with all jobs,
+while the unit tests start beside it on one core each, and the top-level
+tests of that build share the binary. A binary is compiled again only when a
+source or a build option has changed. Compiled objects are cached by ccache
+when it is installed.
+
 Every unit test, and the self-test of the reference model (``model``), is
 described by lines of ``dv/unit/units.list`` and built and run by
 ``scripts/unit.sh``. A line names the test, its kind, the testbench top, the
@@ -84,7 +92,7 @@ Unit tests
        with and without pinned bursts and quiet windows
    * - unit_map
      - CRC-32, frame order, deadline, abort at the abort point, slot states,
-       slip, framer backpressure
+       slip, framer backpressure, descriptor and record reads of the ring
    * - unit_tbase
      - the three frame phases, lock, missing strobe, slip and realign, cutoff
        and deadline pulses, snapshot
@@ -97,6 +105,19 @@ Unit tests
        saturation, the horizon edges, a notice in the cycle before the cutoff,
        slots reassigned by table changes, skipped cutoffs, ``rst`` in the
        read-out and in mid-traffic, the ready rule and the pinned grant list
+   * - unit_mon
+     - pk_mon and pk_ctx_arb against a transaction model of the monitor over
+       eight frames of random bursts and windows: matching with overlapping
+       and frame-crossing lock windows, second and stray delimiters, drift
+       blocks, corrections and their release, window and missing-run
+       suspensions, received-burst events, rogue words in total and per frame,
+       a slip that drops bursts already fed, ranging ops sharing the context
+       port, and the same run with ``ROGUE_EN = 0``
+   * - unit_stat
+     - granted and received words against a model of the map stream and the
+       frame ring, aborted maps, reads bounded during traffic and exact after
+       it, an update meeting a read and a clear, clear-all under traffic, two
+       maps of 512 grants, reset in traffic
 
 Directed cases of the second review
 -----------------------------------
@@ -130,6 +151,23 @@ unit test named in its row. A unit's rows are drawn once its own test passes,
 and the table is committed before any run. A fault that does not build, or
 whose line is gone, leaves the table; a survivor gets a new test or a written
 waiver in ``dv/mutants_waived.list``.
+
+A mutant is killed when its unit test fails in simulation, by a check, an
+assertion or the cycle watchdog. A build error or a wall-clock time-out is no
+kill. Each mutant builds only the sources its unit test names in
+``dv/unit/units.list``, on one core, and the objects that the fault leaves
+unchanged come from ccache when it is installed (``.ci/run`` installs it).
+
+A survivor that is equivalent to the design is proved so with eqy, and the
+proof in ``dv/mutants_equivalent.list`` runs again in every mutant run. A proof
+counts only when eqy ends with PASS. Mutants that change the reset value of a
+register (M11, M12, M16) are proved by ``dv/formal/eqy/reset_value.sh``. Both
+copies start in the state that one reset cycle leaves, the register and the
+state machine that decides when it is read are left unmatched, and the abc pdr
+engine finds the invariant that the copies agree wherever the register is
+read. Submodules are black boxes, so their inputs are compared and their
+outputs are taken as equal. A survivor without a finished proof stays in
+``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``.
 
 Notice tests
 ------------

@@ -153,13 +153,13 @@ module pk_top #(
   wire rec_valid;
   wire [`PK_STREAM_W-1:0] rec_data;
   wire burst_valid;
-  wire [63:0] burst_data;
+  wire [`PK_BURST_W-1:0] burst_data;
   wire map_open;
   wire [`PK_TAG_W-1:0] map_tag;
   wire [`PK_FRAME_W-1:0] map_frame;
   wire map_close;
   wire ev_pin_drop;
-  wire [63:0] ring_rd_data;
+  wire [`PK_BURST_W-1:0] ring_rd_data;
   wire [7:0] slot_state;
   wire [11:0] slot_tag;
   wire [39:0] slot_bursts;
@@ -204,9 +204,6 @@ module pk_top #(
   wire [`PK_ALLOC_W-1:0] pin_kept_alloc;
   wire [`PK_GRANT_W-1:0] pin_kept_words;
 
-  assign cfg_pin_onu  = 256'd0;
-  assign cfg_pin_prof = 64'd0;
-  wire unused_notice = ^{ev_ntc_accepted, ev_ntc_miss, notice_init_done};
 
   generate
     if (NOTICE_EN) begin : g_notice
@@ -261,6 +258,89 @@ module pk_top #(
       wire unused_pin_list = ^{cfg_pin_onu, cfg_pin_prof, cfg_pin_order, plan_pin_ready};
     end
   endgenerate
+  // MON NETS
+  // Configuration and the pk_range handshakes sit at their reset values until
+  // pk_csr and pk_range take them.
+  wire onu_op_valid;
+  wire onu_op_ready;
+  wire [`PK_ONU_W-1:0] onu_op_addr;
+  wire [`PK_OP_W-1:0] onu_op_code;
+  wire [63:0] onu_op_arg;
+  wire onu_op_rvalid;
+  wire [63:0] onu_op_rdata;
+  wire mon_ctx_valid;
+  wire mon_ctx_ready;
+  wire [`PK_ONU_W-1:0] mon_ctx_addr;
+  wire [`PK_OP_W-1:0] mon_ctx_code;
+  wire [63:0] mon_ctx_arg;
+  wire mon_ctx_rvalid;
+  wire [63:0] mon_ctx_rdata;
+  wire exp_valid;
+  wire [`PK_BURST_W-1:0] exp_data;
+  wire [`PK_TAG_W-1:0] exp_tag;
+  wire [1:0] exp_slot;
+  wire mon_init_done;
+  wire mon_eqd_valid;
+  wire mon_eqd_ready = 1'b0;
+  wire [`PK_ONU_W-1:0] mon_eqd_onu;
+  wire [`PK_EQD_W-1:0] mon_eqd_value;
+  wire eqd_done_valid = 1'b0;
+  wire [`PK_ONU_W-1:0] eqd_done_onu = {`PK_ONU_W{1'b0}};
+  wire mon_suspend_valid;
+  wire [`PK_ONU_W-1:0] mon_suspend_onu;
+  wire [1:0] mon_suspend_cause;
+  // CSR NETS
+  // Read by the notice queue, ranging windows, monitor and statistics once they are connected.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] cfg_disc_period;
+  wire [16:0] cfg_disc_spread;
+  wire [3:0] cfg_range_retry;
+  wire disc_now;
+  wire [15:0] cfg_drift_window;
+  wire [15:0] cfg_drift_thresh;
+  wire [3:0] cfg_drift_shift;
+  wire [7:0] cfg_miss_limit;
+  wire disc_log_pop;
+  wire stat_req;
+  wire [1:0] stat_op;
+  wire [`PK_ALLOC_W-1:0] stat_index;
+  wire stat_sel;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // STAT NETS
+  // The ring read port is served by pk_map once it is connected. The burst events are only read
+  // when pk_stat is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stat_ring_rd_en;
+  wire [1:0] stat_ring_rd_slot;
+  wire [`PK_REC_CNT_W-1:0] stat_ring_rd_index;
+  wire stat_ring_rd_gnt;
+  wire [`PK_STREAM_W-1:0] stat_ring_rd_data;
+  wire rx_valid;
+  wire [`PK_ONU_W-1:0] rx_onu;
+  wire [`PK_TAG_W-1:0] rx_tag;
+  wire [1:0] rx_slot;
+  wire [9:0] rx_first;
+  wire [4:0] rx_count;
+  wire ev_mon_unmatched;
+  wire ev_mon_missing;
+  wire ev_mon_suspend;
+  wire [1:0] ev_rogue;
+  wire [31:0] rogue_frame_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // UNIT EVENT NETS
+  wire stat_init_done;
+  wire ev_range_fail;
+  wire [`PK_ONU_W-1:0] range_fail_onu;
+  wire ev_ranged;
+  wire ev_disc_ovf;
+  wire [21:0] disc_log_data;
+  wire disc_log_valid;
+  wire [5:0] disc_log_level;
+  wire stat_ack;
+  wire [47:0] stat_rdata;
+  wire stat_busy;
 
   // CSR
   pk_csr #(
@@ -291,7 +371,14 @@ module pk_top #(
       .clk(clk),
       .rst(rst),
       .unit_init_done({
-        rpt_init_done, ctx_init_done, dba_init_done, map_init_done, range_init_done
+        rpt_init_done,
+        ctx_init_done,
+        dba_init_done,
+        map_init_done,
+        range_init_done,
+        notice_init_done,
+        mon_init_done,
+        stat_init_done
       }),
       .sys_ready(sys_ready),
       .tb_frame(tb_frame),
@@ -315,10 +402,20 @@ module pk_top #(
       .cfg_profiles(cfg_profiles),
       .cfg_ovh_max(cfg_ovh_max),
       .cfg_pinned(cfg_pinned),
+      .cfg_pin_onu(cfg_pin_onu),
+      .cfg_pin_prof(cfg_pin_prof),
       .cfg_pin_order(cfg_pin_order),
       .cfg_pin_count(cfg_pin_count),
       .cfg_swap(cfg_swap),
       .cfg_onu_changed(cfg_onu_changed),
+      .cfg_disc_period(cfg_disc_period),
+      .cfg_disc_spread(cfg_disc_spread),
+      .cfg_range_retry(cfg_range_retry),
+      .disc_now(disc_now),
+      .cfg_drift_window(cfg_drift_window),
+      .cfg_drift_thresh(cfg_drift_thresh),
+      .cfg_drift_shift(cfg_drift_shift),
+      .cfg_miss_limit(cfg_miss_limit),
       .dba_sla_rd_en(dba_sla_rd_en),
       .dba_sla_rd_addr(dba_sla_rd_addr),
       .rpt_sla_rd_en(rpt_sla_rd_en),
@@ -350,7 +447,31 @@ module pk_top #(
       .ev_map_sent(ev_map_sent),
       .ev_map_abort(ev_map_abort),
       .ev_cut(ev_cut),
-      .ev_brx_late(ev_brx_late)
+      .ev_brx_late(ev_brx_late),
+      .ev_ntc_accepted(ev_ntc_accepted),
+      .ev_ntc_miss(ev_ntc_miss),
+      .ev_range_fail(ev_range_fail),
+      .range_fail_onu(range_fail_onu),
+      .ev_ranged(ev_ranged),
+      .ev_disc_ovf(ev_disc_ovf),
+      .ev_mon_unmatched(ev_mon_unmatched),
+      .ev_mon_missing(ev_mon_missing),
+      .ev_mon_suspend(ev_mon_suspend),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_suspend_cause(mon_suspend_cause),
+      .ev_rogue(ev_rogue),
+      .rogue_frame_count(rogue_frame_count),
+      .disc_log_data(disc_log_data),
+      .disc_log_valid(disc_log_valid),
+      .disc_log_level(disc_log_level),
+      .disc_log_pop(disc_log_pop),
+      .stat_req(stat_req),
+      .stat_op(stat_op),
+      .stat_index(stat_index),
+      .stat_sel(stat_sel),
+      .stat_ack(stat_ack),
+      .stat_rdata(stat_rdata),
+      .stat_busy(stat_busy)
   );
 
   // TBASE
@@ -429,13 +550,13 @@ module pk_top #(
       .dba_wr_en(dba_ctx_wr_en),
       .dba_wr_addr(dba_ctx_wr_addr),
       .dba_wr_data(dba_ctx_wr_data),
-      .onu_op_valid(range_ctx_valid),
-      .onu_op_ready(range_ctx_ready),
-      .onu_op_addr(range_ctx_addr),
-      .onu_op_code(range_ctx_code),
-      .onu_op_arg(range_ctx_arg),
-      .onu_op_rvalid(range_ctx_rvalid),
-      .onu_op_rdata(range_ctx_rdata),
+      .onu_op_valid(onu_op_valid),
+      .onu_op_ready(onu_op_ready),
+      .onu_op_addr(onu_op_addr),
+      .onu_op_code(onu_op_code),
+      .onu_op_arg(onu_op_arg),
+      .onu_op_rvalid(onu_op_rvalid),
+      .onu_op_rdata(onu_op_rdata),
       .dbg_req(dbg_req),
       .dbg_sel(dbg_sel),
       .dbg_addr(dbg_addr),
@@ -579,6 +700,11 @@ module pk_top #(
       .ring_rd_slot(ring_rd_slot),
       .ring_rd_index(ring_rd_index),
       .ring_rd_data(ring_rd_data),
+      .stat_ring_rd_en(stat_ring_rd_en),
+      .stat_ring_rd_slot(stat_ring_rd_slot),
+      .stat_ring_rd_index(stat_ring_rd_index),
+      .stat_ring_rd_gnt(stat_ring_rd_gnt),
+      .stat_ring_rd_data(stat_ring_rd_data),
       .slot_state(slot_state),
       .slot_tag(slot_tag),
       .slot_bursts(slot_bursts),
@@ -616,7 +742,11 @@ module pk_top #(
       .brx_lock_open_lane(brx_lock_open_lane),
       .brx_lock_close(brx_lock_close),
       .brx_lock_close_lane(brx_lock_close_lane),
-      .ev_late(ev_brx_late)
+      .ev_late(ev_brx_late),
+      .exp_valid(exp_valid),
+      .exp_data(exp_data),
+      .exp_tag(exp_tag),
+      .exp_slot(exp_slot)
   );
 
   // RANGE
@@ -652,5 +782,136 @@ module pk_top #(
       .done_tag(done_tag),
       .done_aborted(done_aborted)
   );
+
+  // CTX ARB
+  pk_ctx_arb u_ctx_arb (
+      .clk(clk),
+      .rst(rst),
+      .range_op_valid(range_ctx_valid),
+      .range_op_ready(range_ctx_ready),
+      .range_op_addr(range_ctx_addr),
+      .range_op_code(range_ctx_code),
+      .range_op_arg(range_ctx_arg),
+      .range_op_rvalid(range_ctx_rvalid),
+      .range_op_rdata(range_ctx_rdata),
+      .mon_op_valid(mon_ctx_valid),
+      .mon_op_ready(mon_ctx_ready),
+      .mon_op_addr(mon_ctx_addr),
+      .mon_op_code(mon_ctx_code),
+      .mon_op_arg(mon_ctx_arg),
+      .mon_op_rvalid(mon_ctx_rvalid),
+      .mon_op_rdata(mon_ctx_rdata),
+      .onu_op_valid(onu_op_valid),
+      .onu_op_ready(onu_op_ready),
+      .onu_op_addr(onu_op_addr),
+      .onu_op_code(onu_op_code),
+      .onu_op_arg(onu_op_arg),
+      .onu_op_rvalid(onu_op_rvalid),
+      .onu_op_rdata(onu_op_rdata)
+  );
+
+  // MON
+  pk_mon #(
+      .ROGUE_EN(ROGUE_EN)
+  ) u_mon (
+      .clk(clk),
+      .rst(rst),
+      .mon_init_done(mon_init_done),
+      .tb_l0_tag(tb_l0_tag),
+      .tb_l0_word(tb_l0_word),
+      .tb_l1_valid(tb_l1_valid),
+      .tb_l1_tag(tb_l1_tag),
+      .tb_l1_word(tb_l1_word),
+      .tb_slip(tb_slip),
+      .phy_meas_valid(phy_meas_valid),
+      .phy_meas_word(phy_meas_word),
+      .phy_meas_bit(phy_meas_bit),
+      .phy_energy(phy_energy),
+      .exp_valid(exp_valid),
+      .exp_data(exp_data),
+      .exp_tag(exp_tag),
+      .exp_slot(exp_slot),
+      .cfg_drift_window(cfg_drift_window),
+      .cfg_drift_thresh(cfg_drift_thresh),
+      .cfg_drift_shift(cfg_drift_shift),
+      .cfg_miss_limit(cfg_miss_limit),
+      .ctx_op_valid(mon_ctx_valid),
+      .ctx_op_ready(mon_ctx_ready),
+      .ctx_op_addr(mon_ctx_addr),
+      .ctx_op_code(mon_ctx_code),
+      .ctx_op_arg(mon_ctx_arg),
+      .ctx_op_rvalid(mon_ctx_rvalid),
+      .ctx_op_rdata(mon_ctx_rdata),
+      .mon_eqd_valid(mon_eqd_valid),
+      .mon_eqd_ready(mon_eqd_ready),
+      .mon_eqd_onu(mon_eqd_onu),
+      .mon_eqd_value(mon_eqd_value),
+      .eqd_done_valid(eqd_done_valid),
+      .eqd_done_onu(eqd_done_onu),
+      .mon_suspend_valid(mon_suspend_valid),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_suspend_cause(mon_suspend_cause),
+      .rx_valid(rx_valid),
+      .rx_onu(rx_onu),
+      .rx_tag(rx_tag),
+      .rx_slot(rx_slot),
+      .rx_first(rx_first),
+      .rx_count(rx_count),
+      .ev_mon_unmatched(ev_mon_unmatched),
+      .ev_mon_missing(ev_mon_missing),
+      .ev_mon_suspend(ev_mon_suspend),
+      .ev_rogue(ev_rogue),
+      .rogue_frame_count(rogue_frame_count)
+  );
+  // STAT
+  generate
+    if (STAT_EN != 0) begin : g_stat
+      pk_stat u_stat (
+          .clk(clk),
+          .rst(rst),
+          .stat_init_done(stat_init_done),
+          .map_valid(m_map_tvalid),
+          .map_ready(m_map_tready),
+          .map_data(m_map_tdata),
+          .rx_valid(rx_valid),
+          .rx_onu(rx_onu),
+          .rx_tag(rx_tag),
+          .rx_slot(rx_slot),
+          .rx_first(rx_first),
+          .rx_count(rx_count),
+          .ring_rd_en(stat_ring_rd_en),
+          .ring_rd_slot(stat_ring_rd_slot),
+          .ring_rd_index(stat_ring_rd_index),
+          .ring_rd_gnt(stat_ring_rd_gnt),
+          .ring_rd_data(stat_ring_rd_data),
+          .stat_req(stat_req),
+          .stat_op(stat_op),
+          .stat_index(stat_index),
+          .stat_sel(stat_sel),
+          .stat_ack(stat_ack),
+          .stat_rdata(stat_rdata),
+          .stat_busy(stat_busy)
+      );
+    end else begin : g_no_stat
+      assign stat_init_done     = 1'b1;
+      assign stat_ack           = 1'b0;
+      assign stat_rdata         = {`PK_STAT_W{1'b0}};
+      assign stat_busy          = 1'b0;
+      assign stat_ring_rd_en    = 1'b0;
+      assign stat_ring_rd_slot  = 2'd0;
+      assign stat_ring_rd_index = {`PK_REC_CNT_W{1'b0}};
+    end
+  endgenerate
+
+  // UNBUILT UNIT TIES
+  // Placeholders for the notice queue, ranging windows, monitor and statistics, replaced as each
+  // unit is connected. Until then every event is quiet and every unit reports its sweep done.
+  assign ev_range_fail  = 1'b0;
+  assign range_fail_onu = {`PK_ONU_W{1'b0}};
+  assign ev_ranged      = 1'b0;
+  assign ev_disc_ovf    = 1'b0;
+  assign disc_log_data  = 22'd0;
+  assign disc_log_valid = 1'b0;
+  assign disc_log_level = 6'd0;
 
 endmodule

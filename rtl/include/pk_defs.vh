@@ -220,5 +220,44 @@
 `define PK_NTC_EXPIRED      5
 `define PK_NTC_TRUNCATED    6
 `define PK_NTC_MISS_N       7
+// BURST DESCRIPTOR
+`define PK_BURST_W          117
+`define PK_BD_OFS_W         18           // two's complement words from word 0
+`define PK_BD_RESET         17:0
+`define PK_BD_OPEN          35:18
+`define PK_BD_CLOSE         53:36
+`define PK_BD_PROF          55:54
+`define PK_BD_ONU           63:56
+`define PK_BD_DELIM         81:64
+`define PK_BD_FIRST         91:82
+`define PK_BD_COUNT         96:92
+`define PK_BD_KIND          98:97
+`define PK_BD_LAST          116:99       // last word of the burst or window
+`define PK_KIND_BURST       2'd0
+`define PK_KIND_PINNED      2'd1
+`define PK_KIND_RANGING     2'd2
+`define PK_KIND_DISCOVERY   2'd3
+
+// MONITOR
+`define PK_OP_MON           3'd7         // ONU context op of the arrival monitor
+`define PK_OCX_BLOCK        30           // the last monitor op closed a drift block
+`define PK_OCX_HELD         31
+`define PK_OCX_COUNT        63:56        // drift samples in the open block
+`define PK_MON_ERR          15:0         // monitor op argument fields
+`define PK_MON_SHIFT        18:16
+`define PK_MON_SAMPLE       24
+`define PK_MON_MISS_INC     25
+`define PK_MON_MISS_CLR     26
+`define PK_MON_RESET        27
+`define PK_SUSP_WINDOW      2'd1
+`define PK_SUSP_MISSING     2'd2
+// CSR
+`define PK_FL_DISC_OVF      15
+`define PK_FL_RANGED        16
+`define PK_FL_UNMATCHED     17
+`define PK_FL_MISS_BURST    18
+`define PK_FL_N             19
+`define PK_INIT_N           8            // rpt, ctx, dba, map, range, notice, mon, stat
+`define PK_STAT_W           48           // granted and received words per allocation
 
 `endif
