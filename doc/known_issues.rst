@@ -113,3 +113,8 @@ Weaknesses
   connected. unit_stat covers that path with a model of the frame ring.
 - No test drives a statistics counter to its 48-bit saturation, which would
   take 2^31 updates.
+- notice_qw fails. The test asks for a discovery window over a pinned slot, but
+  no build yet holds both the window path of pk_plan and the pinned path, so
+  the pinned grant is placed and NTC_QW_DROP stays 0. The reference model also
+  still keeps two packers, one for pinned bursts and one for quiet windows,
+  which must become one before the scoreboard can check such a frame.
