@@ -9,9 +9,9 @@ module pk_dba_pin (
     input  wire [`PK_ALLOC_W-1:0] load_alloc,
     input  wire [`PK_GRANT_W-1:0] load_words,
     input  wire [`PK_ALLOC_W-1:0] early_alloc,
-    output reg  [`PK_GRANT_W-1:0] early_words,
+    output wire [`PK_GRANT_W-1:0] early_words,
     input  wire [`PK_ALLOC_W-1:0] late_alloc,
-    output reg  [`PK_GRANT_W-1:0] late_words
+    output wire [`PK_GRANT_W-1:0] late_words
 );
 
   // TABLE
@@ -63,9 +63,15 @@ module pk_dba_pin (
     end
   end
 
+  reg [`PK_GRANT_W-1:0] early_words_reg;
+  reg [`PK_GRANT_W-1:0] late_words_reg;
+
   always @(posedge clk) begin
-    early_words <= early_sel;
-    late_words  <= late_sel;
+    early_words_reg <= early_sel;
+    late_words_reg  <= late_sel;
   end
+
+  assign early_words = early_words_reg;
+  assign late_words  = late_words_reg;
 
 endmodule

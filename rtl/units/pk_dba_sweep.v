@@ -8,23 +8,44 @@ module pk_dba_sweep (
     input  wire [  `PK_ONU_W-1:0] rot,
     input  wire [`PK_NUM_ONU-1:0] grant_en,
     input  wire [       4*10-1:0] ovh_table,
-    output reg                    onu_rd_en,
-    output reg  [  `PK_ONU_W-1:0] onu_rd_addr,
+    output wire                   onu_rd_en,
+    output wire [  `PK_ONU_W-1:0] onu_rd_addr,
     input  wire                   onu_rd_valid,
     input  wire [           63:0] onu_rd_data,
-    output reg                    slot_valid,
-    output reg                    slot_end,
-    output reg                    slot_head,
-    output reg  [`PK_ALLOC_W-1:0] slot_alloc,
-    output reg  [  `PK_ONU_W-1:0] slot_onu,
-    output reg  [ `PK_PROF_W-1:0] slot_prof,
-    output reg  [            9:0] slot_ovh,
+    output wire                   slot_valid,
+    output wire                   slot_end,
+    output wire                   slot_head,
+    output wire [`PK_ALLOC_W-1:0] slot_alloc,
+    output wire [  `PK_ONU_W-1:0] slot_onu,
+    output wire [ `PK_PROF_W-1:0] slot_prof,
+    output wire [            9:0] slot_ovh,
     output wire                   done
 );
 
   localparam integer DESC_W = `PK_ONU_W + `PK_ALLOC_W + `PK_ACOUNT_W + `PK_PROF_W;
   localparam integer FIFO_DEPTH = 16;
   localparam integer COUNT_W = 5;
+
+  // OUTPUT REGISTERS
+  reg onu_rd_en_reg;
+  reg [`PK_ONU_W-1:0] onu_rd_addr_reg;
+  reg slot_valid_reg;
+  reg slot_end_reg;
+  reg slot_head_reg;
+  reg [`PK_ALLOC_W-1:0] slot_alloc_reg;
+  reg [`PK_ONU_W-1:0] slot_onu_reg;
+  reg [`PK_PROF_W-1:0] slot_prof_reg;
+  reg [9:0] slot_ovh_reg;
+
+  assign onu_rd_en   = onu_rd_en_reg;
+  assign onu_rd_addr = onu_rd_addr_reg;
+  assign slot_valid  = slot_valid_reg;
+  assign slot_end    = slot_end_reg;
+  assign slot_head   = slot_head_reg;
+  assign slot_alloc  = slot_alloc_reg;
+  assign slot_onu    = slot_onu_reg;
+  assign slot_prof   = slot_prof_reg;
+  assign slot_ovh    = slot_ovh_reg;
 
   // ONU FETCH
   reg [8:0] fetch_count_reg;
@@ -35,7 +56,7 @@ module pk_dba_sweep (
   wire fetch_busy = !fetch_count_reg[8];
 
   wire [COUNT_W-1:0] fifo_count;
-  wire [2:0]         in_flight = {2'b00, onu_rd_en} + {2'b00, tag_valid_reg[0]} +
+  wire [2:0]         in_flight = {2'b00, onu_rd_en_reg} + {2'b00, tag_valid_reg[0]} +
                                  {2'b00, tag_valid_reg[1]} + {2'b00, tag_valid_reg[2]};
   wire [COUNT_W:0] fetch_used = {1'b0, fifo_count} + {{(COUNT_W - 2) {1'b0}}, in_flight};
   wire fetch_room = fetch_used < FIFO_DEPTH[COUNT_W:0];
@@ -44,7 +65,7 @@ module pk_dba_sweep (
   always @(posedge clk) begin
     if (rst) begin
       fetch_count_reg <= 9'h100;
-      onu_rd_en       <= 1'b0;
+      onu_rd_en_reg   <= 1'b0;
       tag_valid_reg   <= 3'b000;
     end else begin
       if (start) begin
@@ -52,16 +73,16 @@ module pk_dba_sweep (
       end else if (fetch_step) begin
         fetch_count_reg <= fetch_count_reg + 9'd1;
       end
-      onu_rd_en     <= fetch_step && !start && grant_en[fetch_onu];
-      tag_valid_reg <= {tag_valid_reg[1:0], onu_rd_en};
+      onu_rd_en_reg <= fetch_step && !start && grant_en[fetch_onu];
+      tag_valid_reg <= {tag_valid_reg[1:0], onu_rd_en_reg};
     end
   end
 
   always @(posedge clk) begin
-    onu_rd_addr    <= fetch_onu;
-    tag_onu_reg[0] <= onu_rd_addr;
-    tag_onu_reg[1] <= tag_onu_reg[0];
-    tag_onu_reg[2] <= tag_onu_reg[1];
+    onu_rd_addr_reg <= fetch_onu;
+    tag_onu_reg[0]  <= onu_rd_addr_reg;
+    tag_onu_reg[1]  <= tag_onu_reg[0];
+    tag_onu_reg[2]  <= tag_onu_reg[1];
   end
 
   // DESCRIPTOR QUEUE
@@ -107,15 +128,15 @@ module pk_dba_sweep (
 
   always @(posedge clk) begin
     if (rst) begin
-      have_onu_reg <= 1'b0;
-      index_reg    <= {`PK_ACOUNT_W{1'b0}};
-      slot_valid   <= 1'b0;
-      slot_end     <= 1'b0;
-      slot_head    <= 1'b0;
+      have_onu_reg   <= 1'b0;
+      index_reg      <= {`PK_ACOUNT_W{1'b0}};
+      slot_valid_reg <= 1'b0;
+      slot_end_reg   <= 1'b0;
+      slot_head_reg  <= 1'b0;
     end else begin
-      slot_valid <= emit_alloc || emit_end;
-      slot_end   <= emit_end;
-      slot_head  <= index_reg == {`PK_ACOUNT_W{1'b0}};
+      slot_valid_reg <= emit_alloc || emit_end;
+      slot_end_reg   <= emit_end;
+      slot_head_reg  <= index_reg == {`PK_ACOUNT_W{1'b0}};
       if (desc_pop) begin
         have_onu_reg <= 1'b1;
         index_reg    <= {`PK_ACOUNT_W{1'b0}};
@@ -131,16 +152,16 @@ module pk_dba_sweep (
     if (desc_pop) begin
       {cur_onu_reg, cur_first_reg, cur_count_reg, cur_prof_reg} <= desc_out;
     end
-    slot_alloc <= cur_first_reg + {{(`PK_ALLOC_W - `PK_ACOUNT_W) {1'b0}}, index_reg};
-    slot_onu   <= cur_onu_reg;
-    slot_prof  <= cur_prof_reg;
-    slot_ovh   <= ovh_table[cur_prof_reg*10+:10];
+    slot_alloc_reg <= cur_first_reg + {{(`PK_ALLOC_W - `PK_ACOUNT_W) {1'b0}}, index_reg};
+    slot_onu_reg   <= cur_onu_reg;
+    slot_prof_reg  <= cur_prof_reg;
+    slot_ovh_reg   <= ovh_table[cur_prof_reg*10+:10];
   end
 
   wire unused_onu_bits = &{1'b0, onu_rd_data[63:61], onu_rd_data[55:50], onu_rd_data[39:38],
                            onu_rd_data[35:0]};
 
-  assign done = !fetch_busy && !onu_rd_en && (tag_valid_reg == 3'b000) &&
+  assign done = !fetch_busy && !onu_rd_en_reg && (tag_valid_reg == 3'b000) &&
                 (fifo_count == {COUNT_W{1'b0}}) && !have_onu_reg;
 
 endmodule

@@ -26,8 +26,8 @@ module pk_notice (
     output wire [     `PK_ONU_W-1:0] pin_onu,
     output wire [    `PK_PROF_W-1:0] pin_prof,
     output wire                      pin_last,
-    output reg                       ev_ntc_accepted,
-    output reg  [`PK_NTC_MISS_N-1:0] ev_ntc_miss
+    output wire                      ev_ntc_accepted,
+    output wire [`PK_NTC_MISS_N-1:0] ev_ntc_miss
 );
 
   localparam [4:0] RO_LAST = 5'd31;
@@ -94,18 +94,21 @@ module pk_notice (
   reg [`PK_PIN_W-1:0] a_slot_reg;
   reg [`PK_STREAM_W-1:0] a_data_reg;
   reg [`PK_FR16_W-1:0] a_open_reg;
+  reg ev_accepted_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       a_valid_reg <= 1'b0;
       a_ro_reg <= 1'b0;
-      ev_ntc_accepted <= 1'b0;
+      ev_accepted_reg <= 1'b0;
     end else begin
       a_valid_reg <= accept;
       a_ro_reg <= ro_step;
-      ev_ntc_accepted <= accept;
+      ev_accepted_reg <= accept;
     end
   end
+
+  assign ev_ntc_accepted = ev_accepted_reg;
 
   always @(posedge clk) begin
     a_last_reg <= (ro_index == RO_LAST);
@@ -383,19 +386,23 @@ module pk_notice (
   end
 
   // EVENTS
+  reg [`PK_NTC_MISS_N-1:0] ev_miss_reg;
+
   always @(posedge clk) begin
     if (rst) begin
-      ev_ntc_miss <= {`PK_NTC_MISS_N{1'b0}};
+      ev_miss_reg <= {`PK_NTC_MISS_N{1'b0}};
     end else begin
-      ev_ntc_miss[`PK_NTC_LATE] <= c_miss_reg[1];
-      ev_ntc_miss[`PK_NTC_HORIZON] <= c_miss_reg[2];
-      ev_ntc_miss[`PK_NTC_NO_SLOT] <= c_miss_reg[0];
-      ev_ntc_miss[`PK_NTC_REASSIGNED] <= x_reassigned;
-      ev_ntc_miss[`PK_NTC_DISABLED] <= x_valid_reg && x_disabled;
-      ev_ntc_miss[`PK_NTC_EXPIRED] <= x_expired;
-      ev_ntc_miss[`PK_NTC_TRUNCATED] <= x_truncated;
+      ev_miss_reg[`PK_NTC_LATE] <= c_miss_reg[1];
+      ev_miss_reg[`PK_NTC_HORIZON] <= c_miss_reg[2];
+      ev_miss_reg[`PK_NTC_NO_SLOT] <= c_miss_reg[0];
+      ev_miss_reg[`PK_NTC_REASSIGNED] <= x_reassigned;
+      ev_miss_reg[`PK_NTC_DISABLED] <= x_valid_reg && x_disabled;
+      ev_miss_reg[`PK_NTC_EXPIRED] <= x_expired;
+      ev_miss_reg[`PK_NTC_TRUNCATED] <= x_truncated;
     end
   end
+
+  assign ev_ntc_miss = ev_miss_reg;
 
   // PINNED GRANT LIST
   // Each read-out ends with a beat of zero words marked last, so the planner
