@@ -128,6 +128,17 @@ DEADLINE. ``tb_slip`` and ``tb_missing`` are one-cycle pulses. ``snap_req``
 from pk_csr stores ``tb_l0_word`` and ``tb_fcyc`` of that cycle into
 ``tb_snap_word`` and ``tb_snap_fcyc``.
 
+The published time of a realigning strobe's cycle depends on the strobe input,
+so pk_tbase also gives the two cases apart. ``tb_fly_last_tag`` and
+``tb_fly_last_word`` hold the last word of the cycle as the flywheel counts it,
+and ``tb_fly_two`` is high when the flywheel cycle holds two words.
+``tb_realign`` is high when a strobe realigns in this cycle (the first alignment
+included), ``tb_realign_lane`` gives its lane, and ``tb_align_tag`` is the tag
+of the frame it starts. pk_brx compares its queue heads with both and lets
+``tb_realign`` select the result, so the strobe input reaches the queues through
+one select and not through the time compares. For the same reason pk_dba adds 2
+to the frame latched at the cutoff one cycle after the latch.
+
 Table read ports of pk_csr
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -100,6 +100,12 @@ module pk_top #(
   wire tb_locked;
   wire tb_slip;
   wire tb_missing;
+  wire tb_realign;
+  wire tb_realign_lane;
+  wire [`PK_TAG_W-1:0] tb_align_tag;
+  wire tb_fly_two;
+  wire [`PK_TAG_W-1:0] tb_fly_last_tag;
+  wire [`PK_WORD_W-1:0] tb_fly_last_word;
   wire [`PK_WORD_W-1:0] tb_snap_word;
   wire [`PK_FCYC_W-1:0] tb_snap_fcyc;
   wire rpt_sla_rd_en;
@@ -421,6 +427,12 @@ module pk_top #(
       .tb_l1_valid(tb_l1_valid),
       .tb_l1_tag(tb_l1_tag),
       .tb_l1_word(tb_l1_word),
+      .tb_realign(tb_realign),
+      .tb_realign_lane(tb_realign_lane),
+      .tb_align_tag(tb_align_tag),
+      .tb_fly_two(tb_fly_two),
+      .tb_fly_last_tag(tb_fly_last_tag),
+      .tb_fly_last_word(tb_fly_last_word),
       .tb_frame_start(tb_frame_start),
       .tb_sf_start(tb_sf_start),
       .tb_cutoff(tb_cutoff),
@@ -658,6 +670,12 @@ module pk_top #(
       .tb_l1_word(tb_l1_word),
       .tb_frame(tb_frame),
       .tb_slip(tb_slip),
+      .tb_realign(tb_realign),
+      .tb_realign_lane(tb_realign_lane),
+      .tb_align_tag(tb_align_tag),
+      .tb_fly_two(tb_fly_two),
+      .tb_fly_last_tag(tb_fly_last_tag),
+      .tb_fly_last_word(tb_fly_last_word),
       .slot_state(slot_state),
       .slot_tag(slot_tag),
       .slot_bursts(slot_bursts),

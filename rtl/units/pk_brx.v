@@ -11,6 +11,12 @@ module pk_brx (
     input  wire [ `PK_WORD_W-1:0] tb_l1_word,
     input  wire [`PK_FRAME_W-1:0] tb_frame,
     input  wire                   tb_slip,
+    input  wire                   tb_realign,
+    input  wire                   tb_realign_lane,
+    input  wire [  `PK_TAG_W-1:0] tb_align_tag,
+    input  wire                   tb_fly_two,
+    input  wire [  `PK_TAG_W-1:0] tb_fly_last_tag,
+    input  wire [ `PK_WORD_W-1:0] tb_fly_last_word,
     input  wire [            7:0] slot_state,
     input  wire [           11:0] slot_tag,
     input  wire [           39:0] slot_bursts,
@@ -61,23 +67,19 @@ module pk_brx (
   wire [ `PK_TAG_W-1:0] now_tag = tb_frame[`PK_TAG_W-1:0];
   wire [ `PK_TAG_W-1:0] restart_tag = now_tag + 3'd2;
 
-  // LAST WORD OF THE CYCLE
-  wire [ `PK_TAG_W-1:0] last_tag = tb_l1_valid ? tb_l1_tag : tb_l0_tag;
-  wire [`PK_WORD_W-1:0] last_word = tb_l1_valid ? tb_l1_word : tb_l0_word;
-
   // QUEUES
   wire [     KINDS-1:0] rd_req;
   wire [     KINDS-1:0] rd_gnt;
-  wire [           1:0] rd_slot                                           [0:KINDS-1];
-  wire [           8:0] rd_index                                          [0:KINDS-1];
-  wire [ `PK_TAG_W-1:0] rd_tag                                            [0:KINDS-1];
+  wire [           1:0] rd_slot                           [0:KINDS-1];
+  wire [           8:0] rd_index                          [0:KINDS-1];
+  wire [ `PK_TAG_W-1:0] rd_tag                            [0:KINDS-1];
   wire [     KINDS-1:0] push_valid;
   wire [   ENTRY_W-1:0] push_entry;
   wire [     KINDS-1:0] late_req;
   wire [     KINDS-1:0] late_gnt;
   wire [     KINDS-1:0] fire;
   wire [     KINDS-1:0] fire_lane;
-  wire [`PK_PROF_W-1:0] fire_profile                                      [0:KINDS-1];
+  wire [`PK_PROF_W-1:0] fire_profile                      [0:KINDS-1];
 
   genvar k;
   generate
@@ -101,9 +103,12 @@ module pk_brx (
           .rd_gnt      (rd_gnt[k]),
           .push_valid  (push_valid[k]),
           .push_entry  (push_entry),
-          .last_tag    (last_tag),
-          .last_word   (last_word),
-          .last_two    (tb_l1_valid),
+          .fly_tag     (tb_fly_last_tag),
+          .fly_word    (tb_fly_last_word),
+          .fly_two     (tb_fly_two),
+          .realign     (tb_realign),
+          .realign_lane(tb_realign_lane),
+          .align_tag   (tb_align_tag),
           .late_req    (late_req[k]),
           .late_gnt    (late_gnt[k]),
           .fire        (fire[k]),
@@ -292,6 +297,9 @@ module pk_brx (
   assign brx_lock_close = fire[KIND_CLOSE];
   assign brx_lock_close_lane = fire_lane[KIND_CLOSE];
   assign ev_late = ev_late_reg;
+
+  // The published time is left to the bound checker.
+  wire unused_time = ^{tb_l0_tag, tb_l0_word, tb_l1_valid, tb_l1_tag, tb_l1_word};
 
   wire unused_ok = ^{tb_frame[`PK_FRAME_W-1:`PK_TAG_W], fire_profile[1],
                      fire_profile[2], offset_plus[OFFSET_W-1:`PK_WORD_W],

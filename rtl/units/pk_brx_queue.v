@@ -20,9 +20,12 @@ module pk_brx_queue #(
     input  wire                  rd_gnt,
     input  wire                  push_valid,
     input  wire [          61:0] push_entry,
-    input  wire [ `PK_TAG_W-1:0] last_tag,
-    input  wire [`PK_WORD_W-1:0] last_word,
-    input  wire                  last_two,
+    input  wire [ `PK_TAG_W-1:0] fly_tag,
+    input  wire [`PK_WORD_W-1:0] fly_word,
+    input  wire                  fly_two,
+    input  wire                  realign,
+    input  wire                  realign_lane,
+    input  wire [ `PK_TAG_W-1:0] align_tag,
     output wire                  late_req,
     input  wire                  late_gnt,
     output wire                  fire,
@@ -133,16 +136,38 @@ module pk_brx_queue #(
   reg head_valid_reg;
   reg [ENTRY_W-1:0] head_reg;
 
-  wire [TIME_W-1:0] last_time = {last_tag, last_word};
-  wire hit_l0 = head_valid_reg & (head_reg[E_M1+:TIME_W] == last_time);
-  wire hit_l1 = head_valid_reg & ~last_two & (head_reg[E_M2+:TIME_W] == last_time);
+  // The head is compared with the flywheel time and with both lanes of a
+  // realigning strobe, and the strobe only selects among the results, to
+  // keep the frame strobe input off the compares. A realign leaves the last
+  // word of its cycle at word 1 (lane 0) or word 0 (lane 1) of the new frame.
+  wire [TIME_W-1:0] fly_time = {fly_tag, fly_word};
+  wire [`PK_TAG_W-1:0] head_tag = head_reg[E_TAG+:`PK_TAG_W];
+  wire [`PK_WORD_W-1:0] head_word = head_reg[E_WORD+:`PK_WORD_W];
+  wire [`PK_WORD_W-1:0] head_m1_word = head_reg[E_M1+:`PK_WORD_W];
+  wire [`PK_TAG_W-1:0] head_m1_tag = head_reg[E_M1+`PK_WORD_W+:`PK_TAG_W];
+
+  wire fly_l0 = head_valid_reg & (head_reg[E_M1+:TIME_W] == fly_time);
+  wire fly_l1 = head_valid_reg & ~fly_two & (head_reg[E_M2+:TIME_W] == fly_time);
+  wire align_m1_tag = (head_m1_tag == align_tag);
+  wire align_lane0 = head_valid_reg & align_m1_tag & (head_m1_word == {{(`PK_WORD_W - 1) {1'b0}}, 1'b1});
+  wire align_lane1 = head_valid_reg & align_m1_tag & (head_m1_word == {`PK_WORD_W{1'b0}});
+
+  wire hit_l0 = realign ? (realign_lane ? align_lane1 : align_lane0) : fly_l0;
+  wire hit_l1 = ~realign & fly_l1;
   wire hit = hit_l0 | hit_l1;
 
   // Late when the strobe word is at or before the last word of this cycle.
   // Tags more than three frames behind or ahead count as behind.
-  wire [`PK_TAG_W-1:0] late_rel = head_reg[E_TAG+:`PK_TAG_W] - last_tag;
-  wire late = head_valid_reg & (late_rel[2] | ((late_rel == 3'd0) &
-      (head_reg[E_WORD+:`PK_WORD_W] <= last_word)));
+  wire [`PK_TAG_W-1:0] late_rel = head_tag - fly_tag;
+  wire fly_late = late_rel[2] | ((late_rel == 3'd0) & (head_word <= fly_word));
+  wire [`PK_TAG_W-1:0] align_rel = head_tag - align_tag;
+  wire align_behind = align_rel[2];
+  wire align_now = (align_rel == 3'd0);
+  wire head_word_zero = (head_word == {`PK_WORD_W{1'b0}});
+  wire head_word_one = (head_word == {{(`PK_WORD_W - 1) {1'b0}}, 1'b1});
+  wire align_late_lane0 = align_behind | (align_now & (head_word_zero | head_word_one));
+  wire align_late_lane1 = align_behind | (align_now & head_word_zero);
+  wire late = head_valid_reg & (realign ? (realign_lane ? align_late_lane1 : align_late_lane0) : fly_late);
 
   assign late_req = late & ~hold;
 

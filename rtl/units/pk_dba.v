@@ -81,13 +81,19 @@ module pk_dba (
   always @(posedge clk) begin
     if (rst) begin
       frame_n16_reg <= {`PK_FR16_W{1'b0}};
-      frame_t16_reg <= 16'd2;
       t_mod3_reg    <= 2'd2;
     end else if (tb_cutoff) begin
       frame_n16_reg <= tb_frame[`PK_FR16_W-1:0];
-      frame_t16_reg <= tb_frame[`PK_FR16_W-1:0] + 16'd2;
       t_mod3_reg    <= (tb_mod3 == 2'd0) ? 2'd2 : (tb_mod3 == 2'd1) ? 2'd0 : 2'd1;
     end
+  end
+
+  // The target frame follows the latched frame one cycle later, to keep the
+  // adder off the frame strobe path. The passes read it long after the run
+  // has started.
+  always @(posedge clk) begin
+    if (rst) frame_t16_reg <= 16'd2;
+    else frame_t16_reg <= frame_n16_reg + 16'd2;
   end
 
   // PROFILE OVERHEADS

@@ -17,6 +17,12 @@ module pk_tbase (
     output wire                   tb_l1_valid,
     output wire [  `PK_TAG_W-1:0] tb_l1_tag,
     output wire [ `PK_WORD_W-1:0] tb_l1_word,
+    output wire                   tb_realign,
+    output wire                   tb_realign_lane,
+    output wire [  `PK_TAG_W-1:0] tb_align_tag,
+    output wire                   tb_fly_two,
+    output wire [  `PK_TAG_W-1:0] tb_fly_last_tag,
+    output wire [ `PK_WORD_W-1:0] tb_fly_last_word,
     output wire                   tb_frame_start,
     output wire                   tb_sf_start,
     output wire                   tb_cutoff,
@@ -195,6 +201,15 @@ module pk_tbase (
   assign tb_l1_valid = realign | two_word_reg;
   assign tb_l1_tag = realign ? align_tag : l1_tag_reg;
   assign tb_l1_word = realign ? (frame_strobe_lane ? {`PK_WORD_W{1'b0}} : WORD_ONE) : l1_word_reg;
+
+  // Flywheel time and realign terms apart, so a consumer can compare with
+  // the flywheel and keep the strobe to a final select.
+  assign tb_realign = realign;
+  assign tb_realign_lane = frame_strobe_lane;
+  assign tb_align_tag = align_tag;
+  assign tb_fly_two = two_word_reg;
+  assign tb_fly_last_tag = last_tag;
+  assign tb_fly_last_word = last_word;
 
   assign tb_frame_start = realign | zero_now;
   assign tb_sf_start = tb_frame_start & (tb_frame[`PK_TAG_W-1:0] == {`PK_TAG_W{1'b0}});

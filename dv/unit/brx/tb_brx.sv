@@ -40,6 +40,12 @@ module tb_brx;
   logic        tb_deadline;
   logic        tb_locked;
   logic        tb_slip;
+  logic        tb_realign;
+  logic        tb_realign_lane;
+  logic [ 2:0] tb_align_tag;
+  logic        tb_fly_two;
+  logic [ 2:0] tb_fly_last_tag;
+  logic [16:0] tb_fly_last_word;
   logic        tb_missing;
   logic [16:0] tb_snap_word;
   logic [16:0] tb_snap_fcyc;
@@ -76,6 +82,12 @@ module tb_brx;
       .tb_l1_valid      (tb_l1_valid),
       .tb_l1_tag        (tb_l1_tag),
       .tb_l1_word       (tb_l1_word),
+      .tb_realign       (tb_realign),
+      .tb_realign_lane  (tb_realign_lane),
+      .tb_align_tag     (tb_align_tag),
+      .tb_fly_two       (tb_fly_two),
+      .tb_fly_last_tag  (tb_fly_last_tag),
+      .tb_fly_last_word (tb_fly_last_word),
       .tb_frame_start   (tb_frame_start),
       .tb_sf_start      (tb_sf_start),
       .tb_cutoff        (tb_cutoff),
@@ -97,6 +109,12 @@ module tb_brx;
       .tb_l1_word         (tb_l1_word),
       .tb_frame           (tb_frame),
       .tb_slip            (tb_slip),
+      .tb_realign         (tb_realign),
+      .tb_realign_lane    (tb_realign_lane),
+      .tb_align_tag       (tb_align_tag),
+      .tb_fly_two         (tb_fly_two),
+      .tb_fly_last_tag    (tb_fly_last_tag),
+      .tb_fly_last_word   (tb_fly_last_word),
       .slot_state         (slot_state),
       .slot_tag           (slot_tag),
       .slot_bursts        (slot_bursts),
