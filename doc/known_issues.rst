@@ -90,3 +90,10 @@ Weaknesses
   burst whose reset word lies before the lock open of the burst 16 places
   earlier is not yet known when its first words arrive, so energy in those
   words counts as rogue. Neither case is covered by a test.
+- ``make synth`` fails with -61.3 ps on the port-to-port path from
+  ``frame_strobe_lane`` to ``s_ntc_tready``. pk_notice drops its ready in the
+  cutoff cycle, and ``tb_cutoff`` of a realigning strobe depends on the strobe
+  input, so the path holds only 675 ps between the input and output delays,
+  most of it spent in the buffer trees of the realign and cutoff nets. The
+  ready should come from a registered cutoff term. The strobe queues of pk_brx
+  no longer lie on the strobe path (worst +214.9 ps there).
