@@ -79,3 +79,10 @@ Weaknesses
   the pinned grant is placed and NTC_QW_DROP stays 0. The reference model also
   still keeps two packers, one for pinned bursts and one for quiet windows,
   which must become one before the scoreboard can check such a frame.
+- ``make synth`` fails with -61.3 ps on the port-to-port path from
+  ``frame_strobe_lane`` to ``s_ntc_tready``. pk_notice drops its ready in the
+  cutoff cycle, and ``tb_cutoff`` of a realigning strobe depends on the strobe
+  input, so the path holds only 675 ps between the input and output delays,
+  most of it spent in the buffer trees of the realign and cutoff nets. The
+  ready should come from a registered cutoff term. The strobe queues of pk_brx
+  no longer lie on the strobe path (worst +214.9 ps there).
