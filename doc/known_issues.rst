@@ -59,6 +59,10 @@ Weaknesses
 - A request of the AXI crossing can be taken a second time after a reset of
   the ``clk`` side alone. The second take is answered SLVERR while the sweep
   runs and is not applied.
+- Mutant M71 (the reset value of the read-out mark in the merge stage of
+  pk_notice) survives unit_notice for the same reason as M42 below: the mark
+  only feeds the update stage's mark, which is read together with a valid that
+  the same reset clears. No eqy proof was tried.
 - Mutant M42 (the reset value of the read-out mark in the update stage of
   pk_notice) survives unit_notice and is listed in ``dv/mutants_open.list``.
   The mark is read only together with the stage's valid, which the same reset
