@@ -64,6 +64,38 @@ Unit tests
      - strobes on their words and lanes, leads across a frame boundary, dead
        frames skipped, slip
 
+Top-level tests of ranging and the arrival monitor
+--------------------------------------------------
+
+The ONU population answers every window grant with EqD 0, from its own required
+EqD, and the burst-receiver model drives the PHY measurement and energy inputs
+from the arrivals it computes. The reference model takes the measurements from
+the port, so window records, EqD updates and the monitor counters are predicted
+from what the block saw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - range_drift
+     - discovery of 32 ONUs and the discovery log, ranging of all 32 at delays
+       spread from 0 to EQD_MAX, then 64 frames of slow drift of eight ONUs in
+       both directions with their corrections; prints every strobe error and
+       the worst arrival error of each drifting ONU (long list)
+   * - range_max
+     - two-part windows at EQD_MAX = 1,600,000 bits: EqD exactly EQD_MAX is
+       ranged, one bit more fails on both attempts with RANGE_FAIL and
+       RANGE_ONU, EqD 0 is ranged
+   * - range_again
+     - an ONU suspended for missing bursts and then an ONU after a reset of the
+       ``clk`` domain alone are ranged again while holding their old EqD, and
+       get the same EqD
+   * - drift_window
+     - an arrival 600 bits late while bursts are planned (suspension, strobes
+       of the planned bursts, no overlap), three missing bursts, an unmatched
+       delimiter, rogue energy, and a new preset that brings the ONU back
+
 Directed cases of the second review
 -----------------------------------
 
@@ -77,8 +109,7 @@ Directed cases of the second review
    * - S2, zero open weight
      - unit_dba (all-limited case)
    * - S3, ranging an ONU that holds an old EqD
-     - planned for the ranging tests: range an ONU twice, with the ONU model
-       keeping its old EqD, and expect the same EqD both times
+     - range_again
    * - S4, a later commit must not restore a preset EqD
      - unit_range (unchanged preset ONU across a second swap)
    * - S5, maps too late for the ONUs

@@ -186,7 +186,7 @@ module pk_inv_chk (
 
   a_frame_capacity :
   assert property (@(posedge clk) disable iff (rst)
-    map_end |-> map_end_words <= 100000 - tb_top.quiet_words && map_end_last <= 100000)
+    map_end |-> map_end_words <= 100000 - tb_top.quiet_of(map_frame) && map_end_last <= 100000)
   else tb_top.fail($sformatf("map %0d bursts take %0d words and end at word %0d", map_frame,
                              map_end_words, map_end_last));
 

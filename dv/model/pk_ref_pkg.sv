@@ -16,6 +16,8 @@ package pk_ref_pkg;
   localparam int REF_OST_UNRANGED = 1;
   localparam int REF_OST_EQD_PEND = 2;
   localparam int REF_OST_SERVICE = 3;
+  localparam int REF_OST_SUSPENDED = 4;
+  localparam int REF_OST_FAILED = 5;
 
   typedef enum int {
     STB_RESET = 0,
@@ -45,7 +47,22 @@ package pk_ref_pkg;
     int        onu;
     bit [21:0] eqd;
     int        seq;
+    bit        ranging;   // a ranging result, queued ahead of the others
   } ref_eqd_update_t;
+
+  // An expected burst of the arrival monitor, in words counted as frame x 100,000 + word.
+  typedef struct {
+    bit     window;
+    int     onu;
+    longint r;
+    longint o;
+    longint c;
+    longint d;
+    longint l;
+    longint miss_cycle;
+    bit     taken;
+    bit     decided;
+  } ref_expected_t;
 
   class ref_map;
     int unsigned     frame;
@@ -53,6 +70,7 @@ package pk_ref_pkg;
     ref_strobe_t     strobes[$]; // in burst order
     ref_eqd_update_t updates[$];
     longint          abort_cycle;  // cycle holding the abort point
+    ref_expected_t   expected[$];  // bursts and windows for the arrival monitor
   endclass
 
   // MODEL
@@ -140,6 +158,81 @@ package pk_ref_pkg;
     int cut_rank;
     int sweep_rank[256];
 
+    // WINDOWS, EQD AND MONITOR
+    extern function void vr_reset();
+    extern function void ref_measure(int word, int bits, longint cycle);
+    extern function void ref_energy(bit [1:0] energy, longint cycle);
+    extern function void ref_tick(longint cycle);
+    extern function int ref_quiet_words(int unsigned t);
+    extern function void cycle_words(longint cycle, output longint lane0, output longint lane1,
+                                     output bit two);
+    extern function longint word_pos(int unsigned frame, int word);
+    extern function void window_decide(int unsigned n);
+    extern function void window_result();
+    extern function void window_cancel();
+    extern function void queue_ranging(int o, bit [21:0] value, int seq);
+    extern function void drift_sample(int o, int err);
+    extern function void suspend(int o, int cause);
+    extern function void pack_frame(ref_map m, int unsigned t, int sweep[$], ref int allocs[256][$]);
+    extern function void add_expected(ref_map m, int kind, int onu, int unsigned t, int r, int o,
+                                      int c, int d, int l);
+
+    // window state
+    bit win_out;            // a window is outstanding
+    bit win_disc;
+    int win_onu;
+    int unsigned win_t;     // frame of its opening word W
+    int win_w;
+    int win_len;
+    int win_ew;
+    int win_resp;
+    int win_g0pre0;
+    bit win_two;
+    bit win_armed;          // its last word is planned, so the result time is known
+    longint win_result_cycle;
+    int win_inside;
+    longint win_first_pos;  // word position of the first measurement inside
+    int win_first_bit;
+    int range_last_onu;
+    int retry_onu;
+    int attempts[256];
+    bit disc_pending;
+    int disc_count;
+    int qw_start[int unsigned];   // quiet part of a frame
+    int qw_len[int unsigned];
+    bit [63:0] win_record[int unsigned];      // window record of a frame's map
+    ref_strobe_t win_strobes[int unsigned][$];
+    int disc_log_word[$];
+    int disc_log_bit[$];
+
+    // monitor state
+    ref_expected_t mon_exp[$];
+    bit [15:0] drift_sum[256];
+    int drift_count[256];
+    bit drift_hold[256];
+    int miss_run[256];
+    int release_at[int unsigned][$];
+    int imm_drift_window;
+    int imm_drift_thresh;
+    int imm_miss_limit;
+    int mon_onu_reg;
+    int range_onu_reg;
+    longint unsigned n_ranged;
+    longint unsigned n_range_fail;
+    longint unsigned n_disc_ovf;
+    longint unsigned n_unmatched;
+    longint unsigned n_missing;
+    longint unsigned n_suspend;
+    longint unsigned n_rogue;
+    longint unsigned n_corrections;
+    longint unsigned n_windows;
+    longint unsigned n_cancelled;
+    int rogue_frame_count[int unsigned];
+    longint mon_next_tick;
+    int last_err[256];       // last arrival error in bits, for the tests
+    int corrections[256];
+    int max_abs_err[256];
+
     extern function void swap_banks();
     extern function void apply_report(bit [63:0] beat);
     extern function void queue_update(int o, bit [21:0] value, int seq);
@@ -216,6 +309,7 @@ package pk_ref_pkg;
     reg_shadow['h094 >> 2] = 10000;
     reg_shadow['h098 >> 2] = 2000;
     reg_shadow['h09C >> 2] = 1600000;
+    reg_shadow['h0AC >> 2] = 3;
     for (int p = 0; p < 4; p++) begin
       reg_shadow[('h100 >> 2) + 2 * p] = {8'd80, 8'd32, 8'd64, 8'd32};
       reg_shadow[('h104 >> 2) + 2 * p] = {16'd0, 8'd40, 8'd8};
@@ -238,6 +332,7 @@ package pk_ref_pkg;
     errors = 0;
     refuse_reason = 0;
     refuse_index = 0;
+    vr_reset();
   endfunction
 
   function void pk_ref_model::ref_write_sla(int idx, bit [127:0] entry);
@@ -275,6 +370,14 @@ package pk_ref_pkg;
           count.refused++;
         end
       end
+    end else if (addr == 12'h0B0) begin
+      if (data[0]) disc_pending = 1;
+    end else if (addr == 12'h0B4) begin
+      imm_drift_window = data[15:0];
+    end else if (addr == 12'h0B8) begin
+      imm_drift_thresh = data[19:0];
+    end else if (addr == 12'h0BC) begin
+      imm_miss_limit = data[7:0];
     end else if (addr >= 12'h080 && addr <= 12'h2FC) begin
       if (commit_pending) begin
         $display("pk_ref: shadow write 0x%03h while a commit is pending", addr);
@@ -496,10 +599,11 @@ package pk_ref_pkg;
         return;
       end
     end
-    eqd_queue.push_back('{onu: o, eqd: value, seq: seq});
+    eqd_queue.push_back('{onu: o, eqd: value, seq: seq, ranging: 0});
   endfunction
 
   function void pk_ref_model::swap_banks();
+    if (win_out && !win_disc && onu_active[win_onu] != onu_shadow[win_onu]) window_cancel();
     for (int o = 0; o < 256; o++) begin
       bit [1:0] old_mode = onu_active[o][33:32];
       bit [1:0] new_mode = onu_shadow[o][33:32];
@@ -508,12 +612,17 @@ package pk_ref_pkg;
       if (new_mode == 2'd2) begin
         if (old_mode != 2'd2 || old_preset != new_preset) begin
           onu_state[o] = REF_OST_EQD_PEND;
+          onu_eqd[o] = new_preset;
           eqd_seq++;
           onu_seq[o] = eqd_seq;
           queue_update(o, new_preset, eqd_seq);
         end
       end else if (new_mode == 2'd1) begin
-        onu_state[o] = REF_OST_UNRANGED;
+        if (old_mode != 2'd1 || onu_active[o] != onu_shadow[o]) begin
+          if (old_mode != 2'd1 || onu_state[o] == REF_OST_FAILED) onu_state[o] = REF_OST_UNRANGED;
+          attempts[o] = 0;
+          if (retry_onu == o) retry_onu = -1;
+        end
       end else begin
         onu_state[o] = REF_OST_OFF;
       end
@@ -542,11 +651,22 @@ package pk_ref_pkg;
     cur_cycle0 = cycle;
     cur_phase = phase;
     run_done = 0;
+    if (release_at.exists(frame)) begin
+      foreach (release_at[frame][i]) begin
+        int o = release_at[frame][i];
+        drift_hold[o] = 0;
+        drift_sum[o] = 0;
+        drift_count[o] = 0;
+      end
+      release_at.delete(frame);
+    end
     if (frame % 8 == 0 && commit_pending) swap_banks();
   endfunction
 
   function void pk_ref_model::ref_slip();
     while (maps.size() != 0) ref_map_aborted(maps[0].frame);
+    if (win_out) window_cancel();
+    mon_exp.delete();
     aligned = 0;
   endfunction
 
@@ -667,6 +787,7 @@ package pk_ref_pkg;
       $display("pk_ref: run for frame %0d out of order (frame %0d)", n, cur_frame);
       errors++;
     end
+    window_decide(n);
 
     // sweep order and run start
     for (int k = 0; k < 256; k++) begin
@@ -685,6 +806,14 @@ package pk_ref_pkg;
     foreach (tot[a]) tot[a] = 0;
     cap = 100000;
     recs = 512;
+    if (qw_len.exists(t)) begin
+      int ovh_max = 0;
+      for (int p = 0; p < 4; p++)
+        if (prof_field(p, 0) + prof_field(p, 8) + prof_field(p, 16) > ovh_max)
+          ovh_max = prof_field(p, 0) + prof_field(p, 8) + prof_field(p, 16);
+      cap = 100000 - qw_len[t] - ovh_max;
+      recs = 512 - 1;
+    end
     cut_rank = 256;
 
     // pass 1
@@ -803,32 +932,7 @@ package pk_ref_pkg;
       m.updates.push_back(u);
       m.beats.push_back({4'h7, u.onu[7:0], 30'd0, u.eqd});
     end
-    word = 0;
-    foreach (sweep[i]) begin
-      int o = sweep[i];
-      int p = onu_active[o][37:36];
-      int len = ovh(o);
-      int at;
-      int delim;
-      foreach (allocs[o][j]) len += tot[allocs[o][j]];
-      if (len == ovh(o)) continue;
-      m.beats.push_back(ref_record(4'h3, o, p, word, len));
-      at = word + ovh(o);
-      foreach (allocs[o][j]) begin
-        int a = allocs[o][j];
-        if (tot[a] == 0) continue;
-        m.beats.push_back(ref_record(4'h2, o, a, at, tot[a]));
-        at += tot[a];
-      end
-      delim = word + prof_field(p, 0) + prof_field(p, 8);
-      m.strobes.push_back('{kind: STB_RESET, frame: t, word: delim - prof_field(p, 24),
-                            profile: p[1:0], cycle: 0, lane: 0});
-      m.strobes.push_back('{kind: STB_OPEN, frame: t, word: delim - prof_field(p, 32),
-                            profile: p[1:0], cycle: 0, lane: 0});
-      m.strobes.push_back('{kind: STB_CLOSE, frame: t, word: delim + prof_field(p, 40),
-                            profile: p[1:0], cycle: 0, lane: 0});
-      word += len;
-    end
+    pack_frame(m, t, sweep, allocs);
     begin
       int count_records = m.beats.size() - 1;
       bit [31:0] crc = ref_crc32(m.beats);
@@ -873,7 +977,9 @@ package pk_ref_pkg;
         onu_state[o] = REF_OST_SERVICE;
         onu_eqd[o] = m.updates[i].eqd;
       end
+      release_at[t].push_back(o);
     end
+    foreach (m.expected[i]) mon_exp.push_back(m.expected[i]);
   endfunction
 
   function void pk_ref_model::ref_map_aborted(int unsigned t);
@@ -884,11 +990,14 @@ package pk_ref_pkg;
       return;
     end
     m = maps.pop_front();
+    if (win_out && (t == win_t || (win_two && t == win_t + 1))) window_cancel();
     foreach (m.updates[i]) begin
       bit queued = 0;
       foreach (eqd_queue[k]) if (eqd_queue[k].onu == m.updates[i].onu) queued = 1;
-      if (!queued && onu_seq[m.updates[i].onu] == m.updates[i].seq)
-        eqd_queue.push_back(m.updates[i]);
+      if (!queued && onu_seq[m.updates[i].onu] == m.updates[i].seq) begin
+        if (m.updates[i].ranging) queue_ranging(m.updates[i].onu, m.updates[i].eqd, m.updates[i].seq);
+        else eqd_queue.push_back(m.updates[i]);
+      end
     end
   endfunction
 
@@ -906,7 +1015,497 @@ package pk_ref_pkg;
     bit [63:0] e = '0;
     e[21:0] = onu_eqd[o];
     e[26:24] = 3'(onu_state[o]);
+    e[31] = drift_hold[o];
+    e[47:32] = drift_sum[o];
+    e[55:48] = 8'(miss_run[o]);
+    e[63:56] = 8'(drift_count[o]);
     return e;
+  endfunction
+
+  // WINDOWS, EQD AND MONITOR
+  function void pk_ref_model::vr_reset();
+    win_out = 0;
+    win_armed = 0;
+    range_last_onu = 255;
+    retry_onu = -1;
+    foreach (attempts[o]) attempts[o] = 0;
+    disc_pending = 0;
+    disc_count = 0;
+    qw_start.delete();
+    qw_len.delete();
+    win_record.delete();
+    win_strobes.delete();
+    disc_log_word.delete();
+    disc_log_bit.delete();
+    mon_exp.delete();
+    foreach (drift_sum[o]) begin
+      drift_sum[o] = 0;
+      drift_count[o] = 0;
+      drift_hold[o] = 0;
+      miss_run[o] = 0;
+      last_err[o] = 0;
+      max_abs_err[o] = 0;
+      corrections[o] = 0;
+    end
+    release_at.delete();
+    imm_drift_window = 512;
+    imm_drift_thresh = 32'h0004_0010;
+    imm_miss_limit = 4;
+    mon_onu_reg = 0;
+    range_onu_reg = 0;
+    n_ranged = 0;
+    n_range_fail = 0;
+    n_disc_ovf = 0;
+    n_unmatched = 0;
+    n_missing = 0;
+    n_suspend = 0;
+    n_rogue = 0;
+    n_corrections = 0;
+    n_windows = 0;
+    n_cancelled = 0;
+    rogue_frame_count.delete();
+    mon_next_tick = 0;
+  endfunction
+
+  function longint pk_ref_model::word_pos(int unsigned frame, int word);
+    return longint'(frame) * 100000 + word;
+  endfunction
+
+  function int pk_ref_model::ref_quiet_words(int unsigned t);
+    return qw_len.exists(t) ? qw_len[t] : 0;
+  endfunction
+
+  // Word positions of the lane-0 and lane-1 words of a cycle, from the current frame.
+  function void pk_ref_model::cycle_words(longint cycle, output longint lane0, output longint lane1,
+                                          output bit two);
+    longint k = cycle - cur_cycle0 + floor_div3(2 * cur_phase);
+    longint u0;
+    if (k % 2 == 0) begin
+      u0 = 3 * (k / 2);
+      two = 1;
+    end else begin
+      u0 = (3 * k + 1) / 2;
+      two = 0;
+    end
+    lane0 = longint'(cur_frame) * 100000 + u0 - cur_phase;
+    lane1 = lane0 + 1;
+  endfunction
+
+  function void pk_ref_model::queue_ranging(int o, bit [21:0] value, int seq);
+    int at = 0;
+    foreach (eqd_queue[i]) if (eqd_queue[i].onu == o) begin
+      eqd_queue.delete(i);
+      break;
+    end
+    while (at < eqd_queue.size() && eqd_queue[at].ranging) at++;
+    eqd_queue.insert(at, '{onu: o, eqd: value, seq: seq, ranging: 1});
+  endfunction
+
+  // Decides the window of the run that plans frame n + 2.
+  function void pk_ref_model::window_decide(int unsigned n);
+    int unsigned t = n + 2;
+    int period = glob('h0A4) & 32'hFFFF;
+    int retry = glob('h0AC) & 32'hF;
+    int qw = glob('h090) & 32'h1FFFF;
+    int eqd_max = glob('h09C) & 32'h3F_FFFF;
+    int resp = glob('h0A0) & 32'hFFFF;
+    int spread = glob('h0A8) & 32'h1FFFF;
+    int ew = (eqd_max + 31) / 32;
+    int b = prof_field(0, 0) + prof_field(0, 8) + prof_field(0, 16) + 8;
+    int onu = -1;
+    bit disc = 0;
+    int len;
+    int w;
+    int g;
+
+    if (period != 0) begin
+      disc_count++;
+      if (disc_count >= period) begin
+        disc_pending = 1;
+        disc_count = 0;
+      end
+    end
+    if (win_out) return;
+
+    // candidates in order
+    if (retry_onu >= 0 && attempts[retry_onu] < ((retry == 0) ? 1 : retry)) onu = retry_onu;
+    else begin
+      for (int k = 1; k <= 256 && onu < 0; k++) begin
+        int o = (range_last_onu + k) % 256;
+        if (onu_active[o][33:32] == 2'd1 &&
+            (onu_state[o] == REF_OST_UNRANGED || onu_state[o] == REF_OST_SUSPENDED))
+          onu = o;
+      end
+      if (onu < 0 && disc_pending) disc = 1;
+    end
+    if (onu < 0 && !disc) return;
+
+    // placement
+    len = ew + resp + b + (disc ? spread : 0);
+    if (len <= qw) begin
+      w = 100000 - len;
+      win_two = 0;
+    end else if (len <= 2 * qw && len <= 100000) begin
+      w = 100000 - qw;
+      win_two = 1;
+    end else return;
+
+    win_out = 1;
+    win_disc = disc;
+    win_onu = disc ? 0 : onu;
+    win_t = t;
+    win_w = w;
+    win_len = len;
+    win_ew = ew;
+    win_resp = resp;
+    win_g0pre0 = prof_field(0, 0) + prof_field(0, 8);
+    win_inside = 0;
+    begin
+      longint c;
+      bit lane;
+      ref_word_cycle(t, w + len - 1, c, lane);
+      win_result_cycle = c + 512;
+      win_armed = 1;
+    end
+    n_windows++;
+    if (disc) disc_pending = 0;
+    else range_last_onu = onu;
+
+    qw_start[t] = w;
+    qw_len[t] = win_two ? 100000 - w : len;
+    if (win_two) begin
+      qw_start[t+1] = 0;
+      qw_len[t+1] = len - (100000 - w);
+    end
+
+    // record in the map of the frame that holds the grant
+    g = w + ew;
+    begin
+      bit [63:0] r = '0;
+      int unsigned rt = (g < 100000) ? t : t + 1;
+      r[63:60] = disc ? 4'h6 : 4'h5;
+      if (!disc) r[59:52] = onu[7:0];
+      r[33:17] = 17'((g < 100000) ? g : g - 100000);
+      r[16:0] = 17'(b);
+      win_record[rt] = r;
+    end
+
+    // strobes as one long burst of profile 0, the close in the frame of the last word
+    begin
+      int delim = w + win_g0pre0;
+      int close_word = w + len - b + win_g0pre0 + prof_field(0, 40);
+      win_strobes[t].push_back('{kind: STB_RESET, frame: t, word: delim - prof_field(0, 24),
+                                 profile: 2'd0, cycle: 0, lane: 0});
+      win_strobes[t].push_back('{kind: STB_OPEN, frame: t, word: delim - prof_field(0, 32),
+                                 profile: 2'd0, cycle: 0, lane: 0});
+      // the close of a window in two parts belongs to the map of the second frame
+      if (win_two)
+        win_strobes[t+1].push_back('{kind: STB_CLOSE, frame: t + 1, word: close_word - 100000,
+                                     profile: 2'd0, cycle: 0, lane: 0});
+      else
+        win_strobes[t].push_back('{kind: STB_CLOSE, frame: t, word: close_word, profile: 2'd0,
+                                   cycle: 0, lane: 0});
+    end
+  endfunction
+
+  function void pk_ref_model::window_cancel();
+    win_out = 0;
+    win_armed = 0;
+    n_cancelled++;
+  endfunction
+
+  function void pk_ref_model::window_result();
+    win_out = 0;
+    win_armed = 0;
+    if (win_disc) return;
+    begin
+      int o = win_onu;
+      int retry = glob('h0AC) & 32'hF;
+      longint d_r = word_pos(win_t, win_w + win_ew + win_g0pre0 + win_resp);
+      longint value = 32 * d_r - (32 * win_first_pos + win_first_bit);
+      int eqd_max = glob('h09C) & 32'h3F_FFFF;
+      if (win_inside == 1 && value >= 0 && value <= eqd_max) begin
+        onu_eqd[o] = 22'(value);
+        onu_state[o] = REF_OST_EQD_PEND;
+        eqd_seq++;
+        onu_seq[o] = eqd_seq;
+        queue_ranging(o, 22'(value), eqd_seq);
+        attempts[o] = 0;
+        retry_onu = -1;
+        n_ranged++;
+      end else begin
+        attempts[o]++;
+        if (attempts[o] >= ((retry == 0) ? 1 : retry)) begin
+          onu_state[o] = REF_OST_FAILED;
+          range_onu_reg = o;
+          n_range_fail++;
+          retry_onu = -1;
+        end else retry_onu = o;
+      end
+    end
+  endfunction
+
+  function void pk_ref_model::suspend(int o, int cause);
+    n_suspend++;
+    mon_onu_reg = (cause << 8) | o;
+    onu_state[o] = REF_OST_SUSPENDED;
+  endfunction
+
+  function void pk_ref_model::drift_sample(int o, int err);
+    int k = (imm_drift_thresh >> 16) & 15;
+    int thresh = imm_drift_thresh & 16'hFFFF;
+    if (k > 7) k = 7;
+    if (drift_hold[o]) return;
+    drift_sum[o] = drift_sum[o] + 16'(err);
+    drift_count[o]++;
+    if (drift_count[o] == (1 << k)) begin
+      int sum = $signed(drift_sum[o]);
+      int mean = (sum >= 0) ? (sum >> k) : -((-sum + (1 << k) - 1) >> k);
+      drift_sum[o] = 0;
+      drift_count[o] = 0;
+      if (mean > thresh || mean < -thresh) begin
+        longint value = longint'(onu_eqd[o]) - mean;
+        if (value < 0) value = 0;
+        if (value > 4194303) value = 4194303;
+        onu_eqd[o] = 22'(value);
+        eqd_seq++;
+        onu_seq[o] = eqd_seq;
+        queue_update(o, 22'(value), eqd_seq);
+        drift_hold[o] = 1;
+        n_corrections++;
+        corrections[o]++;
+      end
+    end
+  endfunction
+
+  function void pk_ref_model::add_expected(ref_map m, int kind, int onu, int unsigned t, int r,
+                                           int o, int c, int d, int l);
+    ref_expected_t x;
+    longint cy;
+    bit lane;
+    x.window = (kind != 0);
+    x.onu = onu;
+    x.r = word_pos(t, r);
+    x.o = word_pos(t, o);
+    x.c = word_pos(t, c);
+    x.d = word_pos(t, d);
+    x.l = word_pos(t, l);
+    // decided missing in the first cycle whose lane-0 word lies after C + 384
+    ref_word_cycle(t, c + 385, cy, lane);
+    x.miss_cycle = lane ? cy + 1 : cy;
+    x.taken = 0;
+    x.decided = 0;
+    m.expected.push_back(x);
+  endfunction
+
+  // Packs the bursts of frame t in sweep order around its quiet part.
+  function void pk_ref_model::pack_frame(ref_map m, int unsigned t, int sweep[$],
+                                         ref int allocs[256][$]);
+    int obs_start[$];
+    int obs_end[$];
+    int word = 0;
+    bit [63:0] items[$];
+    bit [63:0] window_item = '0;
+    if (qw_len.exists(t)) begin
+      obs_start.push_back(qw_start[t]);
+      obs_end.push_back(qw_start[t] + qw_len[t]);
+    end
+    if (win_record.exists(t)) begin
+      window_item = win_record[t];
+      win_record.delete(t);
+    end
+
+    foreach (sweep[i]) begin
+      int o = sweep[i];
+      int p = onu_active[o][37:36];
+      int ovh_o = ovh(o);
+      int left_alloc[$];
+      int left_len[$];
+      foreach (allocs[o][j]) if (tot[allocs[o][j]] > 0) begin
+        left_alloc.push_back(allocs[o][j]);
+        left_len.push_back(tot[allocs[o][j]]);
+      end
+      while (left_alloc.size() != 0) begin
+        int next_obs = 100000;
+        int next_end = 100000;
+        int need = ovh_o;
+        int len;
+        int at;
+        bit in_obstacle = 0;
+        foreach (left_len[j]) need += left_len[j];
+        foreach (obs_start[k]) begin
+          if (word >= obs_start[k] && word < obs_end[k]) begin
+            in_obstacle = 1;
+            next_end = obs_end[k];
+          end else if (obs_start[k] >= word && obs_start[k] < next_obs) begin
+            next_obs = obs_start[k];
+            next_end = obs_end[k];
+          end
+        end
+        if (in_obstacle) begin
+          word = next_end;
+          continue;
+        end
+        if (need <= next_obs - word) len = need;
+        else if (next_obs - word > ovh_o) len = next_obs - word;
+        else begin
+          word = next_end;
+          continue;
+        end
+
+        // one burst, the crossing grant cut at the obstacle
+        items.push_back(ref_record(4'h3, o, p, word, len));
+        at = word + ovh_o;
+        while (left_alloc.size() != 0 && at < word + len) begin
+          int g = left_len[0];
+          if (at + g > word + len) g = word + len - at;
+          items.push_back(ref_record(4'h2, o, left_alloc[0], at, g));
+          at += g;
+          if (g == left_len[0]) begin
+            void'(left_alloc.pop_front());
+            void'(left_len.pop_front());
+          end else left_len[0] -= g;
+        end
+        begin
+          int delim = word + prof_field(p, 0) + prof_field(p, 8);
+          m.strobes.push_back('{kind: STB_RESET, frame: t, word: delim - prof_field(p, 24),
+                                profile: p[1:0], cycle: 0, lane: 0});
+          m.strobes.push_back('{kind: STB_OPEN, frame: t, word: delim - prof_field(p, 32),
+                                profile: p[1:0], cycle: 0, lane: 0});
+          m.strobes.push_back('{kind: STB_CLOSE, frame: t, word: delim + prof_field(p, 40),
+                                profile: p[1:0], cycle: 0, lane: 0});
+          add_expected(m, 0, o, t, delim - prof_field(p, 24), delim - prof_field(p, 32),
+                       delim + prof_field(p, 40), delim, word + len - 1);
+        end
+        word += len;
+      end
+    end
+
+    // window strobes and its expected burst go with the frame of its opening word
+    if (win_strobes.exists(t)) begin
+      foreach (win_strobes[t][i]) m.strobes.push_back(win_strobes[t][i]);
+      if (win_out && win_t == t) begin
+        int b = prof_field(0, 0) + prof_field(0, 8) + prof_field(0, 16) + 8;
+        int delim = win_w + win_g0pre0;
+        add_expected(m, 1, win_disc ? 0 : win_onu, t, delim - prof_field(0, 24),
+                     delim - prof_field(0, 32),
+                     win_w + win_len - b + win_g0pre0 + prof_field(0, 40),
+                     win_w + win_ew + win_g0pre0, win_w + win_len - 1);
+      end
+      win_strobes.delete(t);
+    end
+
+    // the window record goes ahead of the first burst that starts after its grant
+    if (window_item != 0) begin
+      int at = items.size();
+      for (int i = items.size() - 1; i >= 0; i--)
+        if (items[i][63:60] == 4'h3 && items[i][33:17] > window_item[33:17]) at = i;
+      items.insert(at, window_item);
+    end
+    foreach (items[i]) m.beats.push_back(items[i]);
+  endfunction
+
+  function void pk_ref_model::ref_measure(int word, int bits, longint cycle);
+    longint lane0, lane1, last, pos;
+    bit two;
+    int unsigned f;
+    int best = -1;
+    cycle_words(cycle, lane0, lane1, two);
+    last = two ? lane1 : lane0;
+    f = int'(last / 100000);
+    if (word > last % 100000) f--;
+    pos = word_pos(f, word);
+
+    // ranging and discovery
+    if (win_out) begin
+      longint rel = pos - word_pos(win_t, win_w);
+      if (rel >= 0 && rel < win_len) begin
+        if (win_disc) begin
+          if (disc_log_word.size() == 32) n_disc_ovf++;
+          else begin
+            disc_log_word.push_back(word);
+            disc_log_bit.push_back(bits);
+          end
+        end else begin
+          if (win_inside == 0) begin
+            win_first_pos = pos;
+            win_first_bit = bits;
+          end
+          win_inside++;
+        end
+      end
+    end
+
+    // arrival monitor
+    foreach (mon_exp[i]) begin
+      if (pos < mon_exp[i].o || pos > mon_exp[i].c) continue;
+      if (!mon_exp[i].window && (mon_exp[i].taken || mon_exp[i].decided)) continue;
+      if (best < 0 || mon_exp[i].o < mon_exp[best].o) best = i;
+    end
+    if (best < 0) begin
+      n_unmatched++;
+      return;
+    end
+    if (mon_exp[best].window) return;
+    begin
+      int o = mon_exp[best].onu;
+      longint err = 32 * (pos - mon_exp[best].d) + bits;
+      mon_exp[best].taken = 1;
+      miss_run[o] = 0;
+      last_err[o] = int'(err);
+      if ((err < 0 ? -err : err) > max_abs_err[o]) max_abs_err[o] = int'(err < 0 ? -err : err);
+      if (err > imm_drift_window || err < -imm_drift_window) suspend(o, 1);
+      else drift_sample(o, int'(err));
+    end
+  endfunction
+
+  function void pk_ref_model::ref_energy(bit [1:0] energy, longint cycle);
+    longint pos[2];
+    bit two;
+    cycle_words(cycle, pos[0], pos[1], two);
+    for (int l = 0; l < 2; l++) begin
+      bit covered = 0;
+      if (!energy[l] || (l == 1 && !two)) continue;
+      foreach (mon_exp[i]) begin
+        longint last = (mon_exp[i].c > mon_exp[i].l) ? mon_exp[i].c : mon_exp[i].l;
+        if (pos[l] >= mon_exp[i].r && pos[l] <= last) covered = 1;
+      end
+      if (!covered) begin
+        int unsigned f = int'(pos[l] / 100000);
+        n_rogue++;
+        if (rogue_frame_count.exists(f)) rogue_frame_count[f]++;
+        else rogue_frame_count[f] = 1;
+      end
+    end
+  endfunction
+
+  // Window results, missing bursts and the end of expected bursts, each cycle.
+  function void pk_ref_model::ref_tick(longint cycle);
+    longint lane0, lane1;
+    bit two;
+    if (!aligned) return;
+    if (win_out && win_armed && cycle >= win_result_cycle) window_result();
+    if (cycle < mon_next_tick) return;
+    mon_next_tick = cycle + 64;
+    cycle_words(cycle, lane0, lane1, two);
+    for (int i = 0; i < mon_exp.size(); i++) begin
+      longint last = (mon_exp[i].c > mon_exp[i].l) ? mon_exp[i].c : mon_exp[i].l;
+      if (!mon_exp[i].decided && mon_exp[i].miss_cycle < mon_next_tick)
+        mon_next_tick = mon_exp[i].miss_cycle;
+      if (!mon_exp[i].decided && cycle >= mon_exp[i].miss_cycle) begin
+        mon_exp[i].decided = 1;
+        if (!mon_exp[i].window && !mon_exp[i].taken) begin
+          int o = mon_exp[i].onu;
+          n_missing++;
+          if (miss_run[o] < 255) miss_run[o]++;
+          if (imm_miss_limit != 0 && miss_run[o] == imm_miss_limit) suspend(o, 2);
+        end
+      end
+      if (mon_exp[i].decided && last < lane0 - 4) begin
+        mon_exp.delete(i);
+        i--;
+      end
+    end
   endfunction
 
 endpackage

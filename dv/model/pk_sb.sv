@@ -20,6 +20,10 @@ module pk_sb #(
     input wire        brx_lock_open_lane,
     input wire        brx_lock_close,
     input wire        brx_lock_close_lane,
+    input wire        phy_meas_valid,
+    input wire [16:0] phy_meas_word,
+    input wire [ 4:0] phy_meas_bit,
+    input wire [ 1:0] phy_energy,
     input wire        s_axil_aclk,
     input wire [11:0] s_axil_awaddr,
     input wire        s_axil_awvalid,
@@ -104,6 +108,12 @@ module pk_sb #(
         compare_field(map_frame, index, "start", want[33:17], seen[33:17]);
         compare_field(map_frame, index, "length", want[16:0], seen[16:0]);
         used = 64'hFFF3_FF03_FFFF_FFFF;
+      end
+      4'h5, 4'h6: begin
+        compare_field(map_frame, index, "onu", want[59:52], seen[59:52]);
+        compare_field(map_frame, index, "start", want[33:17], seen[33:17]);
+        compare_field(map_frame, index, "length", want[16:0], seen[16:0]);
+        used = 64'hFFF0_0003_FFFF_FFFF;
       end
       4'hF: begin
         compare_field(map_frame, index, "abort", want[59], seen[59]);
@@ -248,6 +258,11 @@ module pk_sb #(
         frame_event(frame_strobe, frame_strobe_lane);
       if (aligned && cycle - frame_cycle0 == longint'(model.ref_cutoff()))
         void'(model.ref_run(frame));
+      if (aligned) begin
+        model.ref_tick(cycle);
+        if (phy_meas_valid) model.ref_measure(phy_meas_word, phy_meas_bit, cycle);
+        if (phy_energy != 0) model.ref_energy(phy_energy, cycle);
+      end
       if (s_rpt_tvalid && s_rpt_tready) begin
         if (aligned) void'(model.ref_report(s_rpt_tdata, frame, int'(cycle - frame_cycle0)));
         else fail("report accepted before the first frame strobe");

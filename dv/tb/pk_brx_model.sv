@@ -8,7 +8,12 @@ module pk_brx_model (
     input logic       brx_lock_open,
     input logic       brx_lock_open_lane,
     input logic       brx_lock_close,
-    input logic       brx_lock_close_lane
+    input logic       brx_lock_close_lane,
+    output logic        phy_meas_valid,
+    output logic [16:0] phy_meas_word,
+    output logic [ 4:0] phy_meas_bit,
+    output logic        phy_meas_lane,
+    output logic [ 1:0] phy_energy
 );
   import pk_tb_pkg::*;
 
@@ -41,9 +46,154 @@ module pk_brx_model (
   bit enabled = 1'b1;
   string kind_name[3] = '{"reset", "open", "close"};
 
+  // PHY MEASUREMENTS
+  // Delimiters in bits from word 0 of frame 1, reported in arrival order.
+  localparam int MEAS_DEPTH = 4096;
+  longint meas_cycle[MEAS_DEPTH];  // cycle of the report
+  longint meas_word_cycle[MEAS_DEPTH];  // cycle holding the word
+  int meas_word[MEAS_DEPTH];
+  int meas_bit[MEAS_DEPTH];
+  bit meas_lane[MEAS_DEPTH];
+  int meas_head = 0;
+  int meas_tail = 0;
+  int meas_delay_min = 1;
+  int meas_delay_max = 200;
+  longint meas_sent = 0;
+  int unsigned rng = 32'h1234_5679;
+
+  // LIGHT ON THE FIBER
+  // Intervals in bits, kept in order of their start.
+  localparam int LIGHT_DEPTH = 4096;
+  longint light_start[LIGHT_DEPTH];
+  longint light_end[LIGHT_DEPTH];
+  int light_head = 0;
+  int light_tail = 0;
+  longint energy_words = 0;
+
   initial begin
     clear();
     clear_results();
+    phy_meas_valid = 1'b0;
+    phy_meas_word = '0;
+    phy_meas_bit = '0;
+    phy_meas_lane = 1'b0;
+    phy_energy = '0;
+  end
+
+  function automatic int unsigned rnd();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic longint floor_div(longint x, longint d);
+    if (x >= 0) return x / d;
+    return -((-x + d - 1) / d);
+  endfunction
+
+  // A cycle that holds word 0 is avoided, because a drift sample and a frame start in one
+  // cycle may be taken in either order.
+  function automatic bit holds_word0(longint c);
+    longint w0 = tb_top.cycle_word(c, 1'b0);
+    if (w0 % FRAME_WORDS == 0) return 1'b1;
+    if ((c - tb_top.tb_origin) % 2 == 0 && (w0 + 1) % FRAME_WORDS == 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void add_meas(longint delim_bits);
+    longint index = floor_div(delim_bits, 32);
+    longint c;
+    longint at;
+    int i = meas_tail;
+    if (index < 0) return;
+    if ((meas_tail + 1) % MEAS_DEPTH == meas_head) begin
+      tb_top.fail("PHY measurement queue overflow");
+      return;
+    end
+    c = tb_top.word_cycle(index);
+    at = c + meas_delay_min + rnd() % (meas_delay_max - meas_delay_min + 1);
+    while (i != meas_head && meas_word_cycle[(i+MEAS_DEPTH-1)%MEAS_DEPTH] > c) begin
+      int j = (i + MEAS_DEPTH - 1) % MEAS_DEPTH;
+      meas_cycle[i] = meas_cycle[j];
+      meas_word_cycle[i] = meas_word_cycle[j];
+      meas_word[i] = meas_word[j];
+      meas_bit[i] = meas_bit[j];
+      meas_lane[i] = meas_lane[j];
+      i = j;
+    end
+    meas_cycle[i] = at;
+    meas_word_cycle[i] = c;
+    meas_word[i] = int'(index % FRAME_WORDS);
+    meas_bit[i] = int'(delim_bits - 32 * index);
+    meas_lane[i] = tb_top.word_lane(index);
+    meas_tail = (meas_tail + 1) % MEAS_DEPTH;
+  endfunction
+
+  // Light from start_bits up to end_bits, inserted in order of start.
+  function automatic void add_light(longint start_bits, longint end_bits);
+    int i = light_tail;
+    if ((light_tail + 1) % LIGHT_DEPTH == light_head) begin
+      tb_top.fail("light queue overflow");
+      return;
+    end
+    while (i != light_head && light_start[(i+LIGHT_DEPTH-1)%LIGHT_DEPTH] > start_bits) begin
+      int j = (i + LIGHT_DEPTH - 1) % LIGHT_DEPTH;
+      light_start[i] = light_start[j];
+      light_end[i] = light_end[j];
+      i = j;
+    end
+    light_start[i] = start_bits;
+    light_end[i] = end_bits;
+    light_tail = (light_tail + 1) % LIGHT_DEPTH;
+  endfunction
+
+  // Light of a rogue transmitter over whole words of frame t.
+  function automatic void add_rogue(int t, int word, int words);
+    longint first = tb_top.word_index(t, word);
+    add_light(32 * first, 32 * (first + words));
+  endfunction
+
+  function automatic bit lit(longint index);
+    for (int i = light_head; i != light_tail; i = (i + 1) % LIGHT_DEPTH) begin
+      if (light_start[i] >= 32 * (index + 1)) return 1'b0;
+      if (light_end[i] > 32 * index) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Measurements go out one a cycle, in order, never later than 256 cycles after the word
+  // and never in a cycle that holds word 0.
+  always @(posedge clk) begin
+    longint next = tb_top.cycle + 1;
+    phy_meas_valid <= 1'b0;
+    phy_energy <= 2'b00;
+    if (tb_top.tb_running && !tb_top.rst) begin
+      if (meas_head != meas_tail && meas_cycle[meas_head] <= next) begin
+        if (holds_word0(next) && next < meas_word_cycle[meas_head] + 256) begin
+          meas_cycle[meas_head] = next + 1;
+        end else begin
+          if (next > meas_word_cycle[meas_head] + 256)
+            tb_top.fail($sformatf("PHY measurement of word %0d given %0d cycles after its word",
+                                  meas_word[meas_head], next - meas_word_cycle[meas_head]));
+          phy_meas_valid <= 1'b1;
+          phy_meas_word <= meas_word[meas_head][16:0];
+          phy_meas_bit <= meas_bit[meas_head][4:0];
+          phy_meas_lane <= meas_lane[meas_head];
+          meas_sent++;
+          meas_head = (meas_head + 1) % MEAS_DEPTH;
+        end
+      end
+      if (light_head != light_tail) begin
+        longint w0 = tb_top.cycle_word(next, 1'b0);
+        bit two = ((next - tb_top.tb_origin) % 2) == 0;
+        while (light_head != light_tail && light_end[light_head] <= 32 * w0)
+          light_head = (light_head + 1) % LIGHT_DEPTH;
+        phy_energy[0] <= lit(w0);
+        phy_energy[1] <= two && lit(w0 + 1);
+        energy_words += lit(w0) + (two && lit(w0 + 1));
+      end
+    end
   end
 
   function automatic void clear();
@@ -51,6 +201,10 @@ module pk_brx_model (
       head[k] = 0;
       tail[k] = 0;
     end
+    meas_head = 0;
+    meas_tail = 0;
+    light_head = 0;
+    light_tail = 0;
   endfunction
 
   function automatic void clear_results();
@@ -107,6 +261,19 @@ module pk_brx_model (
       add(SK_RESET, t, d - pr.reset_lead, p, o);
       add(SK_OPEN, t, d - pr.open_lead, p, o);
       add(SK_CLOSE, t, d + pr.close_lag, p, o);
+    end
+    for (int w = 0; w < tb_top.sink.map_nwin[slot]; w++) begin
+      // a window is strobed as one long burst of profile 0 from its opening word
+      profile_t pr = tb_top.ep_prof[e][0];
+      int ew = (tb_top.ep_eqdmax[e] + 31) / 32;
+      int b = prof_overhead(pr) + 8;
+      int len = ew + tb_top.ep_resp[e] + b;
+      int open = tb_top.sink.win_start[slot][w] - ew;
+      int o = tb_top.sink.win_onu[slot][w];
+      if (tb_top.sink.win_kind[slot][w] == RT_DISCOVERY) len += tb_top.ep_spread[e];
+      add(SK_RESET, t, open + pr.guard + pr.preamble - pr.reset_lead, 0, o);
+      add(SK_OPEN, t, open + pr.guard + pr.preamble - pr.open_lead, 0, o);
+      add(SK_CLOSE, t, open + len - b + pr.guard + pr.preamble + pr.close_lag, 0, o);
     end
   endfunction
 

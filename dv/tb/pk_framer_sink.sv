@@ -45,6 +45,12 @@ module pk_framer_sink (
   int grant_len[RING][MAX_GRANTS];
   int eqd_onu[RING][8];
   int eqd_value[RING][8];
+  localparam int MAX_WINDOWS = 2;
+  int map_nwin[RING];
+  bit [3:0] win_kind[RING][MAX_WINDOWS];
+  int win_onu[RING][MAX_WINDOWS];
+  int win_start[RING][MAX_WINDOWS];
+  int win_len[RING][MAX_WINDOWS];
 
   // COUNTS
   int maps_seen = 0;
@@ -112,6 +118,7 @@ module pk_framer_sink (
     map_nburst[slot] = 0;
     map_ngrant[slot] = 0;
     map_neqd[slot] = 0;
+    map_nwin[slot] = 0;
     crc = crc32_beat(32'hFFFF_FFFF, beat);
     next_word = 0;
     any_burst = 1'b0;
@@ -186,6 +193,29 @@ module pk_framer_sink (
         burst_count[slot][b]++;
         grant_next = beat[33:17] + beat[16:0];
         grant_sum += beat[16:0];
+      end
+      RT_RANGING, RT_DISCOVERY: begin
+        int w = map_nwin[slot];
+        int start = beat[33:17];
+        int len = beat[16:0];
+        int want_len = prof_overhead(tb_top.ep_prof[e][0]) + 8;
+        close_burst(1'b1);
+        any_burst = 1'b0;
+        if (beat[51:34] != 0 || (beat[63:60] == RT_DISCOVERY && beat[59:52] != 0))
+          fail($sformatf("window record reserved bits 0x%016h", beat));
+        if (start < next_word)
+          fail($sformatf("window grant at word %0d overlaps the burst ending at %0d", start, next_word));
+        if (len != want_len) fail($sformatf("window grant of %0d words, expected %0d", len, want_len));
+        if (w == MAX_WINDOWS) begin
+          fail("more than one window record");
+          return;
+        end
+        win_kind[slot][w] = beat[63:60];
+        win_onu[slot][w] = beat[59:52];
+        win_start[slot][w] = start;
+        win_len[slot][w] = len;
+        map_nwin[slot]++;
+        next_word = start + len;
       end
       default: fail($sformatf("unexpected record type %0d (0x%016h)", beat[63:60], beat));
     endcase

@@ -12,12 +12,44 @@ module pk_onu_pop (
   int unsigned rtt_bits[256];
   int unsigned eqd_req[256];  // required EqD, so that round trip plus EqD is T_EQ
   int unsigned eqd_cur[256];
-  int unsigned eqd_next[256];
-  int eqd_next_frame[256];
-  int drift_bits[256];
+  int drift_bits[256];  // fixed offset of the arrival, late when positive
   int unsigned eqd_req_next[256];  // a fiber change taking effect with the next EqD update
   bit req_change[256];
+  bit eqd_check[256];  // updates must carry eqd_req; off for ranged and drifting ONUs
+  longint eqd_updates_seen = 0;
   int eqd_update_frame[256];  // map frame of the last EqD update seen
+  int req_switch_frame[256];  // frame from which eqd_req_next holds, -1 before
+
+  // EQD HISTORY
+  // Updates apply from the frame of their map, and a map is delivered ahead of
+  // the frames before it have been sent, so every ONU keeps its recent updates.
+  localparam int EQD_HIST = 8;
+  int unsigned eqd_base[256];
+  int eqd_hist_frame[256][EQD_HIST];
+  int unsigned eqd_hist_value[256][EQD_HIST];
+  int eqd_hist_count[256];
+  bit keep_eqd = 1'b0;  // the ONUs keep their EqD across a reset of the block
+
+  // DRIFT
+  // A drifting round trip grows by drift_rate millibits per frame from word
+  // drift_origin on, on top of what it had drifted before.
+  longint drift_rate[256];
+  longint drift_done[256];
+  longint drift_origin[256];
+
+  // WINDOW ANSWERS AND SILENCE
+  bit range_answer[256];  // answers its ranging grants
+  bit range_double[256];  // answers a ranging grant twice
+  bit disc_answer[256];  // answers discovery grants
+  bit silent[256];  // sends nothing, so its bursts go missing
+  longint answers_sent = 0;
+  longint disc_answers_sent = 0;
+  int last_answer_onu = -1;
+  longint last_answer_delim = 0;
+
+  // The PHY measurement and energy are driven by the burst-receiver model.
+  bit meas_on = 1'b0;
+  bit energy_on = 1'b0;
 
   // ALLOCATION QUEUES
   longint occ[1024];
@@ -36,6 +68,7 @@ module pk_onu_pop (
   longint ev_cycle[EVENTS];
   int ev_slot[EVENTS];
   int ev_burst[EVENTS];
+  longint ev_offset[EVENTS];  // arrival offset in bits
   int ev_head = 0;
   int ev_tail = 0;
 
@@ -61,11 +94,26 @@ module pk_onu_pop (
     ev_head = 0;
     ev_tail = 0;
     for (int o = 0; o < 256; o++) begin
-      eqd_cur[o] = 0;
-      eqd_next_frame[o] = -1;
+      if (!keep_eqd) begin
+        eqd_cur[o] = 0;
+        eqd_base[o] = 0;
+        eqd_hist_count[o] = 0;
+      end else begin
+        eqd_base[o] = eqd_at(o, 32'h7FFF_FFFF);
+        eqd_hist_count[o] = 0;
+      end
       drift_bits[o] = 0;
+      drift_rate[o] = 0;
+      drift_done[o] = 0;
+      drift_origin[o] = 0;
       req_change[o] = 1'b0;
+      req_switch_frame[o] = -1;
       eqd_update_frame[o] = -1;
+      eqd_check[o] = 1'b1;
+      range_answer[o] = 1'b1;
+      range_double[o] = 1'b0;
+      disc_answer[o] = 1'b0;
+      silent[o] = 1'b0;
     end
     for (int a = 0; a < 1024; a++) begin
       occ[a] = 0;
@@ -74,6 +122,54 @@ module pk_onu_pop (
       load_acc[a] = 0;
       backlog_run[a] = -1;
     end
+  endfunction
+
+  // EqD held in frame t.
+  function automatic int unsigned eqd_at(int o, int t);
+    int unsigned value = eqd_base[o];
+    for (int i = 0; i < eqd_hist_count[o]; i++) if (eqd_hist_frame[o][i] <= t) value = eqd_hist_value[o][i];
+    return value;
+  endfunction
+
+  function automatic void eqd_record(int o, int t, int unsigned value);
+    if (eqd_hist_count[o] == EQD_HIST) begin
+      eqd_base[o] = eqd_hist_value[o][0];
+      for (int i = 1; i < EQD_HIST; i++) begin
+        eqd_hist_frame[o][i-1] = eqd_hist_frame[o][i];
+        eqd_hist_value[o][i-1] = eqd_hist_value[o][i];
+      end
+      eqd_hist_count[o]--;
+    end
+    eqd_hist_frame[o][eqd_hist_count[o]] = t;
+    eqd_hist_value[o][eqd_hist_count[o]] = value;
+    eqd_hist_count[o]++;
+  endfunction
+
+  // Required EqD in frame t, before drift.
+  function automatic int unsigned eqd_req_at(int o, int t);
+    if (req_change[o] && req_switch_frame[o] >= 0 && t >= req_switch_frame[o]) return eqd_req_next[o];
+    return eqd_req[o];
+  endfunction
+
+  // Drift of the round trip in bits at a continuous word index.
+  function automatic longint drift_at(int o, longint index);
+    longint d = drift_done[o] + drift_bits[o];
+    if (drift_rate[o] != 0 && index > drift_origin[o])
+      d += ((index - drift_origin[o]) * drift_rate[o]) / (longint'(FRAME_WORDS) * 1000);
+    return d;
+  endfunction
+
+  // Starts a new drift rate from the current word on.
+  function automatic void set_drift(int o, longint millibits_per_frame);
+    longint now = tb_top.cycle_word(tb_top.cycle, 1'b0);
+    drift_done[o] = drift_at(o, now) - drift_bits[o];
+    drift_origin[o] = now;
+    drift_rate[o] = millibits_per_frame;
+  endfunction
+
+  // Required EqD now, drift included: the value a ranging should give.
+  function automatic longint eqd_true(int o, longint index);
+    return longint'(eqd_req_at(o, tb_top.tb_frame)) - drift_at(o, index);
   endfunction
 
   // Spreads round trips over the T_EQ budget and derives the required EqD of every ONU.
@@ -117,22 +213,33 @@ module pk_onu_pop (
       backlog_run[a] = run;
   endfunction
 
-  // A delivered map: EqD updates take effect from its own frame, bursts go on the queue.
+  // A delivered map: EqD updates take effect from its own frame, bursts go on the queue,
+  // and the arrivals of its bursts and window answers go to the receiver model.
   function automatic void map_delivered(int slot);
     int t = tb_top.sink.map_frame[slot];
+    int e = tb_top.epoch_of_map(t);
     for (int i = 0; i < tb_top.sink.map_neqd[slot]; i++) begin
       int o = tb_top.sink.eqd_onu[slot][i];
-      int unsigned want = req_change[o] ? eqd_req_next[o] : eqd_req[o];
-      if (tb_top.sink.eqd_value[slot][i] != want)
-        tb_top.fail($sformatf("map %0d EqD update for ONU %0d carries %0d bits, expected %0d", t, o,
-                              tb_top.sink.eqd_value[slot][i], want));
-      eqd_next[o] = tb_top.sink.eqd_value[slot][i];
-      eqd_next_frame[o] = t;
+      int unsigned value = tb_top.sink.eqd_value[slot][i];
+      if (eqd_check[o]) begin
+        int unsigned want = req_change[o] ? eqd_req_next[o] : eqd_req[o];
+        if (value != want)
+          tb_top.fail($sformatf("map %0d EqD update for ONU %0d carries %0d bits, expected %0d", t, o,
+                                value, want));
+      end
+      if (req_change[o] && req_switch_frame[o] < 0) req_switch_frame[o] = t;
+      eqd_record(o, t, value);
       eqd_update_frame[o] = t;
+      eqd_updates_seen++;
     end
     for (int b = 0; b < tb_top.sink.map_nburst[slot]; b++) begin
+      int o = tb_top.sink.burst_onu[slot][b];
       int s = tb_top.sink.burst_start[slot][b];
       int l = tb_top.sink.burst_len[slot][b];
+      profile_t pr = tb_top.ep_prof[e][tb_top.sink.burst_prof[slot][b]];
+      longint delim = tb_top.word_index(t, s + pr.guard + pr.preamble);
+      longint offset = longint'(eqd_at(o, t)) - longint'(eqd_req_at(o, t)) + drift_at(o, delim);
+      if (silent[o]) continue;
       if ((ev_tail + 1) % EVENTS == ev_head) begin
         tb_top.fail("ONU burst queue overflow");
         return;
@@ -140,28 +247,62 @@ module pk_onu_pop (
       ev_cycle[ev_tail] = tb_top.word_cycle(tb_top.word_index(t, s + l - 1)) + report_delay;
       ev_slot[ev_tail] = slot;
       ev_burst[ev_tail] = b;
+      ev_offset[ev_tail] = offset;
       ev_tail = (ev_tail + 1) % EVENTS;
+      if (meas_on) tb_top.brx.add_meas(32 * delim + offset);
+      if (energy_on)
+        tb_top.brx.add_light(32 * tb_top.word_index(t, s + pr.guard) + offset,
+                             32 * tb_top.word_index(t, s + l) + offset);
+    end
+    for (int w = 0; w < tb_top.sink.map_nwin[slot]; w++) window_answers(slot, w, t, e);
+  endfunction
+
+  // Every ONU answers a window grant with EqD 0, so its delimiter comes early by its
+  // whole required EqD, and later by the response time and its random spread.
+  function automatic void window_answers(int slot, int w, int t, int e);
+    profile_t pr = tb_top.ep_prof[e][0];
+    int g = tb_top.sink.win_start[slot][w];
+    longint d_r = tb_top.word_index(t, g + pr.guard + pr.preamble + tb_top.ep_resp[e]);
+    for (int o = 0; o < 256; o++) begin
+      int answers = 0;
+      int spread = 0;
+      if (silent[o]) continue;
+      if (tb_top.sink.win_kind[slot][w] == RT_RANGING) begin
+        if (o != tb_top.sink.win_onu[slot][w] || !range_answer[o]) continue;
+        answers = range_double[o] ? 2 : 1;
+      end else begin
+        if (!disc_answer[o]) continue;
+        answers = 1;
+        spread = rnd() % (tb_top.ep_spread[e] + 1);
+      end
+      for (int i = 0; i < answers; i++) begin
+        // a double answer repeats the burst 16 words later
+        longint index = d_r + spread + 16 * i;
+        longint delim = 32 * index - longint'(eqd_req_at(o, t)) + drift_at(o, index);
+        if (meas_on) tb_top.brx.add_meas(delim);
+        if (energy_on) tb_top.brx.add_light(delim - 32 * pr.preamble, delim + 32 * (pr.delim + 8));
+        if (tb_top.sink.win_kind[slot][w] == RT_RANGING) answers_sent++;
+        else disc_answers_sent++;
+        last_answer_onu = o;
+        last_answer_delim = delim;
+      end
     end
   endfunction
 
-  task automatic transmit(int slot, int b);
+  task automatic transmit(int slot, int b, longint offset);
     int t = tb_top.sink.map_frame[slot];
     int o = tb_top.sink.burst_onu[slot][b];
     int s = tb_top.sink.burst_start[slot][b];
     int l = tb_top.sink.burst_len[slot][b];
     int e = tb_top.epoch_of_map(t);
     int guard = tb_top.ep_prof[e][tb_top.sink.burst_prof[slot][b]].guard;
-    longint offset;
 
-    if (eqd_next_frame[o] >= 0 && t >= eqd_next_frame[o]) begin
-      eqd_cur[o] = eqd_next[o];
-      eqd_next_frame[o] = -1;
-      if (req_change[o]) begin
-        eqd_req[o] = eqd_req_next[o];
-        req_change[o] = 1'b0;
-      end
+    eqd_cur[o] = eqd_at(o, t);
+    if (req_change[o] && req_switch_frame[o] >= 0 && t >= req_switch_frame[o]) begin
+      eqd_req[o] = eqd_req_next[o];
+      req_change[o] = 1'b0;
+      req_switch_frame[o] = -1;
     end
-    offset = longint'(eqd_cur[o]) - longint'(eqd_req[o]) + drift_bits[o];
     bursts_sent++;
 
     arr_valid <= 1'b1;
@@ -198,7 +339,7 @@ module pk_onu_pop (
     end
 
     if (ev_head != ev_tail && ev_cycle[ev_head] <= tb_top.cycle) begin
-      transmit(ev_slot[ev_head], ev_burst[ev_head]);
+      transmit(ev_slot[ev_head], ev_burst[ev_head], ev_offset[ev_head]);
       ev_head = (ev_head + 1) % EVENTS;
     end
   end

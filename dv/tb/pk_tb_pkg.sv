@@ -33,6 +33,26 @@ package pk_tb_pkg;
   localparam bit [11:0] REG_TBL_CMD = 12'h300;
   localparam bit [11:0] REG_TBL_DATA0 = 12'h310;
 
+  // RANGING AND MONITOR REGISTERS
+  localparam bit [11:0] REG_DISC_PERIOD = 12'h0A4;
+  localparam bit [11:0] REG_DISC_SPREAD = 12'h0A8;
+  localparam bit [11:0] REG_RANGE_RETRY = 12'h0AC;
+  localparam bit [11:0] REG_RANGE_CMD = 12'h0B0;
+  localparam bit [11:0] REG_DRIFT_WINDOW = 12'h0B4;
+  localparam bit [11:0] REG_DRIFT_THRESH = 12'h0B8;
+  localparam bit [11:0] REG_MISS_LIMIT = 12'h0BC;
+  localparam bit [11:0] REG_CNT_RANGE_FAIL = 12'h0E4;
+  localparam bit [11:0] REG_CNT_DISC_OVF = 12'h0E8;
+  localparam bit [11:0] REG_CNT_MON_UNMATCHED = 12'h0EC;
+  localparam bit [11:0] REG_CNT_MON_MISSING = 12'h0F0;
+  localparam bit [11:0] REG_CNT_MON_SUSPEND = 12'h0F4;
+  localparam bit [11:0] REG_CNT_ROGUE_TOTAL = 12'h0F8;
+  localparam bit [11:0] REG_CNT_ROGUE_FRAME = 12'h0FC;
+  localparam bit [11:0] REG_DISC_LOG = 12'h340;
+  localparam bit [11:0] REG_DISC_LOG_LEVEL = 12'h344;
+  localparam bit [11:0] REG_MON_ONU = 12'h350;
+  localparam bit [11:0] REG_RANGE_ONU = 12'h354;
+
   // COUNTER INDICES
   localparam int CNT_RPT_ACCEPTED = 0;
   localparam int CNT_RPT_DROP_RANGE = 1;
@@ -63,6 +83,13 @@ package pk_tb_pkg;
   localparam int FL_SWAPPED = 8;
   localparam int FL_LOCK = 9;
   localparam int FL_BRX_LATE = 14;
+  localparam int FL_RANGE_FAIL = 10;
+  localparam int FL_SUSPEND = 11;
+  localparam int FL_ROGUE = 13;
+  localparam int FL_DISC_OVF = 15;
+  localparam int FL_RANGED = 16;
+  localparam int FL_UNMATCHED = 17;
+  localparam int FL_MISS_BURST = 18;
 
   // TABLES AND MODES
   localparam int TBL_SLA = 0;
@@ -74,6 +101,11 @@ package pk_tb_pkg;
   localparam int MODE_OFF = 0;
   localparam int MODE_RANGE = 1;
   localparam int MODE_PRESET = 2;
+  localparam int OST_UNRANGED = 1;
+  localparam int OST_EQD_PEND = 2;
+  localparam int OST_SERVICE = 3;
+  localparam int OST_SUSPENDED = 4;
+  localparam int OST_FAILED = 5;
 
   // REFUSAL REASONS
   localparam int RSN_ALLOC_RANGE = 1;
@@ -92,6 +124,8 @@ package pk_tb_pkg;
   localparam bit [3:0] RT_GRANT = 4'h2;
   localparam bit [3:0] RT_BURST = 4'h3;
   localparam bit [3:0] RT_EQD = 4'h7;
+  localparam bit [3:0] RT_RANGING = 4'h5;
+  localparam bit [3:0] RT_DISCOVERY = 4'h6;
   localparam bit [3:0] RT_TRAILER = 4'hF;
 
   localparam bit [1:0] RESP_OKAY = 2'b00;

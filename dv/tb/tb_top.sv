@@ -52,11 +52,11 @@ module tb_top;
   logic m_map_tlast;
   logic frame_strobe = 1'b0;
   logic frame_strobe_lane = 1'b0;
-  logic phy_meas_valid = 1'b0;
-  logic [16:0] phy_meas_word = '0;
-  logic [4:0] phy_meas_bit = '0;
-  logic phy_meas_lane = 1'b0;
-  logic [1:0] phy_energy = '0;
+  logic phy_meas_valid;
+  logic [16:0] phy_meas_word;
+  logic [4:0] phy_meas_bit;
+  logic phy_meas_lane;
+  logic [1:0] phy_energy;
   logic brx_reset;
   logic brx_reset_lane;
   logic [1:0] brx_profile;
@@ -166,7 +166,12 @@ module tb_top;
       .brx_lock_open(brx_lock_open),
       .brx_lock_open_lane(brx_lock_open_lane),
       .brx_lock_close(brx_lock_close),
-      .brx_lock_close_lane(brx_lock_close_lane)
+      .brx_lock_close_lane(brx_lock_close_lane),
+      .phy_meas_valid(phy_meas_valid),
+      .phy_meas_word(phy_meas_word),
+      .phy_meas_bit(phy_meas_bit),
+      .phy_meas_lane(phy_meas_lane),
+      .phy_energy(phy_energy)
   );
 
   // SCOREBOARD
@@ -189,6 +194,10 @@ module tb_top;
       .brx_lock_open_lane(brx_lock_open_lane),
       .brx_lock_close(brx_lock_close),
       .brx_lock_close_lane(brx_lock_close_lane),
+      .phy_meas_valid(phy_meas_valid),
+      .phy_meas_word(phy_meas_word),
+      .phy_meas_bit(phy_meas_bit),
+      .phy_energy(phy_energy),
       .s_axil_aclk(aclk),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awvalid(s_axil_awvalid),
@@ -338,6 +347,11 @@ module tb_top;
     repeat (n) @(posedge clk);
   endtask
 
+  // Quiet words of map t as planned by the reference model, for the capacity invariant.
+  function automatic int quiet_of(int t);
+    return quiet_words + sb.model.ref_quiet_words(t);
+  endfunction
+
   // CONFIGURATION MIRROR
   // The shadow bank as written, and the active banks by the first run that uses them.
   localparam int EPOCHS = 16;
@@ -352,6 +366,8 @@ module tb_top;
   int sh_teq;
   int sh_txlat;
   int sh_eqdmax;
+  int sh_resp;
+  int sh_spread;
 
   int ep_count;
   int ep_first_run[EPOCHS];
@@ -364,6 +380,10 @@ module tb_top;
   int ep_cutoff[EPOCHS];
   int ep_deadline[EPOCHS];
   int ep_abort_lead[EPOCHS];
+  int ep_eqdmax[EPOCHS];
+  int ep_resp[EPOCHS];
+  int ep_spread[EPOCHS];
+  int ep_qw[EPOCHS];
   int quiet_words = 0;
 
   function automatic void mirror_reset();
@@ -378,6 +398,8 @@ module tb_top;
     sh_teq = 10000;
     sh_txlat = 2000;
     sh_eqdmax = 1600000;
+    sh_resp = 0;
+    sh_spread = 0;
     ep_count = 0;
     epoch_push(0);
   endfunction
@@ -396,6 +418,10 @@ module tb_top;
     ep_cutoff[e] = sh_cutoff;
     ep_deadline[e] = sh_deadline;
     ep_abort_lead[e] = sh_teq + sh_txlat;
+    ep_eqdmax[e] = sh_eqdmax;
+    ep_resp[e] = sh_resp;
+    ep_spread[e] = sh_spread;
+    ep_qw[e] = sh_qw;
     if (ep_count < EPOCHS) ep_count++;
   endfunction
 
@@ -583,6 +609,8 @@ module tb_top;
       REG_T_EQ: sh_teq = value;
       REG_TX_LATENCY: sh_txlat = value;
       REG_EQD_MAX: sh_eqdmax = value;
+      REG_RESP_TIME: sh_resp = value;
+      REG_DISC_SPREAD: sh_spread = value;
       default: ;
     endcase
   endtask
@@ -753,6 +781,77 @@ module tb_top;
     return swap_frame + (onus + 7) / 8 + 4;
   endfunction
 
+  // RANGING AND MONITOR
+  // Globals of the window geometry, written to the shadow bank.
+  task automatic window_config(int eqd_max, int resp, int qw, int spread, int retry);
+    global_write(REG_EQD_MAX, eqd_max);
+    global_write(REG_RESP_TIME, resp);
+    global_write(REG_QW_ALLOW, qw);
+    global_write(REG_DISC_SPREAD, spread);
+    reg_write(REG_RANGE_RETRY, retry);
+  endtask
+
+  // ONUs first..first+count-1 enabled for ranging, with their allocations.
+  task automatic onus_ranging(int first, int count, int allocs, int profile, int first_alloc = -1);
+    for (int o = first; o < first + count; o++) begin
+      onu_t e;
+      e.preset = 0;
+      e.mode = MODE_RANGE;
+      e.prof = profile;
+      e.first = (first_alloc < 0) ? o * allocs : first_alloc + (o - first) * allocs;
+      e.count = allocs;
+      onu_write(o, e);
+    end
+  endtask
+
+  // Sets the required EqD of an ONU, its round trip following from T_EQ.
+  function automatic void onu_delay(int o, int unsigned eqd_bits);
+    pop.eqd_req[o] = eqd_bits;
+    pop.rtt_bits[o] = 32 * sh_teq - eqd_bits;
+  endfunction
+
+  // Waits until the reference model has the ONU in the given state.
+  task automatic wait_onu_state(int o, int state, int frames, string what);
+    int limit = tb_frame + frames;
+    while (sb.model.onu_state[o] != state && tb_frame < limit) @(posedge clk);
+    if (sb.model.onu_state[o] != state)
+      fail($sformatf("ONU %0d not %s within %0d frames (model state %0d)", o, what, frames,
+                     sb.model.onu_state[o]));
+  endtask
+
+  // Reads the ONU context and compares its EqD and state with the model.
+  task automatic onu_ctx_expect(int o);
+    bit [127:0] entry;
+    bit [63:0] want = sb.model.ref_onu_ctx(o);
+    table_read(TBL_OCTX, o, entry);
+    if (entry[26:24] != want[26:24] || entry[21:0] != want[21:0])
+      fail($sformatf("ONU %0d context state %0d EqD %0d, model state %0d EqD %0d", o, entry[26:24],
+                     entry[21:0], want[26:24], want[21:0]));
+  endtask
+
+  task automatic reg_count_expect(bit [11:0] addr, longint unsigned want, string name);
+    bit [31:0] value;
+    reg_read(addr, value);
+    if (value != want) fail($sformatf("counter %s reads %0d, model %0d", name, value, want));
+    else note($sformatf("counter %s = %0d", name, value));
+  endtask
+
+  // Counters of ranging and the monitor against the model; ROGUE_EN leaves the rogue count out.
+  task automatic monitor_counters_expect();
+    reg_count_expect(REG_CNT_RANGE_FAIL, sb.model.n_range_fail, "RANGE_FAIL");
+    reg_count_expect(REG_CNT_DISC_OVF, sb.model.n_disc_ovf, "DISC_OVF");
+    reg_count_expect(REG_CNT_MON_UNMATCHED, sb.model.n_unmatched, "MON_UNMATCHED");
+    reg_count_expect(REG_CNT_MON_MISSING, sb.model.n_missing, "MON_MISSING");
+    reg_count_expect(REG_CNT_MON_SUSPEND, sb.model.n_suspend, "MON_SUSPEND");
+    reg_count_expect(REG_CNT_ROGUE_TOTAL, ROGUE_EN ? sb.model.n_rogue : 0, "ROGUE_TOTAL");
+  endtask
+
+  task automatic flag_expect(int bit_index, bit want, string name);
+    bit [31:0] value;
+    flags_read(value);
+    if (value[bit_index] != want) fail($sformatf("flag %s reads %0d, expected %0d", name, value[bit_index], want));
+  endtask
+
   // TESTS
 `include "saturate_64.sv"
 `include "strobe_cross.sv"
@@ -770,13 +869,18 @@ module tb_top;
 `include "surplus_capped.sv"
 `include "share_1024.sv"
 `include "smoke.sv"
+`include "range_drift.sv"
+`include "range_max.sv"
+`include "range_again.sv"
+`include "drift_window.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
   string test_names[$] = '{"saturate_64", "strobe_cross", "map_deadline", "commit_traffic",
                            "commit_flag_clear", "reset_rst", "reset_axi", "reset_axi_inflight",
                            "report_full", "report_drop", "map_backpressure", "poll_zero",
-                           "rotation_512", "surplus_capped", "share_1024", "smoke"};
+                           "rotation_512", "surplus_capped", "share_1024", "smoke",
+                           "range_drift", "range_max", "range_again", "drift_window"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -803,6 +907,10 @@ module tb_top;
   `PK_TEST(surplus_capped)
   `PK_TEST(share_1024)
   `PK_TEST(smoke)
+  `PK_TEST(range_drift)
+  `PK_TEST(range_max)
+  `PK_TEST(range_again)
+  `PK_TEST(drift_window)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -606,6 +606,95 @@ module pk_ref_test;
     finish_case();
   endtask
 
+  // A ranging window for ONU 5 at EQD_MAX = 320,000 bits, its answer 100,000 bits early,
+  // then one late delimiter that makes a drift correction, a missing burst and an
+  // unmatched delimiter.
+  task automatic case_ranging();
+    ref_map m;
+    bit [63:0] want[$];
+    longint c;
+    bit lane;
+    start_case("ranging window and drift correction");
+    model.ref_write_reg(12'h09C, 320000);
+    model.ref_write_reg(12'h090, 12000);
+    model.ref_write_onu(5, onu_entry(1, 0, 0, 0, 1));
+    model.ref_write_sla(0, sla(1, 5, 640, 0, 100, 0));
+    model.ref_write_reg(12'h0B8, 32'h0000_0010);
+    model.ref_commit();
+    first_frame();
+    check("ONU 5 unranged after the swap", model.ref_onu_ctx(5) >> 24 & 7, 1);
+
+    // L = 10,000 + 136 words, so W = 89,864 and G = 99,864
+    m = model.ref_run(8);
+    want = '{header(10), {4'h5, 8'd5, 18'd0, 17'd99864, 17'd136}};
+    check_map(m, want);
+    check_strobe(m, 0, STB_RESET, 89880, 1000 + 133333 + 59920, 0);
+    check_strobe(m, 1, STB_OPEN, 89952, 1000 + 133333 + 59968, 0);
+    check_strobe(m, 2, STB_CLOSE, 100000, 1000 + 133333 + 66667, 0);
+    check("quiet words of frame 10", model.ref_quiet_words(10), 10136);
+    model.ref_map_delivered(10);
+    next_frame();
+    m = model.ref_run(9);
+    want = '{header(11)};
+    check_map(m, want);
+    model.ref_map_delivered(11);
+    next_frame();
+    m = model.ref_run(10);
+    model.ref_map_delivered(12);
+
+    // delimiter at 32 x 99,960 - 100,000 bits, word 96,835 bit 0
+    model.ref_word_cycle(10, 96835, c, lane);
+    model.ref_measure(96835, 0, c + 10);
+    check("window delimiter not unmatched", model.n_unmatched, 0);
+    model.ref_word_cycle(10, 99999, c, lane);
+    model.ref_tick(c + 511);
+    check("no result before 512 cycles", model.ref_onu_ctx(5) >> 24 & 7, 1);
+    next_frame();
+    model.ref_tick(c + 512);
+    check("ONU 5 context after ranging", model.ref_onu_ctx(5), {37'd0, 3'd2, 2'd0, 22'd100000});
+    m = model.ref_run(11);
+    want = '{header(13), eqd(5, 100000)};
+    check_map(m, want);
+    model.ref_map_delivered(13);
+    check("ONU 5 in service", model.ref_onu_ctx(5) >> 24 & 7, 3);
+
+    next_frame();
+    m = model.ref_run(12);
+    want = '{header(14), burst(5, 0, 0, 138), grant(5, 0, 128, 10)};
+    check_map(m, want);
+    model.ref_map_delivered(14);
+    next_frame();
+    m = model.ref_run(13);
+    model.ref_map_delivered(15);
+    next_frame();
+
+    // D = 96 in frame 14: 40 bits late with one sample a block and T = 16
+    model.ref_word_cycle(14, 97, c, lane);
+    model.ref_measure(97, 8, c + 3);
+    model.ref_word_cycle(14, 50000, c, lane);
+    model.ref_measure(50000, 0, c + 3);
+    check("unmatched delimiter", model.n_unmatched, 1);
+    check("ONU 5 EqD after the correction", model.ref_onu_ctx(5) & 32'h803F_FFFF, 32'h8000_0000 | 99960);
+    m = model.ref_run(14);
+    want = '{header(16), eqd(5, 99960), burst(5, 0, 0, 138), grant(5, 0, 128, 10)};
+    check_map(m, want);
+    model.ref_map_delivered(16);
+
+    // the burst of frame 15 goes missing once a lane-0 word lies after C + 384 = 520
+    next_frame();
+    model.ref_word_cycle(15, 520, c, lane);
+    model.ref_tick(c);
+    check("not missing at C + 384", model.n_missing, 0);
+    model.ref_tick(c + 2);
+    check("missing burst", model.n_missing, 1);
+    check("missing run", model.ref_onu_ctx(5) >> 48 & 255, 1);
+    m = model.ref_run(15);
+    model.ref_map_delivered(17);
+    next_frame();
+    check("hold ends with frame 16", model.ref_onu_ctx(5) >> 31 & 1, 0);
+    finish_case();
+  endtask
+
   initial begin
     case_crc();
     case_fixed();
@@ -618,6 +707,7 @@ module pk_ref_test;
     case_all_open_limited();
     case_cutoff();
     case_commit_check();
+    case_ranging();
     $display("%0d checks", checks);
     if (failures == 0) begin
       $display("PASS test_model");
