@@ -97,25 +97,37 @@ module pk_inv_chk (
   else tb_top.fail("lock close strobe off its word");
 
   // EQUALIZED ARRIVALS
-  // Transmission of a burst starts after its guard; it must not begin before the previous
-  // burst has ended plus that guard, at the OLT in equalized time.
+  // In equalized time a burst's transmission, which starts after its guard, must not begin
+  // before the previous burst has ended plus that guard. The arrivals themselves, which
+  // drift within the guard, must never overlap.
   longint last_arrival_end = -(1 << 40);
+  longint last_planned_end = -(1 << 40);
   longint arrivals_checked = 0;
 
   always @(posedge clk) begin
-    if (rst) last_arrival_end <= -(1 << 40);
-    else if (tb_top.pop.arr_valid) begin
+    if (rst) begin
+      last_arrival_end <= -(1 << 40);
+      last_planned_end <= -(1 << 40);
+    end else if (tb_top.pop.arr_valid) begin
       last_arrival_end <= tb_top.pop.arr_end_bits;
+      last_planned_end <= tb_top.pop.arr_end_bits - tb_top.pop.arr_offset_bits;
       arrivals_checked++;
     end
   end
 
   a_arrival_guard :
   assert property (@(posedge clk) disable iff (rst)
-    tb_top.pop.arr_valid |-> tb_top.pop.arr_start_bits >= last_arrival_end + tb_top.pop.arr_guard_bits)
-  else tb_top.fail($sformatf("burst of ONU %0d arrives at bit %0d, previous ends at bit %0d, guard %0d bits",
-                             tb_top.pop.arr_onu, tb_top.pop.arr_start_bits, last_arrival_end,
-                             tb_top.pop.arr_guard_bits));
+    tb_top.pop.arr_valid |-> tb_top.pop.arr_start_bits - tb_top.pop.arr_offset_bits
+                             >= last_planned_end + tb_top.pop.arr_guard_bits)
+  else tb_top.fail($sformatf("burst of ONU %0d planned to arrive at bit %0d, previous ends at bit %0d, guard %0d bits",
+                             tb_top.pop.arr_onu, tb_top.pop.arr_start_bits - tb_top.pop.arr_offset_bits,
+                             last_planned_end, tb_top.pop.arr_guard_bits));
+
+  a_arrival_overlap :
+  assert property (@(posedge clk) disable iff (rst)
+    tb_top.pop.arr_valid |-> tb_top.pop.arr_start_bits >= last_arrival_end)
+  else tb_top.fail($sformatf("burst of ONU %0d arrives at bit %0d, previous ends at bit %0d",
+                             tb_top.pop.arr_onu, tb_top.pop.arr_start_bits, last_arrival_end));
 
   // FRAME CAPACITY AND ASSURED GRANTS
   // The map stream is parsed here again so that both checks use the port alone.

@@ -77,6 +77,7 @@ module pk_onu_pop (
   longint arr_start_bits = 0;
   longint arr_end_bits = 0;
   longint arr_guard_bits = 0;
+  longint arr_offset_bits = 0;  // arrival less its planned place
   int arr_onu = 0;
 
   function automatic void seed_rng(int unsigned s);
@@ -310,6 +311,7 @@ module pk_onu_pop (
     arr_start_bits <= 32 * tb_top.word_index(t, s + guard) + offset;
     arr_end_bits <= 32 * tb_top.word_index(t, s + l) + offset;
     arr_guard_bits <= 32 * guard;
+    arr_offset_bits <= offset;
 
     for (int i = 0; i < tb_top.sink.burst_count[slot][b]; i++) begin
       int g = tb_top.sink.burst_first[slot][b] + i;

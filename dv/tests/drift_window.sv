@@ -48,7 +48,9 @@
     quiet_frame = tb_frame + 2;
     brx.add_meas(32 * word_index(quiet_frame, 90000) + 7);
     brx.add_rogue(quiet_frame, 95000, 10);
-    wait_frame(quiet_frame + 1);
+    wait_frame_cycle(quiet_frame + 1, 1000);
+    reg_count_expect(REG_CNT_ROGUE_FRAME, (ROGUE_EN && sb.model.rogue_frame_count.exists(quiet_frame)) ?
+                     sb.model.rogue_frame_count[quiet_frame] : 0, "ROGUE_FRAME");
     flag_expect(FL_UNMATCHED, 1'b1, "UNMATCHED");
     flag_expect(FL_ROGUE, ROGUE_EN != 0, "ROGUE");
     if (sb.model.n_rogue < 10) fail($sformatf("model counts %0d rogue words, 10 injected", sb.model.n_rogue));
