@@ -164,8 +164,13 @@ module pk_brx_model (
 
   // Measurements go out one a cycle, in order, never later than 256 cycles after the word
   // and never in a cycle that holds word 0.
+  // Variables of a procedural block are static, so they are assigned, not initialized.
+  longint next;
+  longint first_word;
+  bit two_words;
+
   always @(posedge clk) begin
-    longint next = tb_top.cycle + 1;
+    next = tb_top.cycle + 1;
     phy_meas_valid <= 1'b0;
     phy_energy <= 2'b00;
     if (tb_top.tb_running && !tb_top.rst) begin
@@ -185,13 +190,13 @@ module pk_brx_model (
         end
       end
       if (light_head != light_tail) begin
-        longint w0 = tb_top.cycle_word(next, 1'b0);
-        bit two = ((next - tb_top.tb_origin) % 2) == 0;
-        while (light_head != light_tail && light_end[light_head] <= 32 * w0)
+        first_word = tb_top.cycle_word(next, 1'b0);
+        two_words = ((next - tb_top.tb_origin) % 2) == 0;
+        while (light_head != light_tail && light_end[light_head] <= 32 * first_word)
           light_head = (light_head + 1) % LIGHT_DEPTH;
-        phy_energy[0] <= lit(w0);
-        phy_energy[1] <= two && lit(w0 + 1);
-        energy_words += lit(w0) + (two && lit(w0 + 1));
+        phy_energy[0] <= lit(first_word);
+        phy_energy[1] <= two_words && lit(first_word + 1);
+        energy_words += lit(first_word) + (two_words && lit(first_word + 1));
       end
     end
   end
