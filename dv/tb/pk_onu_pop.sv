@@ -47,8 +47,10 @@ module pk_onu_pop (
   int last_answer_onu = -1;
   longint last_answer_delim = 0;
 
-  // The PHY measurement and energy are driven by the burst-receiver model.
-  bit meas_on = 1'b0;
+  // The PHY measurement and energy are driven by the burst-receiver model. Every honest
+  // ONU's delimiter is measured, because a burst without one counts as missing and a run
+  // of them suspends the ONU.
+  bit meas_on = 1'b1;
   bit energy_on = 1'b0;
 
   // ALLOCATION QUEUES

@@ -209,6 +209,9 @@ module pk_sb_test;
     @(posedge clk);
     configure(golden);
     configure(sb.model);
+    // The stand-in drives no delimiters, so the scoreboard's monitor must not suspend for
+    // missing bursts.
+    sb.model.ref_write_reg(12'h0BC, 32'h0);
     while (frame < LAST_FRAME || cycle < next_cycle0) begin
       @(posedge clk);
       if (cycle > 2_000_000) begin
