@@ -9,10 +9,8 @@ registers of ``pk_top``. It is written so that the reference model and the tests
 can be built from it without reading the RTL. Where this document and the RTL
 disagree, this document decides which one is fixed.
 
-Parts of the block that are not built yet (the notice queue, the arrival monitor,
-the statistics) are specified here at the level
-of their formats and registers, and marked *not built*. Their ports exist and
-behave as stated for the current build.
+Every unit of the block is built. The notice queue, the statistics and the
+rogue-energy counter are build options (see Build parameters).
 
 Ports
 -----
@@ -87,7 +85,7 @@ AXI4-Lite slave and ``irq`` are synchronous to ``s_axil_aclk`` (200 MHz).
      - in
      - 2
      - clk
-     - energy detect per lane of the cycle (not built)
+     - energy detect per lane of the cycle, see Arrival monitor
    * - ``brx_reset``, ``brx_reset_lane``, ``brx_profile[1:0]``
      - out
      - 1, 1, 2
@@ -113,10 +111,9 @@ Build parameters
 ``pk_top`` has three parameters, ``NOTICE_EN``, ``STAT_EN`` and ``ROGUE_EN``,
 each 1 by default. The min build sets all three to 0. The ports stay the same in
 every build. The CAPABILITY register tells firmware which options are present.
-In the current release the notice queue, the statistics and the rogue-energy
-counter are not built, so CAPABILITY reads 0 in bits 2:0 in every build, the
-notice port accepts every beat and discards it, and the statistics window is
-absent.
+CAPABILITY bits 2:0 read the three parameters, so a unit is present exactly
+when its bit is 1. Without the notice queue the notice port accepts every beat
+after READY and discards it.
 
 Reset and the RAM sweep
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -290,8 +287,8 @@ estimate as given under Backlog estimate.
 The report FIFO holds 512 reports. When it is full ``s_rpt_tready`` is low and
 no report is lost.
 
-Notice format (not built)
--------------------------
+Notice format
+-------------
 
 .. list-table::
    :header-rows: 1
@@ -306,6 +303,221 @@ Notice format (not built)
      - demand in words
    * - 15:12, 63:49
      - reserved, must be zero
+
+Notices
+-------
+
+A notice asks for a pinned grant of its allocation in one future frame. The
+notice queue keeps the demand of every pinned slot for the next 16 frames in a
+store of 16 x 32 cells, one cell per (target frame mod 16, slot). At each cutoff
+it reads the 32 cells of the frame being planned, turns them into pinned grants
+at the slots' offsets, and clears them. Notices that cannot become grants are
+counted by cause.
+
+Acceptance
+~~~~~~~~~~
+
+A beat is **accepted** when ``s_ntc_tvalid`` and ``s_ntc_tready`` are both high
+at a rising edge of ``clk``. ``s_ntc_tready`` is 0 until READY, and after READY
+it is 1 in every cycle except the 32 cycles of frame cycles CUTOFF to
+CUTOFF + 31 of every frame, during which the cells are read out. Every accepted
+beat counts once in NTC_ACCEPTED.
+
+Let N be the frame number and c the frame cycle of the acceptance cycle. The
+**first frame still open for planning** is O = N + 2 when c is below CUTOFF and
+O = N + 3 otherwise. The target frame is taken relative to O from its low 16
+bits, as ``d = (target - O) mod 65,536``:
+
+- d from 0 to 15 names frame O + d, which is inside the **horizon**;
+- d from 16 to 32,767 lies beyond the horizon;
+- d from 32,768 to 65,535 names a frame before O, whose cutoff has passed.
+
+The notice's slot is the lowest-numbered pinned slot of the active table with
+EN set and ALLOC equal to the notice's allocation. An accepted notice is checked
+in this order and the first failing rule decides its fate:
+
+1. a reserved bit is set, the allocation is 1,024 or above, or no slot owns it:
+   NTC_NO_SLOT;
+2. d is 32,768 or above: NTC_LATE;
+3. d is 16 or above: NTC_HORIZON;
+4. otherwise the notice is stored in cell (F mod 16, s), where F = O + d and s is
+   its slot.
+
+Store
+~~~~~
+
+Each cell holds a demand (17 bits), an allocation and a tag, the low 5 bits of
+the frame it was written for. A cell with demand 0 is empty. All cells are empty
+after the RAM sweep. A notice for frame F and allocation a meets its cell as
+follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell before
+     - Cell after
+     - Counted
+   * - empty
+     - demand, a, F
+     -
+   * - tag F mod 32 and allocation a
+     - demand added, saturating at 131,071
+     -
+   * - tag F mod 32 and another allocation
+     - demand, a, F
+     - NTC_REASSIGNED (the old content)
+   * - another tag
+     - demand, a, F
+     - NTC_EXPIRED (the old content)
+
+Cells are updated in acceptance order, one notice per cycle, and a notice always
+sees every earlier one, also in the next cycle. A notice with demand 0 counts
+in NTC_ACCEPTED and changes nothing but an expired or reassigned cell, which it
+empties after counting.
+
+Read-out at the cutoff
+~~~~~~~~~~~~~~~~~~~~~~
+
+In frame cycles CUTOFF to CUTOFF + 31 of frame N the 32 cells of frame
+T = N + 2 are read and emptied, in the slot order that the commit check keeps
+with the active bank (enabled slots by increasing OFFSET, then the disabled
+ones). The read-out comes after every notice accepted before the cutoff. The
+active pinned-slot table, the SLA table and the grant-enable vector latched at
+the cutoff are used. A non-empty cell of slot s gives exactly one of these:
+
+1. tag not T mod 32: NTC_EXPIRED;
+2. slot s not enabled, or its ALLOC not the cell's allocation: NTC_REASSIGNED;
+3. the ONU of the allocation (its SLA ONU field) not in the grant-enable
+   vector: NTC_DISABLED;
+4. otherwise a **pinned grant** of ``w = min(demand, SIZE)`` words. A demand
+   above SIZE also counts in NTC_TRUNCATED, and the rest of it is lost. A slot
+   with SIZE 0 therefore only counts the truncation and places nothing.
+
+An empty cell gives nothing and counts nothing. Read-out events are counted by
+frame cycle CUTOFF + 48.
+
+Pinned grants in the map
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pinned grant of slot s to allocation a of ONU o, whose profile p has overhead
+``ovh(p)``, is a **pinned burst** of ``ovh(p) + w`` words starting exactly at
+word OFFSET of slot s. Before pass 1 every pinned burst is compared with the
+quiet windows of frame T. A pinned burst that shares a word with a quiet window
+is dropped and counted in NTC_QW_DROP, and the quiet window stays. A pinned
+burst that is kept gives two records, placed among the bursts of the map by
+start word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Type
+     - ONU
+     - Profile
+     - Allocation
+     - Start word
+     - Length
+   * - pinned burst
+     - 3 (burst)
+     - o
+     - p
+     -
+     - OFFSET
+     - ovh(p) + w
+   * - pinned grant
+     - 4
+     - o
+     -
+     - a
+     - OFFSET + ovh(p)
+     - w
+
+The pinned burst gives strobes like any other burst (Burst layout and strobes).
+For the run of frame T, the kept pinned bursts set the capacity (Capacity and
+the take rule):
+
+- FREE is 100,000 less the words of the kept pinned bursts (overhead included)
+  and the words of the quiet windows;
+- K counts the kept pinned bursts and the quiet windows;
+- ``recs`` starts at 512 less the kept pinned grants less K.
+
+A pinned grant also counts for its allocation in the DBA run:
+
+- in pass 1, after staleness and before step 2, ``est = max(0, est - w)``;
+- the history entry of frame T is set to ``tot + w`` instead of ``tot``, and
+  LGF becomes the low 16 bits of T when ``tot + w`` is above 0;
+- w does not count in ``tot``, so it takes nothing from MAXR, and the
+  allocation's grant record (type 2) still carries ``tot`` alone.
+
+An ONU with a pinned burst and DBA grants in the same frame gets separate
+bursts. Its DBA grants form one burst placed in sweep order as under Packing,
+which is split around the pinned burst like around any other obstacle, and the
+take rule charges ``ovh(o)`` for its first DBA grant as usual. The pinned burst
+is never merged with DBA grants.
+
+Misses
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Offset
+     - Event
+   * - NTC_ACCEPTED
+     - 0x0C0
+     - a notice was accepted
+   * - NTC_LATE
+     - 0x0C4
+     - a notice named a frame before the first frame still open
+   * - NTC_HORIZON
+     - 0x0C8
+     - a notice named a frame 16 or more frames after the first frame still open
+   * - NTC_NO_SLOT
+     - 0x0CC
+     - a notice had reserved bits set, or no enabled slot owned its allocation
+   * - NTC_REASSIGNED
+     - 0x0D0
+     - a cell was found owned by another allocation, by a later notice or at
+       the read-out
+   * - NTC_DISABLED
+     - 0x0D4
+     - a cell's ONU was not in the grant-enable vector at the read-out
+   * - NTC_EXPIRED
+     - 0x0D8
+     - a cell was found holding another frame's tag, by a later notice or at
+       the read-out
+   * - NTC_TRUNCATED
+     - 0x0DC
+     - a cell's demand exceeded its slot's SIZE at the read-out
+   * - NTC_QW_DROP
+     - 0x0E0
+     - a pinned burst met a quiet window and was dropped
+
+Every event except NTC_ACCEPTED is a **miss**. Each miss also counts in
+NOTICE_MISS (0x07C) and sets the NOTICE_MISS flag (bit 12). A truncated grant
+that is then dropped by a quiet window is two misses. A notice accepted before
+its frame's cutoff, inside the horizon, whose slot, owner and ONU are unchanged
+at the read-out and whose demand fits SIZE becomes a grant and is never a
+miss.
+
+A slip does not change the read-out or its counts. The pinned grants of a run
+discarded by a slip leave no record and count as nothing more, except that a
+pinned burst meeting a quiet window still counts in NTC_QW_DROP. A cutoff
+that a slip skips leaves its cells unread, and they count as expired when a
+later notice or read-out finds them.
+
+Resets and the min build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst`` empties the store and clears every count, so notices accepted before it
+and not yet granted are lost without being counted. The port holds
+``s_ntc_tready`` low until READY, and a beat presented in the first cycle after
+``rst`` falls waits until then.
+
+With ``NOTICE_EN`` = 0, ``s_ntc_tready`` is 1 from READY on, every beat is
+discarded, no NTC counter counts, and no map carries a pinned burst or a pinned
+grant. Pinned slots then only count in the commit check.
 
 Map format
 ----------
@@ -332,7 +544,7 @@ carries TLAST. Bits 63:60 of every beat hold its type.
      - grant
      - 59:52 ONU, 49:40 allocation, 33:17 start word, 16:0 length in words
    * - 4
-     - pinned grant (not built)
+     - pinned grant
      - as grant
    * - 5
      - ranging window
@@ -463,7 +675,10 @@ in each frame must stay within QW_ALLOW:
 - ``L <= QW_ALLOW``: one part, ``W = 100,000 - L``, all in frame T;
 - ``QW_ALLOW < L <= 2 x QW_ALLOW`` and ``L <= 100,000``: two parts,
   ``W = 100,000 - QW_ALLOW``, the first ``[W, 100,000)`` in frame T and the
-  second ``[0, L - QW_ALLOW)`` in frame T + 1;
+  second ``[0, W + L - 100,000)`` in frame T + 1. A grant never straddles a
+  frame, so when ``G < 100,000 < G + B`` the window moves to
+  ``W = 100,000 - EW`` and its grant to word 0 of frame T + 1. It then fits
+  only if ``L - EW <= QW_ALLOW``;
 - otherwise the window does not fit and is not decided. The candidate stays
   where it is and is tried again at the next cutoff, so with these settings it
   waits until a commit changes them.
@@ -511,8 +726,8 @@ word, so a measurement given later than 256 cycles after its word can be lost.
 discovery log, in order, with its word of the frame and its bit offset. The log
 holds 32 entries. Reading DISC_LOG returns the oldest entry with bit 31 set and
 removes it; on an empty log it returns 0. DISC_LOG_LEVEL gives the number of
-entries. A measurement that finds the log full is lost, counts in DISC_OVF and
-sets the DISC_OVF flag.
+entries. A measurement that finds the log full is lost, counts in the DISC_OVF
+counter (0x0E8) and sets the DISC_OVF flag (FLAGS bit 15).
 
 .. list-table::
    :header-rows: 1
@@ -530,8 +745,8 @@ sets the DISC_OVF flag.
      - RANGE_ONU
      - 7:0 ONU of the last ranging failure
 
-**Ranging result.** Let A and b be the word and bit offset of a measurement inside the
-window, both counted in the same frame. The attempt succeeds when exactly one
+**Ranging result.** Let A and b be the word and bit offset of a measurement
+inside the window, both counted in the same frame as D_r. The attempt succeeds when exactly one
 measurement is inside the window and ``EqD = 32 x (D_r + RESP_TIME) - (32 x A +
 b)`` lies in 0 to EQD_MAX. It fails with no measurement inside, with two or
 more, or with EqD below 0 or above EQD_MAX. An ONU whose required EqD is exactly
@@ -553,13 +768,14 @@ counts as 1), the ONU's ranging fails: its state becomes 5 (ranging failed), the
 RANGE_FAIL flag (FLAGS bit 10) is set, the RANGE_FAIL counter (0x0E4) counts
 once and RANGE_ONU holds the ONU. It stays out of service and is not ranged
 again until a swap changes its table entry. Otherwise the ONU is ranged again at
-the next cutoff (candidate 1 above).
+the next window decision (candidate 1 above).
 
 A window is **cancelled** when a slip comes while it is outstanding, when the
 map of frame T or (with two parts) of frame T + 1 is not sent, or when a swap
 changes the table entry of its ONU. A cancelled window gives no result, counts
-no attempt and logs nothing more, and the ONU stays waiting. A cancelled
-discovery is not repeated.
+no attempt and logs nothing more. After a slip or an unsent map the ONU stays
+waiting, and after a swap it follows its new entry. A cancelled discovery is
+not repeated.
 
 **Drift corrections and suspension.** The arrival monitor can suspend an ONU
 (state 4, out of service from the next cutoff on) and can queue a drift
@@ -666,8 +882,8 @@ brackets:
 
 Pinned slot s (PINs_A at 0x200 + 8s, PINs_B at 0x204 + 8s): PINs_A holds OFFSET
 (16:0, word of the slot's burst start) and EN (31), PINs_B holds SIZE (16:0,
-payload words) and ALLOC (29:20). Pinned slots are used by the notice queue (not
-built). Their sizes already count in the commit check.
+payload words) and ALLOC (29:20). Pinned slots are used by the notice queue
+(Notices). Their sizes already count in the commit check.
 
 ONU modes
 ~~~~~~~~~
@@ -909,6 +1125,184 @@ dropped and counted in NOTICE_MISS. A burst is split only when at least one
 payload word fits before the obstacle; otherwise it starts after the obstacle.
 At most 4 quiet windows are taken per frame.
 
+Arrival monitor
+---------------
+
+The arrival monitor compares every delimiter that the PHY reports with the
+burst the block expected there. It keeps a drift accumulator per ONU and
+corrects the ONU's EqD through the EqD update queue, it suspends an ONU whose
+arrival leaves the drift window or whose bursts go missing, and it counts
+energy in words where no ONU should transmit.
+
+Expected bursts
+~~~~~~~~~~~~~~~
+
+Every burst and every ranging or discovery window of a sent frame is an
+**expected burst**. A frame not sent or discarded by a slip has none. Each
+expected burst carries the times of its strobes as given under Burst layout
+and strobes, with its frame:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Time
+     - Burst
+     - Ranging or discovery window
+   * - R, reset
+     - D - RESET_LEAD(p)
+     - the reset strobe of the window
+   * - O, lock open
+     - D - OPEN_LEAD(p)
+     - the lock-open strobe of the window
+   * - C, lock close
+     - D + CLOSE_LAG(p)
+     - the lock-close strobe of the window
+   * - D, delimiter
+     - S + g + pre
+     - as planned for the window
+   * - L, last word
+     - S + length - 1
+     - the last word of the quiet window
+
+The **lock window** of an expected burst is the words O to C, both included.
+Its **extent** is the words R to the later of C and L. Times are compared
+with their frames, so a window may cross a frame boundary. A slip drops every
+expected burst known at that time, and only frames planned after the slip are
+monitored again.
+
+Measurements
+~~~~~~~~~~~~
+
+In a cycle with ``phy_meas_valid`` high, ``phy_meas_word`` (A, 0 to 99,999)
+is the word that holds the first bit of a delimiter and ``phy_meas_bit`` (b, 0
+to 31) the position of that bit in the word. ``phy_meas_lane`` is not used,
+because the word gives its own lane. The PHY reports a delimiter 0 to 256
+cycles after the cycle holding its word, so A lies in the frame of that cycle
+when A is at or before the cycle's last word, and in the frame before
+otherwise. The monitor takes one measurement in every cycle and never stalls
+the PHY.
+
+A measurement is **matched** to the earliest expected burst (by O) whose lock
+window holds A and which can still take it. A burst takes one delimiter, its
+first. A ranging or discovery window takes any number. No burst or window
+takes a delimiter once it has been decided (see Missing bursts), so a
+delimiter reported later than the PHY allows can find its burst gone.
+
+A measurement that is not matched is **unmatched**: it counts in
+MON_UNMATCHED and sets the UNMATCHED flag.
+
+A measurement matched to a ranging or discovery window is left to ranging and
+discovery and has no effect here. For a measurement matched to a burst:
+
+- the burst is **received**. The statistics count its grants as received
+  words, and the ONU's run of missing bursts is cleared to 0;
+- the arrival error in bits is ``err = (32 x A + b) - 32 x D``, with A - D
+  counted across frames. A positive error means the ONU answered late;
+- if ``err > DRIFT_WINDOW`` or ``err < -DRIFT_WINDOW`` the ONU is suspended
+  with cause 1 (window) and the error is not accumulated;
+- otherwise the error is a drift sample of the ONU.
+
+Drift accumulator
+~~~~~~~~~~~~~~~~~
+
+Each ONU has a drift sum (16 bits, two's complement, wrapping), a sample
+count and a hold bit, all 0 after reset. With ``k`` = DRIFT_THRESH[19:16]
+(values above 7 act as 7) and ``N = 2^k``:
+
+- A drift sample of an ONU that is not held adds ``err`` to its sum and 1 to
+  its count. A sample of a held ONU is discarded.
+- The sample that brings the count to N closes a block. Its mean is
+  ``m = floor(sum / N)``, and sum and count start again from 0. Samples are thus averaged in consecutive blocks
+  of N, in the order the measurements arrive.
+- If ``m > T`` or ``m < -T``, with T = DRIFT_THRESH[15:0], a **correction**
+  is made. The ONU's EqD E (as held in the ONU context when the block
+  closed) is replaced by ``E - m``, limited to 0 to 4,194,303, and this value
+  is queued as an EqD update exactly as for ranging. It goes out in the next
+  map with room and applies from that map's frame on. The ONU is then held.
+- The hold ends, and sum and count return to 0, when the frame of a
+  delivered map carrying an EqD update for that ONU begins. This
+  happens for any EqD update of the ONU (correction, ranging or preset), held
+  or not.
+
+The sum cannot wrap when ``DRIFT_WINDOW x 2^k`` stays below 32,768, which
+firmware must ensure (the reset values give 8,192). A correction that finds
+four corrections already waiting for the update queue is dropped, the ONU is
+not held, and its accumulator goes on with the next block.
+
+The ONU context (table 5 of the table window) shows the sum in bits 47:32,
+the missing run in 55:48, the sample count in 63:56 and the hold bit in bit
+31.
+
+Missing bursts
+~~~~~~~~~~~~~~
+
+A burst whose lock window closes without a delimiter is decided **missing**
+257 cycles after the cycle holding C, in the first cycle whose lane-0 word
+lies after C + 384. Ranging and discovery windows are never missing. A
+missing burst counts in MON_MISSING, sets the MISS_BURST flag and adds one to
+its ONU's missing run (saturating at 255). When the run reaches MISS_LIMIT
+exactly, and MISS_LIMIT is not 0, the ONU is suspended with cause 2
+(missing).
+
+Suspension
+~~~~~~~~~~
+
+A suspension event counts in MON_SUSPEND, sets the SUSPEND flag and loads
+MON_ONU with the ONU in bits 7:0 and the cause in bits 9:8. Every event is
+counted, including those of an ONU already suspended. The ONU's grant-enable
+bit clears and its state becomes suspended (4), so maps planned from the next
+cutoff on grant it nothing. Frames already planned keep its bursts, which
+still get their strobes and are still monitored. An ONU leaves the suspended
+state only through a new swap of its ONU table entry.
+
+Rogue energy
+~~~~~~~~~~~~
+
+``phy_energy[l]`` high reports energy in the word of lane l of the same
+cycle, lane 0 first. In a one-word cycle ``phy_energy[1]`` is not used. A
+word with energy is **rogue** when it lies outside the extent of every
+expected burst. Each rogue word counts in ROGUE_TOTAL (so it may step by 2 in
+one cycle) and sets the ROGUE flag. ROGUE_FRAME holds the rogue words of the
+last complete frame. It is loaded when word 0 of the next frame passes, with
+the words 0 to 99,999 of that frame, and is 0 until the first frame has
+completed. With ``ROGUE_EN = 0`` none of this is built: ROGUE_TOTAL and
+ROGUE_FRAME read 0 and the ROGUE flag is never set.
+
+Monitor registers
+~~~~~~~~~~~~~~~~~
+
+The configuration registers take effect at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x0B4
+     - DRIFT_WINDOW
+     - 512
+     - 15:0 largest arrival error in bits that does not suspend
+   * - 0x0B8
+     - DRIFT_THRESH
+     - 0x0004_0010
+     - 15:0 mean drift threshold T in bits, 19:16 k, log2 of the samples
+       averaged
+   * - 0x0BC
+     - MISS_LIMIT
+     - 4
+     - 7:0 run of missing bursts that suspends, 0 never
+   * - 0x350
+     - MON_ONU
+     - 0
+     - 7:0 ONU of the last suspension, 9:8 its cause (1 window, 2 missing)
+
+Flags 11 (SUSPEND), 13 (ROGUE), 17 (UNMATCHED) and 18 (MISS_BURST) and the
+counters MON_UNMATCHED (0x0EC), MON_MISSING (0x0F0), MON_SUSPEND (0x0F4),
+ROGUE_TOTAL (0x0F8) and ROGUE_FRAME (0x0FC, read only) follow the rules of
+Flags and Counters.
+
 Register access
 ---------------
 
@@ -940,7 +1334,7 @@ applied there.
      - CAPABILITY
      - RO
      - see text
-     - 0 notice queue, 1 statistics, 2 rogue counter, 23:16 log2 ONUs (8),
+     - 0 NOTICE_EN, 1 STAT_EN, 2 ROGUE_EN, 23:16 log2 ONUs (8),
        31:24 log2 allocations (10)
    * - 0x010
      - CTRL
@@ -961,12 +1355,12 @@ applied there.
      - FLAGS
      - W1C
      - 0
-     - see Flags
+     - 18:0, see Flags
    * - 0x024
      - IRQ_EN
      - RW
      - 0
-     - one enable per flag, takes effect at once
+     - 18:0, one enable per flag, takes effect at once
    * - 0x030
      - TIME_FRAME
      - RO
@@ -1032,6 +1426,51 @@ applied there.
      - shadow
      - 0
      - 15:0 ranging response time in words
+   * - 0x0A4
+     - DISC_PERIOD
+     - shadow
+     - 0
+     - 15:0 frames between discovery windows, 0 for none
+   * - 0x0A8
+     - DISC_SPREAD
+     - shadow
+     - 0
+     - 16:0 random response spread in words
+   * - 0x0AC
+     - RANGE_RETRY
+     - shadow
+     - 3
+     - 3:0 ranging attempts before a ranging failure
+   * - 0x0B0
+     - RANGE_CMD
+     - RW, self-clearing
+     - 0
+     - 0 DISC_NOW: write 1 requests one discovery window, reads 0
+   * - 0x0B4
+     - DRIFT_WINDOW
+     - RW
+     - 512
+     - 15:0 bits, an arrival error beyond plus or minus this suspends the ONU
+   * - 0x0B8
+     - DRIFT_THRESH
+     - RW
+     - 0x0004_0010
+     - 15:0 mean-drift threshold in bits, 19:16 log2 of the samples averaged
+   * - 0x0BC
+     - MISS_LIMIT
+     - RW
+     - 4
+     - 7:0 missing bursts in a row that suspend the ONU, 0 never
+   * - 0x0C0 to 0x0F8
+     - counters
+     - RO, write clears
+     - 0
+     - see Counters
+   * - 0x0FC
+     - ROGUE_FRAME
+     - RO
+     - 0
+     - rogue words of the last complete frame, a write is ignored
    * - 0x100 to 0x11C
      - PROFp_A, PROFp_B
      - shadow
@@ -1052,9 +1491,68 @@ applied there.
      - RW
      - 0
      - staging words of a table entry
+   * - 0x320
+     - STAT_INDEX
+     - RW
+     - 0
+     - 9:0 allocation, 16 counter (0 granted, 1 received)
+   * - 0x324
+     - STAT_LO
+     - RO
+     - 0
+     - 31:0 of the selected counter, the read snapshots 47:32 into STAT_HI
+   * - 0x328
+     - STAT_HI
+     - RO
+     - 0
+     - 15:0 snapshot of bits 47:32
+   * - 0x32C
+     - STAT_CLEAR
+     - WO
+     - 0
+     - 9:0 allocation whose two counters are cleared, 31 clear all; reads 0
+   * - 0x330
+     - STAT_STATUS
+     - RO
+     - 0
+     - 0 clear-all sweep running
+   * - 0x340
+     - DISC_LOG
+     - RO, read pops
+     - 0
+     - 31 VALID, 21:17 bit offset, 16:0 arrival word (lane-free word of the frame)
+   * - 0x344
+     - DISC_LOG_LEVEL
+     - RO
+     - 0
+     - 5:0 entries in the discovery log (depth 32)
+   * - 0x350
+     - MON_ONU
+     - RO
+     - 0
+     - 7:0 ONU of the last suspension, 9:8 cause (1 drift window, 2 missing bursts)
+   * - 0x354
+     - RANGE_ONU
+     - RO
+     - 0
+     - 7:0 ONU of the last ranging failure
 
-Shadow registers read back the shadow value. The active copy is what the
-scheduler uses, and it changes only at a swap.
+Fields and bits not listed read 0 and ignore writes. Shadow registers read back
+the shadow value. The active copy is what the scheduler uses, and it changes
+only at a swap. RW registers of the ranging and monitor configuration
+(DRIFT_WINDOW, DRIFT_THRESH, MISS_LIMIT) take effect at once and are not
+refused while a commit is pending. A shadow write of DISC_PERIOD, DISC_SPREAD or
+RANGE_RETRY while a commit is pending is refused like every other shadow write.
+
+A DISC_LOG read returns the oldest entry and removes it from the log. With the
+log empty it reads 0 and removes nothing. MON_ONU and RANGE_ONU hold
+the ONU of the last event of their kind, and are only overwritten by the next
+one.
+
+CAPABILITY bits 2:0 read the build parameters NOTICE_EN, STAT_EN and ROGUE_EN.
+With STAT_EN = 0 the five statistics registers read 0 and ignore writes. With
+ROGUE_EN = 0, ROGUE_TOTAL and ROGUE_FRAME read 0 and the ROGUE flag never
+sets.
 
 Table window
 ~~~~~~~~~~~~
@@ -1106,8 +1604,8 @@ Allocation context entry (read through the window): 23:0 estimate, 39:24 last
 report frame, 55:40 last grant frame, then three history entries at 75:56, 95:76
 and 115:96, each with the grant in its bits 16:0 and the frame tag in 19:17.
 ONU context entry: 21:0 EqD in bits, 26:24 state (0 off, 1 unranged, 2 EqD
-pending, 3 in service, 4 suspended, 5 ranging failed), 47:32 drift, 55:48
-missing bursts, 63:56 correction frame.
+pending, 3 in service, 4 suspended, 5 ranging failed), 31 drift hold, 47:32
+drift sum, 55:48 missing run, 63:56 drift sample count.
 
 Flags
 ~~~~~
@@ -1154,26 +1652,42 @@ its flag.
      - the time base locked
    * - 10
      - RANGE_FAIL
-     - an ONU's ranging failed after its attempts
+     - an ONU's ranging failed after its attempts (RANGE_ONU names it)
    * - 11
      - SUSPEND
-     - an ONU was suspended (not built)
+     - an ONU was suspended (MON_ONU names it)
    * - 12
      - NOTICE_MISS
-     - a notice or pinned grant was missed
+     - a notice or pinned grant was missed, for any cause of Counters
    * - 13
      - ROGUE
-     - rogue energy (not built)
+     - energy was seen in a word where no burst was expected
    * - 14
      - BRX_LATE
      - a strobe was dropped because its word had passed
+   * - 15
+     - DISC_OVF
+     - a discovery response was lost because the discovery log was full
+   * - 16
+     - RANGED
+     - ranging of an ONU succeeded
+   * - 17
+     - UNMATCHED
+     - a measured arrival matched no expected burst
+   * - 18
+     - MISS_BURST
+     - a lock window closed without a delimiter
+
+Bits 31:19 read 0. The interrupt is the OR of FLAGS and IRQ_EN, formed in
+``clk`` and synchronized to ``s_axil_aclk``.
 
 Counters
 ~~~~~~~~
 
 Every counter is 32 bits and saturates at 0xFFFFFFFF. A write of any value
 clears it. An event in the cycle of the clearing write is kept, so the counter
-then reads 1.
+then reads 1 (or the step of that cycle, for the counters that can step by more
+than 1).
 
 .. list-table::
    :header-rows: 1
@@ -1211,11 +1725,93 @@ then reads 1.
    * - 0x078
      - BRX_LATE
    * - 0x07C
-     - NOTICE_MISS
+     - NOTICE_MISS, steps by the number of causes in the cycle
+   * - 0x0C0
+     - NTC_ACCEPTED, notices accepted
+   * - 0x0C4
+     - NTC_LATE, notice accepted at or after its frame's cutoff
+   * - 0x0C8
+     - NTC_HORIZON, target frame outside the open horizon
+   * - 0x0CC
+     - NTC_NO_SLOT, allocation owns no pinned slot
+   * - 0x0D0
+     - NTC_REASSIGNED, slot no longer owned by the allocation at read-out
+   * - 0x0D4
+     - NTC_DISABLED, ONU not grant-enabled at the cutoff
+   * - 0x0D8
+     - NTC_EXPIRED, stored demand overwritten by a later frame's notice
+   * - 0x0DC
+     - NTC_TRUNCATED, demand above the slot size
+   * - 0x0E0
+     - NTC_QW_DROP, pinned grant dropped by a quiet window
+   * - 0x0E4
+     - RANGE_FAIL
+   * - 0x0E8
+     - DISC_OVF
+   * - 0x0EC
+     - MON_UNMATCHED
+   * - 0x0F0
+     - MON_MISSING
+   * - 0x0F4
+     - MON_SUSPEND
+   * - 0x0F8
+     - ROGUE_TOTAL, steps by the rogue words of the cycle (0 to 2)
+
+NOTICE_MISS counts every cause (0x0C4 to 0x0E0) of a cycle, so it always equals
+the sum of those eight counters as long as none saturates or is cleared alone.
+ROGUE_FRAME (0x0FC) is not a counter of this block but the rogue-word count of
+the last complete frame, kept by the arrival monitor, and a write does not
+clear it.
 
 Flags, counters and STATUS reflect an event at most 8 ``clk`` cycles after it.
 ``irq`` follows FLAGS and IRQ_EN within 8 ``clk`` cycles plus 3 ``s_axil_aclk``
 cycles.
+
+Statistics window
+~~~~~~~~~~~~~~~~~
+
+The statistics keep two 48-bit counters per allocation, granted words and
+received words. Both saturate at 2^48 - 1 and are 0 after reset.
+
+- Every grant record (type 2) and pinned grant record (type 4) of a delivered
+  map adds its length to the granted counter of its allocation. Records of an
+  aborted map add nothing, even those sent before the abort.
+- Every burst that the arrival monitor matches to a delimiter measurement adds
+  the length of each of its grant records to the received counter of the
+  record's allocation. A missing burst adds nothing, so the difference of the
+  two counters is the words granted but not received.
+
+An update is applied at most 4,096 ``clk`` cycles after its event, the
+acceptance of the map's trailer for granted words and the monitor's match for
+received words. Updates are applied one at a time in a fixed order, so two
+updates of one counter never lose each other.
+
+To read a counter, firmware writes STAT_INDEX with the allocation and the
+counter, then reads STAT_LO. That read returns bits 31:0 and copies bits 47:32
+into STAT_HI at the same instant, so STAT_LO followed by STAT_HI gives one
+consistent 48-bit value. STAT_HI holds the copy until the next STAT_LO read.
+
+A STAT_CLEAR write with bit 31 clear sets both counters of allocation 9:0 to 0.
+A write with bit 31 set clears every counter in a sweep of 1,024 ``clk``
+cycles, and STAT_STATUS bit 0 reads 1 while the sweep runs. The write answers
+when the sweep has started. Updates that fall due during the sweep are held and
+applied after it, so they are never lost and never cleared by that sweep. A
+read of STAT_LO or a clear of one allocation made during the sweep waits until
+the sweep has ended, then runs ahead of the held updates, so such a read returns
+0 and its AXI access can take up to about 1,100 ``clk`` cycles. A clear-all written during a sweep waits for it to end and then
+starts its own.
+
+Firmware reads and clears and the updates are applied in one order. Where one of
+each falls due for the same allocation in the same cycle, the firmware access is
+applied first. A read then returns the value without that update, and a clear
+leaves the counter holding that update alone. Because an update can be applied
+up to 4,096 cycles after its event, a clear or read whose request comes within
+that time of an event may or may not include that event's words, but every
+record is counted whole or not at all.
+
+With STAT_EN = 0 the statistics are not built. STAT_INDEX, STAT_LO, STAT_HI and
+STAT_STATUS read 0, writes to them and to STAT_CLEAR are ignored, and
+CAPABILITY bit 1 reads 0.
 
 Resets of one domain
 --------------------
@@ -1267,8 +1863,54 @@ Meeting requests
        cycle
    * - A slip during a map's delivery
      - the map is closed with the abort mark
-   * - Notice at the cutoff read-out (not built)
-     - counts for the frame only if accepted before the cutoff
+   * - A notice offered in the cutoff cycle
+     - not accepted while the read-out runs; accepted from frame cycle CUTOFF
+       + 32 on, when a target of N + 2 is late
+   * - A notice accepted in frame cycle CUTOFF - 1 for frame N + 2
+     - stored and read out at this cutoff, so it is granted
+   * - Two notices to one cell in consecutive cycles
+     - the demands add; the second sees the first
+   * - A commit that reassigns or disables a slot between a notice and its
+       cutoff
+     - the read-out counts the cell in NTC_REASSIGNED and grants nothing
+   * - A notice for the old and one for the new owner of a slot, same frame
+     - the later one replaces the cell, the old content counts in
+       NTC_REASSIGNED
+   * - A notice for O + 15, and one for O + 16
+     - the first is stored, the second counts in NTC_HORIZON
+   * - ``rst`` with notices stored or in flight
+     - all are lost and uncounted, the store is emptied by the sweep
+   * - A notice beat in the first cycle after ``rst`` falls
+     - waits for READY and is then accepted
+   * - A notice accepted within one cycle of a swap
+     - its slot may be looked up in either table (the order is free); the
+       read-out always uses the table active at the cutoff
+   * - A pinned burst and a quiet window on one word
+     - the pinned burst is dropped and counted in NTC_QW_DROP
+   * - Two measurements in the lock window of one burst
+     - the first is matched; the second is matched to a later burst whose lock
+       window also holds it, or else is unmatched
+   * - A measurement in the overlap of two lock windows
+     - matched to the earlier burst if it has no delimiter yet, else to the
+       later one
+   * - A drift sample and the start of the frame that ends the ONU's hold in
+     the same cycle
+     - order is free: the sample is either discarded or counted in the new
+       block
+   * - A drift sample that closes a block while an earlier correction of the
+     ONU is still waiting
+     - cannot happen, the ONU is held from the correction on
+   * - An arrival beyond the drift window and the missing run reaching
+     MISS_LIMIT for one ONU at once
+     - two suspension events, both counted, MON_ONU holds the one decided last
+   * - A statistics update and a STAT_LO read of the same counter in the same cycle
+     - the read returns the value without the update, which is applied next
+   * - A statistics update and a STAT_CLEAR of the same allocation in the same cycle
+     - the clear is applied first and the counter then holds the update
+   * - A statistics update during a clear-all sweep
+     - held and applied after the sweep
+   * - A STAT_LO read or a clear of one allocation during a clear-all sweep
+     - waits for the end of the sweep, and a read returns 0
    * - RANGE_CMD.DISC_NOW while a discovery request is pending or a window is
        outstanding
      - one request stays pending, and one discovery window follows

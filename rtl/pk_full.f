@@ -23,6 +23,7 @@ rtl/common/pk_ram_1p.v
 rtl/common/pk_ram_1r1w.v
 rtl/common/pk_ram_tile_1p.v
 rtl/common/pk_ram_tile_1r1w.v
+rtl/common/pk_rmw.v
 rtl/common/pk_sync_bit.v
 rtl/units/pk_brx.v
 rtl/units/pk_brx_queue.v
@@ -30,13 +31,21 @@ rtl/units/pk_csr.v
 rtl/units/pk_csr_axil.v
 rtl/units/pk_csr_bank.v
 rtl/units/pk_csr_check.v
+rtl/units/pk_csr_event.v
 rtl/units/pk_ctx.v
+rtl/units/pk_ctx_arb.v
 rtl/units/pk_dba.v
 rtl/units/pk_dba_div.v
 rtl/units/pk_dba_pass.v
+rtl/units/pk_dba_pin.v
 rtl/units/pk_dba_sweep.v
 rtl/units/pk_map.v
 rtl/units/pk_map_crc.v
+rtl/units/pk_notice.v
+rtl/units/pk_mon.v
+rtl/units/pk_mon_list.v
+rtl/units/pk_mon_op.v
+rtl/units/pk_mon_queue.v
 rtl/units/pk_notice_off.v
 rtl/units/pk_plan.v
 rtl/units/pk_plan_desc.v
@@ -45,5 +54,8 @@ rtl/units/pk_range.v
 rtl/units/pk_range_upd.v
 rtl/units/pk_range_win.v
 rtl/units/pk_rpt.v
+rtl/units/pk_stat.v
+rtl/units/pk_stat_gnt.v
+rtl/units/pk_stat_rx.v
 rtl/units/pk_tbase.v
 rtl/pk_top.v

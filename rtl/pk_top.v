@@ -153,13 +153,13 @@ module pk_top #(
   wire rec_valid;
   wire [`PK_STREAM_W-1:0] rec_data;
   wire burst_valid;
-  wire [63:0] burst_data;
+  wire [`PK_BURST_W-1:0] burst_data;
   wire map_open;
   wire [`PK_TAG_W-1:0] map_tag;
   wire [`PK_FRAME_W-1:0] map_frame;
   wire map_close;
   wire ev_pin_drop;
-  wire [63:0] ring_rd_data;
+  wire [`PK_BURST_W-1:0] ring_rd_data;
   wire [7:0] slot_state;
   wire [11:0] slot_tag;
   wire [39:0] slot_bursts;
@@ -187,44 +187,159 @@ module pk_top #(
   wire [`PK_ONU_W-1:0] range_eqd_onu;
   wire [`PK_EQD_W-1:0] range_eqd_value;
 
-  // RANGE NETS
-  wire [`PK_BURST_W-1:0] plan_burst_data;
-  wire range_qw_valid;
-  wire [`PK_WORD_W-1:0] range_qw_start;
-  wire [`PK_GRANT_W-1:0] range_qw_words;
-  wire range_qw_last;
-  wire [`PK_QW_INFO_W-1:0] range_qw_info;
-  wire [15:0] cfg_disc_period;
-  wire [`PK_WORD_W-1:0] cfg_disc_spread;
-  wire [3:0] cfg_range_retry;
-  wire disc_now;
-  wire disc_log_pop;
-  wire [21:0] disc_log_data;
-  wire disc_log_valid;
-  wire [5:0] disc_log_level;
-  wire ev_disc_ovf;
-  wire ev_ranged;
-  wire ev_range_fail;
-  wire [`PK_ONU_W-1:0] range_fail_onu;
-  wire mon_suspend_valid;
-  wire [`PK_ONU_W-1:0] mon_suspend_onu;
+  // NOTICE
+  wire notice_init_done;
+  wire ntc_pin_valid;
+  wire [`PK_WORD_W-1:0] ntc_pin_offset;
+  wire [`PK_GRANT_W-1:0] ntc_pin_words;
+  wire [`PK_ALLOC_W-1:0] ntc_pin_alloc;
+  wire [`PK_ONU_W-1:0] ntc_pin_onu;
+  wire [`PK_PROF_W-1:0] ntc_pin_prof;
+  wire ntc_pin_last;
+  wire ev_ntc_accepted;
+  wire [`PK_NTC_MISS_N-1:0] ev_ntc_miss;
+  wire [255:0] cfg_pin_onu;
+  wire [63:0] cfg_pin_prof;
+  wire pin_kept_valid;
+  wire [`PK_ALLOC_W-1:0] pin_kept_alloc;
+  wire [`PK_GRANT_W-1:0] pin_kept_words;
+
+
+  generate
+    if (NOTICE_EN) begin : g_notice
+      pk_notice u_notice (
+          .clk(clk),
+          .rst(rst),
+          .sys_ready(sys_ready),
+          .notice_init_done(notice_init_done),
+          .s_ntc_tvalid(s_ntc_tvalid),
+          .s_ntc_tready(s_ntc_tready),
+          .s_ntc_tdata(s_ntc_tdata),
+          .tb_frame(tb_frame),
+          .tb_fcyc(tb_fcyc),
+          .tb_cutoff(tb_cutoff),
+          .cfg_cutoff(cfg_cutoff),
+          .cfg_pinned(cfg_pinned),
+          .cfg_pin_order(cfg_pin_order),
+          .cfg_pin_onu(cfg_pin_onu),
+          .cfg_pin_prof(cfg_pin_prof),
+          .grant_en(grant_en),
+          .pin_valid(ntc_pin_valid),
+          .pin_ready(plan_pin_ready),
+          .pin_offset(ntc_pin_offset),
+          .pin_words(ntc_pin_words),
+          .pin_alloc(ntc_pin_alloc),
+          .pin_onu(ntc_pin_onu),
+          .pin_prof(ntc_pin_prof),
+          .pin_last(ntc_pin_last),
+          .ev_ntc_accepted(ev_ntc_accepted),
+          .ev_ntc_miss(ev_ntc_miss)
+      );
+    end else begin : g_notice_off
+      pk_notice_off u_notice_off (
+          .clk(clk),
+          .rst(rst),
+          .sys_ready(sys_ready),
+          .s_ntc_tvalid(s_ntc_tvalid),
+          .s_ntc_tready(s_ntc_tready),
+          .s_ntc_tdata(s_ntc_tdata)
+      );
+
+      assign notice_init_done = 1'b1;
+      assign ntc_pin_valid = 1'b0;
+      assign ntc_pin_offset = {`PK_WORD_W{1'b0}};
+      assign ntc_pin_words = {`PK_GRANT_W{1'b0}};
+      assign ntc_pin_alloc = {`PK_ALLOC_W{1'b0}};
+      assign ntc_pin_onu = {`PK_ONU_W{1'b0}};
+      assign ntc_pin_prof = {`PK_PROF_W{1'b0}};
+      assign ntc_pin_last = 1'b0;
+      assign ev_ntc_accepted = 1'b0;
+      assign ev_ntc_miss = {`PK_NTC_MISS_N{1'b0}};
+      wire unused_pin_list = ^{cfg_pinned, cfg_pin_onu, cfg_pin_prof, cfg_pin_order, plan_pin_ready};
+    end
+  endgenerate
+  // MON NETS
+  wire onu_op_valid;
+  wire onu_op_ready;
+  wire [`PK_ONU_W-1:0] onu_op_addr;
+  wire [`PK_OP_W-1:0] onu_op_code;
+  wire [63:0] onu_op_arg;
+  wire onu_op_rvalid;
+  wire [63:0] onu_op_rdata;
+  wire mon_ctx_valid;
+  wire mon_ctx_ready;
+  wire [`PK_ONU_W-1:0] mon_ctx_addr;
+  wire [`PK_OP_W-1:0] mon_ctx_code;
+  wire [63:0] mon_ctx_arg;
+  wire mon_ctx_rvalid;
+  wire [63:0] mon_ctx_rdata;
+  wire exp_valid;
+  wire [`PK_BURST_W-1:0] exp_data;
+  wire [`PK_TAG_W-1:0] exp_tag;
+  wire [1:0] exp_slot;
+  wire mon_init_done;
   wire mon_eqd_valid;
   wire mon_eqd_ready;
   wire [`PK_ONU_W-1:0] mon_eqd_onu;
   wire [`PK_EQD_W-1:0] mon_eqd_value;
   wire eqd_done_valid;
   wire [`PK_ONU_W-1:0] eqd_done_onu;
+  wire mon_suspend_valid;
+  wire [`PK_ONU_W-1:0] mon_suspend_onu;
+  wire [1:0] mon_suspend_cause;
+  // CSR NETS
+  wire [15:0] cfg_disc_period;
+  wire [16:0] cfg_disc_spread;
+  wire [3:0] cfg_range_retry;
+  wire disc_now;
+  wire [15:0] cfg_drift_window;
+  wire [15:0] cfg_drift_thresh;
+  wire [3:0] cfg_drift_shift;
+  wire [7:0] cfg_miss_limit;
+  wire disc_log_pop;
+  wire stat_req;
+  wire [1:0] stat_op;
+  wire [`PK_ALLOC_W-1:0] stat_index;
+  wire stat_sel;
 
-  // NOTICE PORT
-  // The notice queue is not built yet, so the port accepts and discards in every build.
-  pk_notice_off u_notice_off (
-      .clk(clk),
-      .rst(rst),
-      .sys_ready(sys_ready),
-      .s_ntc_tvalid(s_ntc_tvalid),
-      .s_ntc_tready(s_ntc_tready),
-      .s_ntc_tdata(s_ntc_tdata)
-  );
+  // STAT NETS
+  // The ring port and the burst events have no load without pk_stat.
+  wire stat_ring_rd_en;
+  wire [1:0] stat_ring_rd_slot;
+  wire [`PK_REC_CNT_W-1:0] stat_ring_rd_index;
+  wire stat_ring_rd_gnt;
+  wire [`PK_STREAM_W-1:0] stat_ring_rd_data;
+  wire rx_valid;
+  wire [`PK_ONU_W-1:0] rx_onu;
+  wire [`PK_TAG_W-1:0] rx_tag;
+  wire [1:0] rx_slot;
+  wire [9:0] rx_first;
+  wire [4:0] rx_count;
+  wire ev_mon_unmatched;
+  wire ev_mon_missing;
+  wire ev_mon_suspend;
+  wire [1:0] ev_rogue;
+  wire [31:0] rogue_frame_count;
+
+  // UNIT EVENT NETS
+  wire stat_init_done;
+  wire ev_range_fail;
+  wire [`PK_ONU_W-1:0] range_fail_onu;
+  wire ev_ranged;
+  wire ev_disc_ovf;
+  wire [21:0] disc_log_data;
+  wire disc_log_valid;
+  wire [5:0] disc_log_level;
+  wire stat_ack;
+  wire [47:0] stat_rdata;
+  wire stat_busy;
+
+  // RANGE NETS
+  wire range_qw_valid;
+  wire [`PK_WORD_W-1:0] range_qw_start;
+  wire [`PK_GRANT_W-1:0] range_qw_words;
+  wire range_qw_last;
+  wire [`PK_QWI_W-1:0] range_qw_info;
 
   // CSR
   pk_csr #(
@@ -255,7 +370,14 @@ module pk_top #(
       .clk(clk),
       .rst(rst),
       .unit_init_done({
-        rpt_init_done, ctx_init_done, dba_init_done, map_init_done, range_init_done
+        rpt_init_done,
+        ctx_init_done,
+        dba_init_done,
+        map_init_done,
+        range_init_done,
+        notice_init_done,
+        mon_init_done,
+        stat_init_done
       }),
       .sys_ready(sys_ready),
       .tb_frame(tb_frame),
@@ -279,10 +401,20 @@ module pk_top #(
       .cfg_profiles(cfg_profiles),
       .cfg_ovh_max(cfg_ovh_max),
       .cfg_pinned(cfg_pinned),
+      .cfg_pin_onu(cfg_pin_onu),
+      .cfg_pin_prof(cfg_pin_prof),
       .cfg_pin_order(cfg_pin_order),
       .cfg_pin_count(cfg_pin_count),
       .cfg_swap(cfg_swap),
       .cfg_onu_changed(cfg_onu_changed),
+      .cfg_disc_period(cfg_disc_period),
+      .cfg_disc_spread(cfg_disc_spread),
+      .cfg_range_retry(cfg_range_retry),
+      .disc_now(disc_now),
+      .cfg_drift_window(cfg_drift_window),
+      .cfg_drift_thresh(cfg_drift_thresh),
+      .cfg_drift_shift(cfg_drift_shift),
+      .cfg_miss_limit(cfg_miss_limit),
       .dba_sla_rd_en(dba_sla_rd_en),
       .dba_sla_rd_addr(dba_sla_rd_addr),
       .rpt_sla_rd_en(rpt_sla_rd_en),
@@ -314,7 +446,31 @@ module pk_top #(
       .ev_map_sent(ev_map_sent),
       .ev_map_abort(ev_map_abort),
       .ev_cut(ev_cut),
-      .ev_brx_late(ev_brx_late)
+      .ev_brx_late(ev_brx_late),
+      .ev_ntc_accepted(ev_ntc_accepted),
+      .ev_ntc_miss(ev_ntc_miss),
+      .ev_range_fail(ev_range_fail),
+      .range_fail_onu(range_fail_onu),
+      .ev_ranged(ev_ranged),
+      .ev_disc_ovf(ev_disc_ovf),
+      .ev_mon_unmatched(ev_mon_unmatched),
+      .ev_mon_missing(ev_mon_missing),
+      .ev_mon_suspend(ev_mon_suspend),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_suspend_cause(mon_suspend_cause),
+      .ev_rogue(ev_rogue),
+      .rogue_frame_count(rogue_frame_count),
+      .disc_log_data(disc_log_data),
+      .disc_log_valid(disc_log_valid),
+      .disc_log_level(disc_log_level),
+      .disc_log_pop(disc_log_pop),
+      .stat_req(stat_req),
+      .stat_op(stat_op),
+      .stat_index(stat_index),
+      .stat_sel(stat_sel),
+      .stat_ack(stat_ack),
+      .stat_rdata(stat_rdata),
+      .stat_busy(stat_busy)
   );
 
   // TBASE
@@ -393,13 +549,13 @@ module pk_top #(
       .dba_wr_en(dba_ctx_wr_en),
       .dba_wr_addr(dba_ctx_wr_addr),
       .dba_wr_data(dba_ctx_wr_data),
-      .onu_op_valid(range_ctx_valid),
-      .onu_op_ready(range_ctx_ready),
-      .onu_op_addr(range_ctx_addr),
-      .onu_op_code(range_ctx_code),
-      .onu_op_arg(range_ctx_arg),
-      .onu_op_rvalid(range_ctx_rvalid),
-      .onu_op_rdata(range_ctx_rdata),
+      .onu_op_valid(onu_op_valid),
+      .onu_op_ready(onu_op_ready),
+      .onu_op_addr(onu_op_addr),
+      .onu_op_code(onu_op_code),
+      .onu_op_arg(onu_op_arg),
+      .onu_op_rvalid(onu_op_rvalid),
+      .onu_op_rdata(onu_op_rdata),
       .dbg_req(dbg_req),
       .dbg_sel(dbg_sel),
       .dbg_addr(dbg_addr),
@@ -444,6 +600,9 @@ module pk_top #(
       .cap_free_words(cap_free_words),
       .cap_obstacles(cap_obstacles),
       .cap_pinned(cap_pinned),
+      .pin_kept_valid(pin_kept_valid),
+      .pin_kept_alloc(pin_kept_alloc),
+      .pin_kept_words(pin_kept_words),
       .gnt_valid(gnt_valid),
       .gnt_onu(gnt_onu),
       .gnt_alloc(gnt_alloc),
@@ -458,7 +617,9 @@ module pk_top #(
   );
 
   // PLAN
-  pk_plan u_plan (
+  pk_plan #(
+      .PIN_WAIT(NOTICE_EN)
+  ) u_plan (
       .clk(clk),
       .rst(rst),
       .tb_frame(tb_frame),
@@ -467,14 +628,14 @@ module pk_top #(
       .run_start(rpt_drained),
       .cfg_profiles(cfg_profiles),
       .cfg_ovh_max(cfg_ovh_max),
-      .pin_valid(1'b0),
+      .pin_valid(ntc_pin_valid),
       .pin_ready(plan_pin_ready),
-      .pin_offset({`PK_WORD_W{1'b0}}),
-      .pin_words({`PK_GRANT_W{1'b0}}),
-      .pin_alloc({`PK_ALLOC_W{1'b0}}),
-      .pin_onu({`PK_ONU_W{1'b0}}),
-      .pin_prof({`PK_PROF_W{1'b0}}),
-      .pin_last(1'b0),
+      .pin_offset(ntc_pin_offset),
+      .pin_words(ntc_pin_words),
+      .pin_alloc(ntc_pin_alloc),
+      .pin_onu(ntc_pin_onu),
+      .pin_prof(ntc_pin_prof),
+      .pin_last(ntc_pin_last),
       .qw_valid(range_qw_valid),
       .qw_ready(plan_qw_ready),
       .qw_start(range_qw_start),
@@ -500,16 +661,16 @@ module pk_top #(
       .rec_valid(rec_valid),
       .rec_data(rec_data),
       .burst_valid(burst_valid),
-      .burst_data(plan_burst_data),
+      .burst_data(burst_data),
       .map_open(map_open),
       .map_tag(map_tag),
       .map_frame(map_frame),
       .map_close(map_close),
-      .ev_pin_drop(ev_pin_drop)
+      .ev_pin_drop(ev_pin_drop),
+      .pin_kept_valid(pin_kept_valid),
+      .pin_kept_alloc(pin_kept_alloc),
+      .pin_kept_words(pin_kept_words)
   );
-
-  // The ring keeps the low word of the descriptor until it grows to the full width.
-  assign burst_data = plan_burst_data[63:0];
 
   // MAP
   pk_map u_map (
@@ -539,6 +700,11 @@ module pk_top #(
       .ring_rd_slot(ring_rd_slot),
       .ring_rd_index(ring_rd_index),
       .ring_rd_data(ring_rd_data),
+      .stat_ring_rd_en(stat_ring_rd_en),
+      .stat_ring_rd_slot(stat_ring_rd_slot),
+      .stat_ring_rd_index(stat_ring_rd_index),
+      .stat_ring_rd_gnt(stat_ring_rd_gnt),
+      .stat_ring_rd_data(stat_ring_rd_data),
       .slot_state(slot_state),
       .slot_tag(slot_tag),
       .slot_bursts(slot_bursts),
@@ -576,23 +742,14 @@ module pk_top #(
       .brx_lock_open_lane(brx_lock_open_lane),
       .brx_lock_close(brx_lock_close),
       .brx_lock_close_lane(brx_lock_close_lane),
-      .ev_late(ev_brx_late)
+      .ev_late(ev_brx_late),
+      .exp_valid(exp_valid),
+      .exp_data(exp_data),
+      .exp_tag(exp_tag),
+      .exp_slot(exp_slot)
   );
 
   // RANGE
-  // Register and monitor sides held at their reset values until those units
-  // have the ports.
-  assign cfg_disc_period = 16'd0;
-  assign cfg_disc_spread = {`PK_WORD_W{1'b0}};
-  assign cfg_range_retry = 4'd3;
-  assign disc_now = 1'b0;
-  assign disc_log_pop = 1'b0;
-  assign mon_suspend_valid = 1'b0;
-  assign mon_suspend_onu = {`PK_ONU_W{1'b0}};
-  assign mon_eqd_valid = 1'b0;
-  assign mon_eqd_onu = {`PK_ONU_W{1'b0}};
-  assign mon_eqd_value = {`PK_EQD_W{1'b0}};
-
   pk_range u_range (
       .clk(clk),
       .rst(rst),
@@ -661,5 +818,139 @@ module pk_top #(
       .done_tag(done_tag),
       .done_aborted(done_aborted)
   );
+
+  // CTX ARB
+  pk_ctx_arb u_ctx_arb (
+      .clk(clk),
+      .rst(rst),
+      .range_op_valid(range_ctx_valid),
+      .range_op_ready(range_ctx_ready),
+      .range_op_addr(range_ctx_addr),
+      .range_op_code(range_ctx_code),
+      .range_op_arg(range_ctx_arg),
+      .range_op_rvalid(range_ctx_rvalid),
+      .range_op_rdata(range_ctx_rdata),
+      .mon_op_valid(mon_ctx_valid),
+      .mon_op_ready(mon_ctx_ready),
+      .mon_op_addr(mon_ctx_addr),
+      .mon_op_code(mon_ctx_code),
+      .mon_op_arg(mon_ctx_arg),
+      .mon_op_rvalid(mon_ctx_rvalid),
+      .mon_op_rdata(mon_ctx_rdata),
+      .onu_op_valid(onu_op_valid),
+      .onu_op_ready(onu_op_ready),
+      .onu_op_addr(onu_op_addr),
+      .onu_op_code(onu_op_code),
+      .onu_op_arg(onu_op_arg),
+      .onu_op_rvalid(onu_op_rvalid),
+      .onu_op_rdata(onu_op_rdata)
+  );
+
+  // MON
+  pk_mon #(
+      .ROGUE_EN(ROGUE_EN)
+  ) u_mon (
+      .clk(clk),
+      .rst(rst),
+      .mon_init_done(mon_init_done),
+      .tb_l0_tag(tb_l0_tag),
+      .tb_l0_word(tb_l0_word),
+      .tb_l1_valid(tb_l1_valid),
+      .tb_l1_tag(tb_l1_tag),
+      .tb_l1_word(tb_l1_word),
+      .tb_slip(tb_slip),
+      .phy_meas_valid(phy_meas_valid),
+      .phy_meas_word(phy_meas_word),
+      .phy_meas_bit(phy_meas_bit),
+      .phy_energy(phy_energy),
+      .exp_valid(exp_valid),
+      .exp_data(exp_data),
+      .exp_tag(exp_tag),
+      .exp_slot(exp_slot),
+      .cfg_drift_window(cfg_drift_window),
+      .cfg_drift_thresh(cfg_drift_thresh),
+      .cfg_drift_shift(cfg_drift_shift),
+      .cfg_miss_limit(cfg_miss_limit),
+      .ctx_op_valid(mon_ctx_valid),
+      .ctx_op_ready(mon_ctx_ready),
+      .ctx_op_addr(mon_ctx_addr),
+      .ctx_op_code(mon_ctx_code),
+      .ctx_op_arg(mon_ctx_arg),
+      .ctx_op_rvalid(mon_ctx_rvalid),
+      .ctx_op_rdata(mon_ctx_rdata),
+      .mon_eqd_valid(mon_eqd_valid),
+      .mon_eqd_ready(mon_eqd_ready),
+      .mon_eqd_onu(mon_eqd_onu),
+      .mon_eqd_value(mon_eqd_value),
+      .eqd_done_valid(eqd_done_valid),
+      .eqd_done_onu(eqd_done_onu),
+      .mon_suspend_valid(mon_suspend_valid),
+      .mon_suspend_onu(mon_suspend_onu),
+      .mon_suspend_cause(mon_suspend_cause),
+      .rx_valid(rx_valid),
+      .rx_onu(rx_onu),
+      .rx_tag(rx_tag),
+      .rx_slot(rx_slot),
+      .rx_first(rx_first),
+      .rx_count(rx_count),
+      .ev_mon_unmatched(ev_mon_unmatched),
+      .ev_mon_missing(ev_mon_missing),
+      .ev_mon_suspend(ev_mon_suspend),
+      .ev_rogue(ev_rogue),
+      .rogue_frame_count(rogue_frame_count)
+  );
+  // STAT
+  generate
+    if (STAT_EN != 0) begin : g_stat
+      pk_stat u_stat (
+          .clk(clk),
+          .rst(rst),
+          .stat_init_done(stat_init_done),
+          .map_valid(m_map_tvalid),
+          .map_ready(m_map_tready),
+          .map_data(m_map_tdata),
+          .rx_valid(rx_valid),
+          .rx_onu(rx_onu),
+          .rx_tag(rx_tag),
+          .rx_slot(rx_slot),
+          .rx_first(rx_first),
+          .rx_count(rx_count),
+          .ring_rd_en(stat_ring_rd_en),
+          .ring_rd_slot(stat_ring_rd_slot),
+          .ring_rd_index(stat_ring_rd_index),
+          .ring_rd_gnt(stat_ring_rd_gnt),
+          .ring_rd_data(stat_ring_rd_data),
+          .stat_req(stat_req),
+          .stat_op(stat_op),
+          .stat_index(stat_index),
+          .stat_sel(stat_sel),
+          .stat_ack(stat_ack),
+          .stat_rdata(stat_rdata),
+          .stat_busy(stat_busy)
+      );
+    end else begin : g_no_stat
+      assign stat_init_done     = 1'b1;
+      assign stat_ack           = 1'b0;
+      assign stat_rdata         = {`PK_STAT_W{1'b0}};
+      assign stat_busy          = 1'b0;
+      assign stat_ring_rd_en    = 1'b0;
+      assign stat_ring_rd_slot  = 2'd0;
+      assign stat_ring_rd_index = {`PK_REC_CNT_W{1'b0}};
+      wire unused_stat = ^{
+        stat_req,
+        stat_op,
+        stat_index,
+        stat_sel,
+        stat_ring_rd_gnt,
+        stat_ring_rd_data,
+        rx_valid,
+        rx_onu,
+        rx_tag,
+        rx_slot,
+        rx_first,
+        rx_count
+      };
+    end
+  endgenerate
 
 endmodule

@@ -1,54 +1,59 @@
 // Burst merging and placement of one frame, with the map records in time order.
 `include "pk_defs.vh"
 
-module pk_plan (
-    input  wire                     clk,
-    input  wire                     rst,
-    input  wire [  `PK_FRAME_W-1:0] tb_frame,
-    input  wire                     tb_cutoff,
-    input  wire                     tb_slip,
-    input  wire                     run_start,
-    input  wire [            255:0] cfg_profiles,
-    input  wire [              9:0] cfg_ovh_max,
-    input  wire                     pin_valid,
-    output wire                     pin_ready,
-    input  wire [   `PK_WORD_W-1:0] pin_offset,
-    input  wire [  `PK_GRANT_W-1:0] pin_words,
-    input  wire [  `PK_ALLOC_W-1:0] pin_alloc,
-    input  wire [    `PK_ONU_W-1:0] pin_onu,
-    input  wire [   `PK_PROF_W-1:0] pin_prof,
-    input  wire                     pin_last,
-    input  wire                     qw_valid,
-    output wire                     qw_ready,
-    input  wire [   `PK_WORD_W-1:0] qw_start,
-    input  wire [  `PK_GRANT_W-1:0] qw_words,
-    input  wire                     qw_last,
-    input  wire [`PK_QW_INFO_W-1:0] qw_info,
-    input  wire                     eqd_valid,
-    output wire                     eqd_ready,
-    input  wire [    `PK_ONU_W-1:0] eqd_onu,
-    input  wire [    `PK_EQD_W-1:0] eqd_value,
-    output wire                     cap_valid,
-    output wire [   `PK_WORD_W-1:0] cap_free_words,
-    output wire [              5:0] cap_obstacles,
-    output wire [              5:0] cap_pinned,
-    input  wire                     gnt_valid,
-    input  wire [    `PK_ONU_W-1:0] gnt_onu,
-    input  wire [  `PK_ALLOC_W-1:0] gnt_alloc,
-    input  wire [  `PK_GRANT_W-1:0] gnt_words,
-    input  wire [   `PK_PROF_W-1:0] gnt_prof,
-    input  wire                     gnt_first,
-    input  wire                     gnt_last,
-    input  wire                     dba_done,
-    output wire                     rec_valid,
-    output wire [ `PK_STREAM_W-1:0] rec_data,
-    output wire                     burst_valid,
-    output wire [  `PK_BURST_W-1:0] burst_data,
-    output wire                     map_open,
-    output wire [    `PK_TAG_W-1:0] map_tag,
-    output wire [  `PK_FRAME_W-1:0] map_frame,
-    output wire                     map_close,
-    output wire                     ev_pin_drop
+module pk_plan #(
+    parameter PIN_WAIT = 0
+) (
+    input  wire                    clk,
+    input  wire                    rst,
+    input  wire [ `PK_FRAME_W-1:0] tb_frame,
+    input  wire                    tb_cutoff,
+    input  wire                    tb_slip,
+    input  wire                    run_start,
+    input  wire [           255:0] cfg_profiles,
+    input  wire [             9:0] cfg_ovh_max,
+    input  wire                    pin_valid,
+    output wire                    pin_ready,
+    input  wire [  `PK_WORD_W-1:0] pin_offset,
+    input  wire [ `PK_GRANT_W-1:0] pin_words,
+    input  wire [ `PK_ALLOC_W-1:0] pin_alloc,
+    input  wire [   `PK_ONU_W-1:0] pin_onu,
+    input  wire [  `PK_PROF_W-1:0] pin_prof,
+    input  wire                    pin_last,
+    input  wire                    qw_valid,
+    output wire                    qw_ready,
+    input  wire [  `PK_WORD_W-1:0] qw_start,
+    input  wire [ `PK_GRANT_W-1:0] qw_words,
+    input  wire                    qw_last,
+    input  wire [   `PK_QWI_W-1:0] qw_info,
+    input  wire                    eqd_valid,
+    output wire                    eqd_ready,
+    input  wire [   `PK_ONU_W-1:0] eqd_onu,
+    input  wire [   `PK_EQD_W-1:0] eqd_value,
+    output wire                    cap_valid,
+    output wire [  `PK_WORD_W-1:0] cap_free_words,
+    output wire [             5:0] cap_obstacles,
+    output wire [             5:0] cap_pinned,
+    input  wire                    gnt_valid,
+    input  wire [   `PK_ONU_W-1:0] gnt_onu,
+    input  wire [ `PK_ALLOC_W-1:0] gnt_alloc,
+    input  wire [ `PK_GRANT_W-1:0] gnt_words,
+    input  wire [  `PK_PROF_W-1:0] gnt_prof,
+    input  wire                    gnt_first,
+    input  wire                    gnt_last,
+    input  wire                    dba_done,
+    output wire                    rec_valid,
+    output wire [`PK_STREAM_W-1:0] rec_data,
+    output wire                    burst_valid,
+    output wire [ `PK_BURST_W-1:0] burst_data,
+    output wire                    map_open,
+    output wire [   `PK_TAG_W-1:0] map_tag,
+    output wire [ `PK_FRAME_W-1:0] map_frame,
+    output wire                    map_close,
+    output wire                    ev_pin_drop,
+    output wire                    pin_kept_valid,
+    output wire [ `PK_ALLOC_W-1:0] pin_kept_alloc,
+    output wire [ `PK_GRANT_W-1:0] pin_kept_words
 );
 
   // STATES
@@ -129,7 +134,8 @@ module pk_plan (
   wire [5:0] obs_pinned;
 
   pk_plan_obs #(
-      .QW_MAX(4)
+      .QW_MAX  (4),
+      .PIN_WAIT(PIN_WAIT)
   ) u_obs (
       .clk(clk),
       .rst(rst),
@@ -155,7 +161,10 @@ module pk_plan (
       .free_words(obs_free),
       .obstacles(obs_count),
       .pinned(obs_pinned),
-      .ev_pin_drop(ev_pin_drop)
+      .ev_pin_drop(ev_pin_drop),
+      .kept_valid(pin_kept_valid),
+      .kept_alloc(pin_kept_alloc),
+      .kept_words(pin_kept_words)
   );
 
   assign cap_valid = obs_done;
@@ -315,6 +324,7 @@ module pk_plan (
   reg desc_tail_reg;
   reg [9:0] desc_first_reg;
   reg [4:0] desc_count_reg;
+  reg [`PK_BD_OFS_W-1:0] desc_last_reg;  // last word of the burst or window part
   reg [9:0] rec_count_reg;
 
   // Ring index of the record being written now.
@@ -499,6 +509,7 @@ module pk_plan (
           if (gf_valid) begin
             rec_valid_reg  <= 1'b1;
             desc_count_reg <= desc_count_reg + 1'b1;
+            desc_last_reg  <= {1'b0, gpos_reg + (grant_fits ? left : room_reg) - 1'b1};
             if (!grant_fits || grant_last || (split_reg && (left == room_reg))) begin
               desc_valid_reg <= 1'b1;
             end
@@ -542,6 +553,7 @@ module pk_plan (
             desc_onu_reg <= obs_onu;
             desc_close_reg <= {1'b0, obs_start};
             desc_kind_reg <= `PK_KIND_PINNED;
+            desc_last_reg <= {1'b0, obs_end - 1'b1};
             desc_head_reg <= 1'b1;
             desc_tail_reg <= 1'b1;
             desc_first_reg <= rec_next_index + 1'b1;
@@ -560,6 +572,7 @@ module pk_plan (
             desc_onu_reg <= obs_onu;
             desc_close_reg <= obs_last_start;
             desc_kind_reg <= obs_prof;
+            desc_last_reg <= {1'b0, obs_end - 1'b1};
             desc_head_reg <= obs_head;
             desc_tail_reg <= obs_tail;
             desc_first_reg <= obs_grant ? rec_next_index : 10'd0;
@@ -606,6 +619,7 @@ module pk_plan (
       .in_tail(desc_tail_reg),
       .in_first(desc_first_reg),
       .in_count(desc_count_reg),
+      .in_last(desc_last_reg),
       .out_valid(desc_out_valid),
       .out_data(burst_data)
   );

@@ -18,28 +18,30 @@ module pk_plan_desc (
     input  wire                    in_tail,
     input  wire [             9:0] in_first,
     input  wire [             4:0] in_count,
+    input  wire [`PK_BD_OFS_W-1:0] in_last,
     output reg                     out_valid,
     output reg  [ `PK_BURST_W-1:0] out_data
 );
 
-  reg                   d_valid_reg;
-  reg  [          17:0] d_word_reg;
-  reg  [          17:0] d_close_word_reg;
-  reg  [`PK_PROF_W-1:0] d_prof_reg;
-  reg  [ `PK_ONU_W-1:0] d_onu_reg;
-  reg  [           7:0] d_reset_lead_reg;
-  reg  [           7:0] d_open_lead_reg;
-  reg  [           7:0] d_close_lag_reg;
-  reg  [           1:0] d_kind_reg;
-  reg                   d_head_reg;
-  reg                   d_tail_reg;
-  reg  [           9:0] d_first_reg;
-  reg  [           4:0] d_count_reg;
+  reg                     d_valid_reg;
+  reg  [            17:0] d_word_reg;
+  reg  [            17:0] d_close_word_reg;
+  reg  [  `PK_PROF_W-1:0] d_prof_reg;
+  reg  [   `PK_ONU_W-1:0] d_onu_reg;
+  reg  [             7:0] d_reset_lead_reg;
+  reg  [             7:0] d_open_lead_reg;
+  reg  [             7:0] d_close_lag_reg;
+  reg  [             1:0] d_kind_reg;
+  reg                     d_head_reg;
+  reg                     d_tail_reg;
+  reg  [             9:0] d_first_reg;
+  reg  [             4:0] d_count_reg;
+  reg  [`PK_BD_OFS_W-1:0] d_last_reg;
 
-  wire [           7:0] reset_lead_sel = prof_reset_lead[in_prof*8+:8];
-  wire [           7:0] open_lead_sel = prof_open_lead[in_prof*8+:8];
-  wire [           7:0] close_lag_sel = prof_close_lag[in_prof*8+:8];
-  wire [           8:0] gp_sel = prof_gp[in_prof*9+:9];
+  wire [             7:0] reset_lead_sel = prof_reset_lead[in_prof*8+:8];
+  wire [             7:0] open_lead_sel = prof_open_lead[in_prof*8+:8];
+  wire [             7:0] close_lag_sel = prof_close_lag[in_prof*8+:8];
+  wire [             8:0] gp_sel = prof_gp[in_prof*9+:9];
 
   // DELIMITER WORD
   always @(posedge clk) begin
@@ -66,6 +68,7 @@ module pk_plan_desc (
       d_tail_reg <= in_tail;
       d_first_reg <= in_first;
       d_count_reg <= in_count;
+      d_last_reg <= in_last;
     end
   end
 
@@ -81,6 +84,7 @@ module pk_plan_desc (
   always @(posedge clk) begin
     if (d_valid_reg) begin
       out_data <= {
+        d_last_reg,
         d_kind_reg,
         d_count_reg,
         d_first_reg,

@@ -67,7 +67,7 @@ module tb_range;
   logic [ `PK_WORD_W-1:0] qw_start;
   logic [`PK_GRANT_W-1:0] qw_words;
   logic                   qw_last;
-  logic [`PK_QW_INFO_W-1:0] qw_info;
+  logic [`PK_QWI_W-1:0] qw_info;
   logic                   mon_suspend_valid = 1'b0;
   logic [  `PK_ONU_W-1:0] mon_suspend_onu = '0;
   logic                   mon_eqd_valid = 1'b0;
@@ -452,6 +452,13 @@ module tb_range;
   longint logged_bits[$];
   int n_windows = 0, n_ok = 0, n_failed = 0, n_ovf = 0, n_two = 0, n_done = 0, n_cancel = 0;
   int exp_ovf = 0;
+  int n_straddle = 0;
+  int n_disc = 0;
+  int disc_answers = 40;
+  int period_cnt = 0;
+  bit slip_next = 0;
+  bit swap_next = 0;
+  bit enter_m[NONU];  // enters service when its update is delivered
 
   // time base and PHY
   always @(posedge clk) begin
@@ -517,6 +524,12 @@ module tb_range;
     end else if (len <= 2 * int'(cfg_qw_allow) && len <= FRAMEW) begin
       w = FRAMEW - int'(cfg_qw_allow);
       two = 1;
+      // a grant across the frame end moves to word 0 of the next frame
+      if (w + ew < FRAMEW && w + ew + BLEN > FRAMEW) begin
+        w = FRAMEW - ew;
+        fits = (len - ew <= int'(cfg_qw_allow));
+        n_straddle++;
+      end
     end else begin
       fits = 0;
     end
@@ -618,14 +631,15 @@ module tb_range;
       end
     end else begin
       logged_bits.delete();
-      for (int k = 0; k < 40; k++) begin
+      n_disc++;
+      for (int k = 0; k < disc_answers; k++) begin
         longint bits = answer_bits(win, $urandom_range(0, int'(cfg_eqd_max)),
                                    $urandom_range(0, int'(cfg_disc_spread)));
         add_arrival(bits);
         logged_bits.push_back(bits);
       end
       logged_bits.sort();
-      exp_ovf += 8;
+      if (disc_answers > 32) exp_ovf += disc_answers - 32;
     end
   endtask
 
@@ -645,6 +659,7 @@ module tb_range;
       exp_q.insert(k, o);
       pending[o] = 1;
       rng_in_q[o] = 1;
+      enter_m[o] = 1;
     end else if (win.final_fail) begin
       model_wait[o] = 0;
       exp_state[o]  = `PK_OST_FAILED;
@@ -684,6 +699,47 @@ module tb_range;
           qw_info[9:0] != 10'(BLEN))
         fail($sformatf("window info %h for kind %0d ONU %0d", qw_info, win.kind, win.onu));
       if (!abort) model_answer();
+      // a slip right after the decision cancels the window
+      if (slip_next) begin
+        slip_next = 0;
+        tb_slip <= 1'b1;
+        @(posedge clk);
+        tb_slip  <= 1'b0;
+        win_out  = 0;
+        p2_next  = 0;
+        retry_pend = (attempts != 0);
+        if (win.ok || win.final_fail) begin
+          if (win.ok) void'(exp_ranged.pop_back());
+          else void'(exp_fail.pop_back());
+        end
+        n_cancel++;
+      end
+      // a swap that gives the ONU a preset cancels its window
+      if (swap_next) begin
+        logic [63:0] ent;
+        swap_next = 0;
+        ent = '0;
+        ent[33:32] = 2'd2;
+        ent[21:0] = 22'd777;
+        tbl[win.onu] = ent;
+        model_swap(win.onu, ent);
+        model_wait[win.onu] = 0;
+        enter_m[win.onu] = 1;
+        cfg_swap <= 1'b1;
+        cfg_onu_changed <= '0;
+        cfg_onu_changed[win.onu] <= 1'b1;
+        @(posedge clk);
+        cfg_swap <= 1'b0;
+        cfg_onu_changed <= '0;
+        // the table read of the changed ONU comes after a scan
+        repeat (350) @(posedge clk);
+        win_out = 0;
+        p2_next = 0;
+        retry_pend = 0;
+        attempts = 0;
+        if (win.ok) void'(exp_ranged.pop_back());
+        n_cancel++;
+      end
     end else begin
       if (qw_words != 0) fail($sformatf("window %0d+%0d not expected", qw_start, qw_words));
     end
@@ -724,9 +780,10 @@ module tb_range;
             exp_q.insert(j, o);
             pending[o] = 1;
           end else begin
-            if (rng_in_q[o]) begin
+            if (enter_m[o]) begin
               exp_active[o] = 1;
               exp_state[o] = `PK_OST_SERVICE;
+              enter_m[o] = 0;
             end
             rng_in_q[o] = 0;
             exp_done_onu.push_back(o);
@@ -745,6 +802,15 @@ module tb_range;
       @(posedge clk iff tb_cutoff);
       n = longint'(tb_frame);
       cur_tag = (n + 2) % 8;
+      // periodic discovery counts cutoffs
+      if (cfg_disc_period != 0) begin
+        if (period_cnt + 1 >= int'(cfg_disc_period)) begin
+          period_cnt = 0;
+          disc_pend  = 1;
+        end else begin
+          period_cnt++;
+        end
+      end
       if (win_out && win.result_abs + 2000 < abs_now) begin
         model_result();
         win_out = 0;
@@ -895,6 +961,7 @@ module tb_range;
       model_wait[o] = 0;
       model_mode1[o] = 0;
       rng_in_q[o] = 0;
+      enter_m[o] = 0;
     end
     exp_q.delete();
     repeat (5) @(posedge clk);
@@ -948,11 +1015,27 @@ module tb_range;
     swap_range(78, 1000);
     run_frames(6);
 
+    // a grant that would cross the frame end starts the next frame
+    cfg_qw_allow = 17'd50100;
+    swap_range(79, $urandom_range(0, 1600000));
+    run_frames(4);
+    cfg_qw_allow = 17'd30000;
+
     // an aborted map cancels the window, which comes again
     swap_range(90, $urandom_range(0, 1600000));
     abort_tag = int'(((abs_now % FRAMEW) < CUT_WORD - 500) ? abs_now / FRAMEW + 2 : abs_now / FRAMEW + 3);
     run_frames(6);
     abort_tag = -1;
+
+    // a slip cancels the window, which comes again
+    swap_range(95, $urandom_range(0, 1600000));
+    slip_next = 1;
+    run_frames(6);
+
+    // a swap cancels the window of its ONU
+    swap_range(96, $urandom_range(0, 1600000));
+    swap_next = 1;
+    run_frames(5);
 
     // a suspended ONU is ranged again and gets the same EqD
     e5 = exp_eqd[5];
@@ -970,6 +1053,14 @@ module tb_range;
     check_state("after the second ranging");
     if (ocx[5][21:0] != 22'(e5) || !onu_active[5]) fail("second ranging gave another EqD");
 
+    // periodic discovery, no answers
+    disc_answers = 0;
+    cfg_disc_period = 16'd2;
+    run_frames(9);
+    cfg_disc_period = 16'd0;
+    run_frames(4);
+    if (n_disc < 3) fail($sformatf("%0d discovery windows", n_disc));
+
     // a drift correction goes out as an update and is reported done
     while (!mon_eqd_ready) @(posedge clk);
     mon_eqd_valid <= 1'b1;
@@ -986,7 +1077,7 @@ module tb_range;
     repeat (4000) @(posedge clk);
     check_state("at the end of the window phase");
     if (exp_done_onu.size() != 0) fail("update done not reported");
-    if (n_ok != 7 || n_failed != 1 || n_two < 2 || n_cancel != 1 || n_done < 7)
+    if (n_ok != 9 || n_failed != 1 || n_two < 2 || n_cancel != 3 || n_done < 9 || n_straddle == 0)
       fail($sformatf("window coverage: ranged %0d failed %0d two-part %0d cancelled %0d done %0d",
                      n_ok, n_failed, n_two, n_cancel, n_done));
     $display("range: windows %0d, ranged %0d, failed %0d, two-part %0d, cancelled %0d, log overflow %0d",

@@ -7,17 +7,20 @@ strobes on their words. Verilog-2005 RTL for a 533.33 MHz scheduler clock on
 ASAP7, with a 200 MHz AXI4-Lite control port.
 
 ```text
-                  +--------------------------------------------------------+
- AXI4-Lite ------>| pk_csr   registers, shadow/active tables, commit check |--> irq
-                  +--------------------------------------------------------+
-                        | tables, config
+                  +--------------------------------------------------------------+
+ AXI4-Lite ------>| pk_csr  registers, flags, counters, shadow/active tables,    |--> irq
+                  |         commit check, statistics window, discovery log       |
+                  +--------------------------------------------------------------+
+                        | tables, config, events
  frame strobe -> pk_tbase (words, lanes, frames, cutoff, deadline)
                         |
  reports ----> pk_rpt --ops--> pk_ctx <--> pk_dba --grants--> pk_plan --records--> pk_map --> grant map
-                                             ^                                       |
-                  pk_range (ONU state, EqD updates) ---------------------------------+ ring
-                                                                                     v
-                                                                 pk_brx --> reset, lock window, profile
+ notices ----> pk_notice --pinned grants----------------------^   ^                  |  \
+                  pk_range (ONU state, windows, EqD updates) ----+                  |   pk_stat
+                      ^                                                        ring |     ^
+                      | suspend, corrections                                        v     |
+ PHY measurements --> pk_mon <--expected bursts-- pk_brx --> reset, lock window, profile  |
+ energy detect  ----> pk_mon --received bursts---------------------------------------------+
 ```
 
 ## Features
@@ -40,13 +43,23 @@ ASAP7, with a 200 MHz AXI4-Lite control port.
   with reason codes, the swap at a superframe start and copy-back.
 - ONUs with a preset EqD brought into service through an EqD update record
   that retires only when its map is delivered.
-- Not built yet: the notice queue, the arrival monitor, statistics, and
-  discovery and ranging windows (see the known issues).
+- Discovery windows (periodic or on command) with a firmware-readable log of
+  every delimiter, and ranging windows that set each ONU's EqD from its
+  measured arrival without a divider, with retries and a failure flag.
+- An arrival monitor that matches every delimiter to its burst, accumulates
+  drift per ONU with hysteresis, corrects the EqD at a frame boundary,
+  suspends an ONU outside its window or after a run of missing bursts, and
+  counts unmatched delimiters and rogue energy.
+- Advance notices stored by target frame and slot and turned into pinned
+  grants at fixed offsets, with every miss counted by cause.
+- Granted and received words per allocation in 48-bit saturating counters.
+- Build options: NOTICE_EN, STAT_EN and ROGUE_EN remove the notice queue, the
+  statistics and the rogue-energy counter (BUILD=min clears all three).
 
 ## Use
 
 ```sh
-make lint BUILD=full            # Verilator -Wall and slang
+make lint BUILD=full            # Verilator -Wall, slang and Verible format
 make elab BUILD=full            # Yosys: no latch, loop, undriven or multiply driven net
 make test BUILD=full            # the CI list, ends with "N passed, N failed"
 make test TEST=saturate_64 SEED=7
@@ -76,14 +89,28 @@ Figures from the make targets named, run on this revision.
 | Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,771 ps | `make synth` |
 | Standard cells and macros | | 170,809 cells, 104 macros | `make synth` |
 
-The saturate_64 figures come from a run that failed on one check at cycle 1,
-where the reset-quiet checker looked at the ports before the first clock edge
-of reset. The checker has been corrected since, and that run has not been
-repeated (see the known issues). The same figures came out of a passing run with
-SEED=1 on an earlier state of the testbench.
+The saturate_64 figures come from a passing run of `make test
+TEST=saturate_64 SEED=7` (200 frames, 35,040 strobes all on their words, 197
+maps compared record by record with the reference model, 0 errors).
 
 The timing figures come from synthesis only, without placement or wires, and
 `make pnr` is not set up yet.
+
+### CI time
+
+Measured on a shared machine with `nproc` 8 (Intel Xeon Processor @ 2.00GHz)
+while other builds kept the load average between 25 and 31, so wall times are
+about three to four times what an idle machine gives. CPU times are those of
+the process named.
+
+| What | Make target | Measured |
+|---|---|---|
+| Top-level simulator build (its step in `make test TEST=smoke`), 4 jobs | `make test TEST=smoke` | 538 s wall |
+| smoke, CPU | `make test TEST=smoke` | 19.6 s |
+| report_drop, CPU | `make test TEST=report_drop` | 67.4 s |
+| unit_rpt build and run, CPU, empty and then filled ccache | `make test TEST=unit_rpt` | 22.6 s and 0.8 s |
+| Both simulator builds beside the unit tests, 4 jobs, empty ccache | `make test-both JOBS=4` | 29.5 min to the end of both builds |
+| commit_traffic, full build, 4 jobs | `make test-both JOBS=4` | 614 s wall |
 
 ## Known issues
 
