@@ -69,6 +69,18 @@ Verification gaps
 - The eqy proofs of M11, M12 and M16 took 11, 12 and 5 minutes on the shared
   machine and run again in every mutant run.
 
+- range_drift, range_max, range_again and drift_window have not yet run
+  against a tree holding the ranging windows, the arrival monitor and their
+  registers together. Against the ranging windows alone, range_max ranged an
+  ONU needing exactly EQD_MAX (1,600,000 bits, windows of two parts) and
+  range_again ranged an ONU to the same EqD after a reset of the ``clk``
+  domain alone, both record for record with the model. Their other checks
+  need the monitor, the window strobes of the updated pk_brx and the new
+  registers.
+- The population applies a change of drift only to maps delivered after it,
+  so drift_window moves an ONU out of its window from the next delivered map
+  on, not inside a map already sent.
+
 Weaknesses
 ----------
 

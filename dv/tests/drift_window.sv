@@ -18,7 +18,7 @@
     pop.energy_on = 1'b1;
     onus_preset(0, ONUS, 1, 0);
     for (int o = 0; o < ONUS; o++) begin
-      sla_set(o, 0, 64 * 400, 20000, 8, o);
+      sla_set(o, 64 * 50, 64 * 400, 20000, 8, o);
       pop.load[o] = 64 * 300;
     end
     commit(1'b1, 0, -1, sf);

@@ -13,7 +13,7 @@
     pop.meas_on = 1'b1;
     onus_ranging(0, 2, 1, 0);
     for (int o = 0; o < 2; o++) begin
-      sla_set(o, 0, 64 * 300, 20000, 8, o);
+      sla_set(o, 64 * 50, 64 * 300, 20000, 8, o);
       pop.load[o] = 64 * 200;
     end
     commit_ok();
@@ -24,7 +24,8 @@
     if (first_eqd != 123457) fail($sformatf("first ranging gave %0d bits, expected 123457", first_eqd));
     wait_frame(tb_frame + 3);
 
-    // silent until suspended for missing bursts, then ranged again while holding its EqD
+    // silent until suspended for missing bursts, then ranged again while holding its EqD; the
+    // fixed rate keeps a burst in every frame although a silent ONU sends no report
     pop.silent[TARGET] = 1'b1;
     wait_onu_state(TARGET, OST_SUSPENDED, 10, "suspended");
     pop.silent[TARGET] = 1'b0;
@@ -56,7 +57,7 @@
     window_config(320000, 12, 12000, 0, 3);
     onus_ranging(0, 2, 1, 0);
     for (int o = 0; o < 2; o++) begin
-      sla_set(o, 0, 64 * 300, 20000, 8, o);
+      sla_set(o, 64 * 50, 64 * 300, 20000, 8, o);
       pop.load[o] = 64 * 200;
     end
     commit(1'b1, 0, -1, first_swap);
