@@ -69,14 +69,16 @@ Verification gaps
 - The eqy proofs of M11, M12 and M16 took 11, 12 and 5 minutes on the shared
   machine and run again in every mutant run.
 
-- range_drift, range_max, range_again and drift_window have not yet run
-  against a tree holding the ranging windows, the arrival monitor and their
-  registers together. Against the ranging windows alone, range_max ranged an
-  ONU needing exactly EQD_MAX (1,600,000 bits, windows of two parts) and
-  range_again ranged an ONU to the same EqD after a reset of the ``clk``
-  domain alone, both record for record with the model. Their other checks
-  need the monitor, the window strobes of the updated pk_brx and the new
-  registers.
+- range_max fails on the full tree: the in-flight bound of the lock-close
+  strobe queue in pk_brx (``a_inflight_bound`` of ``pk_brx_queue_chk``) fires
+  near cycle 1,185,000, with ranging windows of two parts at EQD_MAX =
+  1,600,000 bits. The records and EqD values matched the model up to then.
+- range_drift passed discovery and the ranging of all 32 ONUs record for
+  record, but its first drift rates (up to 13.5 bits a frame) let an early ONU
+  leave its lock window, which opens only 256 bits ahead of the delimiter,
+  before its first correction, so two ONUs were suspended, in agreement with
+  the model. The rates are now 1.5 to 5 bits a frame, and that run has not
+  been repeated.
 - The population applies a change of drift only to maps delivered after it,
   so drift_window moves an ONU out of its window from the next delivered map
   on, not inside a map already sent.

@@ -846,6 +846,19 @@ module tb_top;
     reg_count_expect(REG_CNT_ROGUE_TOTAL, ROGUE_EN ? sb.model.n_rogue : 0, "ROGUE_TOTAL");
   endtask
 
+  // Reads a register until it holds the expected value; it must do so within 8 cycles of
+  // the event plus the read's own crossing.
+  task automatic reg_expect_soon(bit [11:0] addr, bit [31:0] want, bit [31:0] mask, string name);
+    bit [31:0] value;
+    longint start = cycle;
+    do reg_read(addr, value); while ((value & mask) != (want & mask) && cycle < start + 2000);
+    if ((value & mask) != (want & mask))
+      fail($sformatf("%s reads 0x%08h, expected 0x%08h", name, value, want));
+    else if (cycle - start > 8 + 40)
+      fail($sformatf("%s took %0d cycles to show its event", name, cycle - start));
+    else note($sformatf("%s shows its event within %0d cycles", name, cycle - start));
+  endtask
+
   task automatic flag_expect(int bit_index, bit want, string name);
     bit [31:0] value;
     flags_read(value);

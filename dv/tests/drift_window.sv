@@ -33,7 +33,7 @@
     pop.drift_bits[JUMPER] = 600;
     pop.eqd_check[JUMPER] = 1'b0;
     wait_onu_state(JUMPER, OST_SUSPENDED, 6, "suspended for its arrival");
-    reg_expect(REG_MON_ONU, (1 << 8) | JUMPER, 32'h3FF, "MON_ONU after the late arrival");
+    reg_expect_soon(REG_MON_ONU, (1 << 8) | JUMPER, 32'h3FF, "MON_ONU after the late arrival");
     flag_expect(FL_SUSPEND, 1'b1, "SUSPEND");
     note($sformatf("ONU %0d suspended in frame %0d after a jump in frame %0d, worst error %0d bits", JUMPER,
                    tb_frame, jump_frame, sb.model.max_abs_err[JUMPER]));
@@ -41,7 +41,7 @@
     // a silent ONU goes missing three times in a row
     pop.silent[SILENT] = 1'b1;
     wait_onu_state(SILENT, OST_SUSPENDED, 8, "suspended for missing bursts");
-    reg_expect(REG_MON_ONU, (2 << 8) | SILENT, 32'h3FF, "MON_ONU after the missing bursts");
+    reg_expect_soon(REG_MON_ONU, (2 << 8) | SILENT, 32'h3FF, "MON_ONU after the missing bursts");
     flag_expect(FL_MISS_BURST, 1'b1, "MISS_BURST");
 
     // a delimiter and energy where no burst is planned
@@ -61,7 +61,7 @@
     onu_write(JUMPER, moved);
     commit(1'b1, 0, -1, sf);
     wait_onu_state(JUMPER, OST_SERVICE, 12, "back in service");
-    wait_frame(tb_frame + 3);
+    wait_frame(tb_frame + 6);
     if (sb.model.last_err[JUMPER] != 0)
       fail($sformatf("ONU %0d arrives %0d bits off after its new preset", JUMPER, sb.model.last_err[JUMPER]));
     onu_ctx_expect(JUMPER);

@@ -29,7 +29,7 @@
     pop.silent[TARGET] = 1'b1;
     wait_onu_state(TARGET, OST_SUSPENDED, 10, "suspended");
     pop.silent[TARGET] = 1'b0;
-    reg_expect(REG_MON_ONU, (2 << 8) | TARGET, 32'h3FF, "MON_ONU after the missing bursts");
+    reg_expect_soon(REG_MON_ONU, (2 << 8) | TARGET, 32'h3FF, "MON_ONU after the missing bursts");
     wait_onu_state(TARGET, OST_SERVICE, 16, "in service again");
     note($sformatf("ONU %0d ranged again with EqD %0d bits, holding %0d", TARGET, sb.model.onu_eqd[TARGET],
                    pop.eqd_at(TARGET, tb_frame)));

@@ -60,10 +60,12 @@
     flag_expect(FL_RANGED, 1'b1, "RANGED");
     flag_expect(FL_RANGE_FAIL, 1'b0, "RANGE_FAIL");
 
-    // slow drift of eight ONUs, both ways, the one at EQD_MAX included
+    // slow drift of eight ONUs, both ways, the one at EQD_MAX included; an early arrival must
+    // stay within OPEN_LEAD (256 bits) to be matched at all, so the rates stay at a few bits
+    // a frame against blocks of 16 samples
     for (int i = 0; i < DRIFTERS; i++) begin
       drifter[i] = 3 + 4 * i;
-      rate[i] = ((i % 2 == 0 || i == DRIFTERS - 1) ? 1 : -1) * (3000 + 1500 * i);
+      rate[i] = ((i % 2 == 0 || i == DRIFTERS - 1) ? 1 : -1) * (1500 + 500 * i);
       pop.eqd_check[drifter[i]] = 1'b0;
       pop.set_drift(drifter[i], rate[i]);
     end
