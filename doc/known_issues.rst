@@ -73,12 +73,10 @@ Verification gaps
   strobe queue in pk_brx (``a_inflight_bound`` of ``pk_brx_queue_chk``) fires
   near cycle 1,185,000, with ranging windows of two parts at EQD_MAX =
   1,600,000 bits. The records and EqD values matched the model up to then.
-- range_drift passed discovery and the ranging of all 32 ONUs record for
-  record, but its first drift rates (up to 13.5 bits a frame) let an early ONU
-  leave its lock window, which opens only 256 bits ahead of the delimiter,
-  before its first correction, so two ONUs were suspended, in agreement with
-  the model. The rates are now 1.5 to 5 bits a frame, and that run has not
-  been repeated.
+- Energy of an honest ONU that arrives a few bits late spills into the guard
+  after its burst, which lies outside every extent, so range_drift counts 546
+  rogue words with no rogue transmitter. The block and the model agree, and
+  the rule may need a margin of DRIFT_WINDOW.
 - The population applies a change of drift only to maps delivered after it,
   so drift_window moves an ONU out of its window from the next delivered map
   on, not inside a map already sent.
