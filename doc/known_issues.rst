@@ -45,6 +45,18 @@ Verification gaps
 - The eqy proofs of M11, M12 and M16 took 11, 12 and 5 minutes on the shared
   machine and run again in every mutant run.
 
+- range_max fails on the full tree: the in-flight bound of the lock-close
+  strobe queue in pk_brx (``a_inflight_bound`` of ``pk_brx_queue_chk``) fires
+  near cycle 1,185,000, with ranging windows of two parts at EQD_MAX =
+  1,600,000 bits. The records and EqD values matched the model up to then.
+- Energy of an honest ONU that arrives a few bits late spills into the guard
+  after its burst, which lies outside every extent, so range_drift counts 546
+  rogue words with no rogue transmitter. The block and the model agree, and
+  the rule may need a margin of DRIFT_WINDOW.
+- The population applies a change of drift only to maps delivered after it,
+  so drift_window moves an ONU out of its window from the next delivered map
+  on, not inside a map already sent.
+
 Weaknesses
 ----------
 

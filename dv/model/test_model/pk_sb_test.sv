@@ -38,6 +38,10 @@ module pk_sb_test;
       .brx_lock_open_lane(brx_open_lane),
       .brx_lock_close(brx_close),
       .brx_lock_close_lane(brx_close_lane),
+      .phy_meas_valid(1'b0),
+      .phy_meas_word(17'd0),
+      .phy_meas_bit(5'd0),
+      .phy_energy(2'd0),
       .s_axil_aclk(1'b0),
       .s_axil_awaddr(12'd0),
       .s_axil_awvalid(1'b0),
@@ -208,6 +212,9 @@ module pk_sb_test;
     @(posedge clk);
     configure(golden);
     configure(sb.model);
+    // The stand-in drives no delimiters, so the scoreboard's monitor must not suspend for
+    // missing bursts.
+    sb.model.ref_write_reg(12'h0BC, 32'h0);
     while (frame < LAST_FRAME || cycle < next_cycle0) begin
       @(posedge clk);
       if (cycle > 2_000_000) begin
