@@ -74,6 +74,7 @@ module pk_brx (
   wire [           8:0] rd_index                          [0:KINDS-1];
   wire [ `PK_TAG_W-1:0] rd_tag                            [0:KINDS-1];
   wire [     KINDS-1:0] push_valid;
+  wire [     KINDS-1:0] push_skip;
   wire [   ENTRY_W-1:0] push_entry;
   wire [     KINDS-1:0] late_req;
   wire [     KINDS-1:0] late_gnt;
@@ -102,6 +103,7 @@ module pk_brx (
           .rd_tag      (rd_tag[k]),
           .rd_gnt      (rd_gnt[k]),
           .push_valid  (push_valid[k]),
+          .push_skip   (push_skip[k]),
           .push_entry  (push_entry),
           .fly_tag     (tb_fly_last_tag),
           .fly_word    (tb_fly_last_word),
@@ -202,10 +204,19 @@ module pk_brx (
   reg  [`PK_WORD_W-1:0] conv_word_reg;
   reg  [`PK_PROF_W-1:0] conv_profile_reg;
 
-  // A window part without a strobe of this kind carries the none marker.
   always @(posedge clk) begin
     if (rst || flush) conv_valid_reg <= 1'b0;
-    else conv_valid_reg <= data_valid_reg && (offset != `PK_BD_NONE);
+    else conv_valid_reg <= data_valid_reg;
+  end
+
+  // A window part without a strobe of this kind carries the none marker. Its
+  // read still retires in the queue, but nothing is pushed.
+  reg conv_none_reg;
+  reg push_none_reg;
+
+  always @(posedge clk) begin
+    conv_none_reg <= (offset == `PK_BD_NONE);
+    push_none_reg <= conv_none_reg;
   end
 
   always @(posedge clk) begin
@@ -251,8 +262,12 @@ module pk_brx (
     push_entry_reg[61:60] <= (conv_kind_reg == KIND_RESET) ? conv_profile_reg : {`PK_PROF_W{1'b0}};
   end
 
-  assign push_valid = {KINDS{push_valid_reg}} &
-      {push_kind_reg == KIND_CLOSE, push_kind_reg == KIND_OPEN, push_kind_reg == KIND_RESET};
+  wire [KINDS-1:0] push_kind = {
+    push_kind_reg == KIND_CLOSE, push_kind_reg == KIND_OPEN, push_kind_reg == KIND_RESET
+  };
+
+  assign push_skip  = {KINDS{push_valid_reg & push_none_reg}} & push_kind;
+  assign push_valid = {KINDS{push_valid_reg & ~push_none_reg}} & push_kind;
   assign push_entry = push_entry_reg;
 
   // LATE DROPS

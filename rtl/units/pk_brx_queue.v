@@ -19,6 +19,7 @@ module pk_brx_queue #(
     output wire [ `PK_TAG_W-1:0] rd_tag,
     input  wire                  rd_gnt,
     input  wire                  push_valid,
+    input  wire                  push_skip,
     input  wire [          61:0] push_entry,
     input  wire [ `PK_TAG_W-1:0] fly_tag,
     input  wire [`PK_WORD_W-1:0] fly_word,
@@ -105,10 +106,12 @@ module pk_brx_queue #(
     end
   end
 
+  wire retire = push_valid | push_skip;
+
   always @(posedge clk) begin
     if (rst || flush) inflight_reg <= 3'd0;
-    else if (rd_gnt && !push_valid) inflight_reg <= inflight_reg + 3'd1;
-    else if (push_valid && !rd_gnt) inflight_reg <= inflight_reg - 3'd1;
+    else if (rd_gnt && !retire) inflight_reg <= inflight_reg + 3'd1;
+    else if (retire && !rd_gnt) inflight_reg <= inflight_reg - 3'd1;
   end
 
   // QUEUE
