@@ -3,6 +3,7 @@ TEST     ?=
 SEED     ?= 1
 JOBS     ?= $(shell nproc)
 BUILDDIR ?= build
+SYNTH_HIERARCHICAL ?= 0
 
 ifeq ($(filter $(BUILD),full min),)
 $(error BUILD must be full or min)
@@ -35,7 +36,7 @@ test-long:
 
 # IMPLEMENTATION
 synth:
-	scripts/synth.sh $(BUILDDIR)/synth
+	SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) scripts/synth.sh $(BUILDDIR)/synth
 
 # MUTANTS
 mutants:

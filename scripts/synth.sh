@@ -25,6 +25,10 @@ for tool in yosys openroad sta; do
 done
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$build/flow" NUM_CORES="$cores")
+# SYNTH_HIERARCHICAL=1 keeps the units apart, for cells per unit.
+if [ "${SYNTH_HIERARCHICAL:-0}" = 1 ]; then
+  flow+=(SYNTH_HIERARCHICAL=1)
+fi
 results=$build/flow/results/asap7/pk_top/base
 reports=$build/flow/reports/asap7/pk_top/base
 
