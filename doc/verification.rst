@@ -211,6 +211,7 @@ engine finds the invariant that the copies agree wherever the register is
 read. Submodules are black boxes, so their inputs are compared and their
 outputs are taken as equal. A survivor without a finished proof stays in
 ``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``.
+
 Register and statistics tests
 -----------------------------
 
