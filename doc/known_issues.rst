@@ -90,11 +90,6 @@ Weaknesses
   words counts as rogue. Neither case is covered by a test.
 - No test drives a statistics counter to its 48-bit saturation, which would
   take 2^31 updates.
-- notice_qw fails. The test asks for a discovery window over a pinned slot, but
-  no build yet holds both the window path of pk_plan and the pinned path, so
-  the pinned grant is placed and NTC_QW_DROP stays 0. The reference model also
-  still keeps two packers, one for pinned bursts and one for quiet windows,
-  which must become one before the scoreboard can check such a frame.
 - ``make synth`` fails with -61.3 ps on the port-to-port path from
   ``frame_strobe_lane`` to ``s_ntc_tready``. pk_notice drops its ready in the
   cutoff cycle, and ``tb_cutoff`` of a realigning strobe depends on the strobe
@@ -102,3 +97,11 @@ Weaknesses
   most of it spent in the buffer trees of the realign and cutoff nets. The
   ready should come from a registered cutoff term. The strobe queues of pk_brx
   no longer lie on the strobe path (worst +214.9 ps there).
+- range_max fails (``make test TEST=range_max``, long list, listed in
+  ``dv/known_failures.list``). With EQD_MAX at 1,600,000 bits every ranging
+  window has two parts and its lock close falls in the next frame. The map
+  records, EqD values and strobes match the reference model, but at the end
+  MON_UNMATCHED reads 3 where the model expects 0, so three delimiters in the
+  two-part windows were not matched by pk_mon. The cause is not found yet. An
+  earlier failure of the same test, a strobe queue read that was never retired
+  for a window part without a strobe of that kind, is fixed.
