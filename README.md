@@ -73,18 +73,20 @@ software.
 
 ## Measured results
 
-Figures from the make targets named, run on this revision.
+Each figure names the make target that measured it. The rows marked * were
+measured before the notice queue, the ranging windows, the arrival monitor and
+the statistics were connected, and have not been measured again since.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test TEST=share_1024 SEED=1` |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,633 | `make test TEST=map_deadline SEED=1` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test TEST=map_deadline SEED=1` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% * | `make test TEST=saturate_64 SEED=7` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst * | `make test TEST=saturate_64 SEED=7` |
+| Surplus share against weight | within 2% | 0.01% at worst * | `make test TEST=saturate_64 SEED=7` |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% * | `make test TEST=share_1024 SEED=1` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,633 * | `make test TEST=map_deadline SEED=1` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 * | `make test TEST=map_deadline SEED=1` |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | `make test TEST=strobe_cross SEED=1` |
-| DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | `make test TEST=unit_dba SEED=1` |
+| DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles * | `make test TEST=unit_dba SEED=1` |
 | Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +34.8 ps | `make synth` |
 | Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,771 ps | `make synth` |
 | Standard cells and macros | | 170,809 cells, 104 macros | `make synth` |
@@ -111,6 +113,7 @@ the process named.
 | unit_rpt build and run, CPU, empty and then filled ccache | `make test TEST=unit_rpt` | 22.6 s and 0.8 s |
 | Both simulator builds beside the unit tests, 4 jobs, empty ccache | `make test-both JOBS=4` | 29.5 min to the end of both builds |
 | commit_traffic, full build, 4 jobs | `make test-both JOBS=4` | 614 s wall |
+| CI list of both builds (28 tests) after the testbench's AXI driver moved to one process per direction, 8 jobs, beside a synthesis run | `make test-both JOBS=8` | 658 s wall |
 
 ## Known issues
 
