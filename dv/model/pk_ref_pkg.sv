@@ -228,7 +228,6 @@ package pk_ref_pkg;
     extern function void queue_ranging(int o, bit [21:0] value, int seq);
     extern function void drift_sample(int o, int err);
     extern function void suspend(int o, int cause);
-    extern function void pack_frame(ref_map m, int unsigned t, int sweep[$], ref int allocs[256][$]);
     extern function void add_expected(ref_map m, int kind, int onu, int unsigned t, int r, int o,
                                       int c, int d, int l);
 
@@ -1654,113 +1653,6 @@ package pk_ref_pkg;
     x.taken = 0;
     x.decided = 0;
     m.expected.push_back(x);
-  endfunction
-
-  // Packs the bursts of frame t in sweep order around its quiet part.
-  function void pk_ref_model::pack_frame(ref_map m, int unsigned t, int sweep[$],
-                                         ref int allocs[256][$]);
-    int obs_start[$];
-    int obs_end[$];
-    int word = 0;
-    bit [63:0] items[$];
-    bit [63:0] window_item = '0;
-    if (qw_len.exists(t)) begin
-      obs_start.push_back(qw_start[t]);
-      obs_end.push_back(qw_start[t] + qw_len[t]);
-    end
-    if (win_record.exists(t)) begin
-      window_item = win_record[t];
-      win_record.delete(t);
-    end
-
-    foreach (sweep[i]) begin
-      int o = sweep[i];
-      int p = onu_active[o][37:36];
-      int ovh_o = ovh(o);
-      int left_alloc[$];
-      int left_len[$];
-      foreach (allocs[o][j]) if (tot[allocs[o][j]] > 0) begin
-        left_alloc.push_back(allocs[o][j]);
-        left_len.push_back(tot[allocs[o][j]]);
-      end
-      while (left_alloc.size() != 0) begin
-        int next_obs = 100000;
-        int next_end = 100000;
-        int need = ovh_o;
-        int len;
-        int at;
-        bit in_obstacle = 0;
-        foreach (left_len[j]) need += left_len[j];
-        foreach (obs_start[k]) begin
-          if (word >= obs_start[k] && word < obs_end[k]) begin
-            in_obstacle = 1;
-            next_end = obs_end[k];
-          end else if (obs_start[k] >= word && obs_start[k] < next_obs) begin
-            next_obs = obs_start[k];
-            next_end = obs_end[k];
-          end
-        end
-        if (in_obstacle) begin
-          word = next_end;
-          continue;
-        end
-        if (need <= next_obs - word) len = need;
-        else if (next_obs - word > ovh_o) len = next_obs - word;
-        else begin
-          word = next_end;
-          continue;
-        end
-
-        // one burst, the crossing grant cut at the obstacle
-        items.push_back(ref_record(4'h3, o, p, word, len));
-        at = word + ovh_o;
-        while (left_alloc.size() != 0 && at < word + len) begin
-          int g = left_len[0];
-          if (at + g > word + len) g = word + len - at;
-          items.push_back(ref_record(4'h2, o, left_alloc[0], at, g));
-          at += g;
-          if (g == left_len[0]) begin
-            void'(left_alloc.pop_front());
-            void'(left_len.pop_front());
-          end else left_len[0] -= g;
-        end
-        begin
-          int delim = word + prof_field(p, 0) + prof_field(p, 8);
-          m.strobes.push_back('{kind: STB_RESET, frame: t, word: delim - prof_field(p, 24),
-                                profile: p[1:0], cycle: 0, lane: 0});
-          m.strobes.push_back('{kind: STB_OPEN, frame: t, word: delim - prof_field(p, 32),
-                                profile: p[1:0], cycle: 0, lane: 0});
-          m.strobes.push_back('{kind: STB_CLOSE, frame: t, word: delim + prof_field(p, 40),
-                                profile: p[1:0], cycle: 0, lane: 0});
-          add_expected(m, 0, o, t, delim - prof_field(p, 24), delim - prof_field(p, 32),
-                       delim + prof_field(p, 40), delim, word + len - 1);
-        end
-        word += len;
-      end
-    end
-
-    // window strobes and its expected burst go with the frame of its opening word
-    if (win_strobes.exists(t)) begin
-      foreach (win_strobes[t][i]) m.strobes.push_back(win_strobes[t][i]);
-      if (win_out && win_t == t) begin
-        int b = prof_field(0, 0) + prof_field(0, 8) + prof_field(0, 16) + 8;
-        int delim = win_w + win_g0pre0;
-        add_expected(m, 1, win_disc ? 0 : win_onu, t, delim - prof_field(0, 24),
-                     delim - prof_field(0, 32),
-                     win_w + win_len - b + win_g0pre0 + prof_field(0, 40),
-                     win_w + win_ew + win_g0pre0, win_w + win_len - 1);
-      end
-      win_strobes.delete(t);
-    end
-
-    // the window record goes ahead of the first burst that starts after its grant
-    if (window_item != 0) begin
-      int at = items.size();
-      for (int i = items.size() - 1; i >= 0; i--)
-        if (items[i][63:60] == 4'h3 && items[i][33:17] > window_item[33:17]) at = i;
-      items.insert(at, window_item);
-    end
-    foreach (items[i]) m.beats.push_back(items[i]);
   endfunction
 
   function void pk_ref_model::ref_measure(int word, int bits, longint cycle);
