@@ -12,7 +12,7 @@ module pk_csr_event #(
     input  wire [          31:0] reg_wdata,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                  rd_hit,
-    output reg  [          31:0] rd_value,
+    output wire [          31:0] rd_value,
     output wire                  irq_level,
     input  wire                  tb_locked,
     input  wire                  tb_missing,
@@ -43,6 +43,10 @@ module pk_csr_event #(
     input  wire [           1:0] ev_rogue,
     input  wire [          31:0] rogue_frame_count
 );
+
+  reg [31:0] rd_value_mux;
+
+  assign rd_value = rd_value_mux;
 
   localparam NUM_FLAGS = `PK_FL_N;
   localparam NUM_COUNTERS = 32;
@@ -206,14 +210,14 @@ module pk_csr_event #(
       (reg_word == A_MON_ONU) || (reg_word == A_RANGE_ONU);
 
   always @(*) begin
-    rd_value = 32'd0;
+    rd_value_mux = 32'd0;
     case (reg_word)
-      A_FLAGS: rd_value[NUM_FLAGS-1:0] = flags_reg;
-      A_IRQ_EN: rd_value[NUM_FLAGS-1:0] = irq_en_reg;
-      A_MON_ONU: rd_value[`PK_ONU_W+1:0] = mon_onu_reg;
-      A_RANGE_ONU: rd_value[`PK_ONU_W-1:0] = range_onu_reg;
+      A_FLAGS: rd_value_mux[NUM_FLAGS-1:0] = flags_reg;
+      A_IRQ_EN: rd_value_mux[NUM_FLAGS-1:0] = irq_en_reg;
+      A_MON_ONU: rd_value_mux[`PK_ONU_W+1:0] = mon_onu_reg;
+      A_RANGE_ONU: rd_value_mux[`PK_ONU_W-1:0] = range_onu_reg;
       default: begin
-        if (is_counter) rd_value = cnt_view[cnt_sel*32+:32];
+        if (is_counter) rd_value_mux = cnt_view[cnt_sel*32+:32];
       end
     endcase
   end

@@ -19,9 +19,15 @@ module pk_plan_desc (
     input  wire [             9:0] in_first,
     input  wire [             4:0] in_count,
     input  wire [`PK_BD_OFS_W-1:0] in_last,
-    output reg                     out_valid,
-    output reg  [ `PK_BURST_W-1:0] out_data
+    output wire                    out_valid,
+    output wire [ `PK_BURST_W-1:0] out_data
 );
+
+  reg out_valid_reg;
+  reg [`PK_BURST_W-1:0] out_data_reg;
+
+  assign out_valid = out_valid_reg;
+  assign out_data  = out_data_reg;
 
   reg                     d_valid_reg;
   reg  [            17:0] d_word_reg;
@@ -75,15 +81,15 @@ module pk_plan_desc (
   // STROBE WORDS
   always @(posedge clk) begin
     if (rst) begin
-      out_valid <= 1'b0;
+      out_valid_reg <= 1'b0;
     end else begin
-      out_valid <= d_valid_reg;
+      out_valid_reg <= d_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (d_valid_reg) begin
-      out_data <= {
+      out_data_reg <= {
         d_last_reg,
         d_kind_reg,
         d_count_reg,

@@ -23,17 +23,39 @@ module pk_plan_obs #(
     input  wire [`PK_GRANT_W-1:0] qw_words,
     input  wire                   qw_last,
     input  wire [  `PK_QWI_W-1:0] qw_info,
-    output reg                    obs_push,
-    output reg  [           74:0] obs_data,
-    output reg                    done,
-    output reg  [ `PK_WORD_W-1:0] free_words,
-    output reg  [            5:0] obstacles,
-    output reg  [            5:0] pinned,
-    output reg                    ev_pin_drop,
-    output reg                    kept_valid,
-    output reg  [`PK_ALLOC_W-1:0] kept_alloc,
-    output reg  [`PK_GRANT_W-1:0] kept_words
+    output wire                   obs_push,
+    output wire [           74:0] obs_data,
+    output wire                   done,
+    output wire [ `PK_WORD_W-1:0] free_words,
+    output wire [            5:0] obstacles,
+    output wire [            5:0] pinned,
+    output wire                   ev_pin_drop,
+    output wire                   kept_valid,
+    output wire [`PK_ALLOC_W-1:0] kept_alloc,
+    output wire [`PK_GRANT_W-1:0] kept_words
 );
+
+  reg                   obs_push_reg;
+  reg [           74:0] obs_data_reg;
+  reg                   done_reg;
+  reg [ `PK_WORD_W-1:0] free_words_reg;
+  reg [            5:0] obstacles_reg;
+  reg [            5:0] pinned_reg;
+  reg                   ev_pin_drop_reg;
+  reg                   kept_valid_reg;
+  reg [`PK_ALLOC_W-1:0] kept_alloc_reg;
+  reg [`PK_GRANT_W-1:0] kept_words_reg;
+
+  assign obs_push = obs_push_reg;
+  assign obs_data = obs_data_reg;
+  assign done = done_reg;
+  assign free_words = free_words_reg;
+  assign obstacles = obstacles_reg;
+  assign pinned = pinned_reg;
+  assign ev_pin_drop = ev_pin_drop_reg;
+  assign kept_valid = kept_valid_reg;
+  assign kept_alloc = kept_alloc_reg;
+  assign kept_words = kept_words_reg;
 
   // STATES
   localparam [3:0] S_IDLE = 4'd0;
@@ -110,20 +132,20 @@ module pk_plan_obs #(
       qw_count_reg <= {QI_W{1'b0}};
       qw_ptr_reg <= {QI_W{1'b0}};
       used_reg <= {`PK_WORD_W{1'b0}};
-      obstacles <= 6'd0;
-      pinned <= 6'd0;
-      free_words <= {`PK_WORD_W{1'b0}};
-      done <= 1'b0;
-      obs_push <= 1'b0;
-      ev_pin_drop <= 1'b0;
-      kept_valid <= 1'b0;
+      obstacles_reg <= 6'd0;
+      pinned_reg <= 6'd0;
+      free_words_reg <= {`PK_WORD_W{1'b0}};
+      done_reg <= 1'b0;
+      obs_push_reg <= 1'b0;
+      ev_pin_drop_reg <= 1'b0;
+      kept_valid_reg <= 1'b0;
       p_last_reg <= 1'b0;
       p_drop_reg <= 1'b0;
     end else begin
-      done <= 1'b0;
-      obs_push <= 1'b0;
-      ev_pin_drop <= 1'b0;
-      kept_valid <= 1'b0;
+      done_reg <= 1'b0;
+      obs_push_reg <= 1'b0;
+      ev_pin_drop_reg <= 1'b0;
+      kept_valid_reg <= 1'b0;
       case (state_reg)
         S_IDLE: begin
           if (start) begin
@@ -133,8 +155,8 @@ module pk_plan_obs #(
             qw_count_reg <= {QI_W{1'b0}};
             qw_ptr_reg <= {QI_W{1'b0}};
             used_reg <= {`PK_WORD_W{1'b0}};
-            obstacles <= 6'd0;
-            pinned <= 6'd0;
+            obstacles_reg <= 6'd0;
+            pinned_reg <= 6'd0;
           end
         end
 
@@ -179,20 +201,20 @@ module pk_plan_obs #(
           state_reg  <= S_MERGE;
         end
 
-        // Quiet windows that start first go ahead of the pinned burst.
+        // Quiet windows that start first go ahead of the pinned_reg burst.
         S_MERGE: begin
           if (qw_pending && (qw_head_s <= p_off_reg)) begin
-            obs_push   <= 1'b1;
+            obs_push_reg <= 1'b1;
             qw_ptr_reg <= qw_ptr_reg + 1'b1;
-            obstacles  <= obstacles + 1'b1;
+            obstacles_reg <= obstacles_reg + 1'b1;
           end else begin
             if (p_drop_reg) begin
-              ev_pin_drop <= 1'b1;
+              ev_pin_drop_reg <= 1'b1;
             end else begin
-              obs_push <= 1'b1;
-              kept_valid <= 1'b1;
-              obstacles <= obstacles + 1'b1;
-              pinned <= pinned + 1'b1;
+              obs_push_reg <= 1'b1;
+              kept_valid_reg <= 1'b1;
+              obstacles_reg <= obstacles_reg + 1'b1;
+              pinned_reg <= pinned_reg + 1'b1;
               used_reg <= used_reg + p_len_reg;
             end
             state_reg <= p_last_reg ? S_TAIL : S_PIN_WAIT;
@@ -201,21 +223,21 @@ module pk_plan_obs #(
 
         S_TAIL: begin
           if (qw_pending) begin
-            obs_push   <= 1'b1;
+            obs_push_reg <= 1'b1;
             qw_ptr_reg <= qw_ptr_reg + 1'b1;
-            obstacles  <= obstacles + 1'b1;
+            obstacles_reg <= obstacles_reg + 1'b1;
           end else begin
             state_reg <= S_FREE;
           end
         end
 
         S_FREE: begin
-          free_words <= `PK_FRAME_WORDS - used_reg;
-          state_reg  <= S_DONE;
+          free_words_reg <= `PK_FRAME_WORDS - used_reg;
+          state_reg <= S_DONE;
         end
 
         S_DONE: begin
-          done <= 1'b1;
+          done_reg  <= 1'b1;
           state_reg <= S_IDLE;
         end
 
@@ -240,8 +262,8 @@ module pk_plan_obs #(
       p_prof_reg  <= pin_prof;
     end
 
-    kept_alloc <= p_alloc_reg;
-    kept_words <= p_words_reg;
+    kept_alloc_reg <= p_alloc_reg;
+    kept_words_reg <= p_words_reg;
 
     if (state_reg == S_PIN_LEN) begin
       p_len_reg <= {7'd0, p_ovh} + p_words_reg;
@@ -256,7 +278,7 @@ module pk_plan_obs #(
     // window kind in the last three.
     if (qw_pending && (state_reg == S_TAIL || (state_reg == S_MERGE && qw_head_s <= p_off_reg)))
     begin
-      obs_data <= {
+      obs_data_reg <= {
         qw_head_i[`PK_QWI_HEAD],
         qw_head_i[`PK_QWI_TAIL],
         qw_head_i[`PK_QWI_GRANT],
@@ -269,7 +291,7 @@ module pk_plan_obs #(
         qw_head_i[`PK_QWI_KIND]
       };
     end else if (state_reg == S_MERGE) begin
-      obs_data <= {
+      obs_data_reg <= {
         3'b000, 1'b1, p_off_reg, p_end_reg, p_words_reg, p_alloc_reg, p_onu_reg, p_prof_reg
       };
     end
