@@ -87,6 +87,7 @@ the statistics were connected, and have not been measured again since.
 | Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 * | `make test TEST=map_deadline SEED=1` |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | `make test TEST=strobe_cross SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles * | `make test TEST=unit_dba SEED=1` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112 | `make test TEST=range_drift SEED=1` |
 | Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +34.8 ps | `make synth` |
 | Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,771 ps | `make synth` |
 | Standard cells and macros | | 170,809 cells, 104 macros | `make synth` |
