@@ -13,11 +13,15 @@ Targets and checks not yet run
   (``make synth``), well over the 40,000 cells that route in reasonable time,
   so the layout will have to run at reduced size or unit by unit.
 - Coverage and formal targets are not in CI yet.
-- The worst setup path of ``clk`` before placement runs from the
-  ``frame_strobe_lane`` input through the realign mux of pk_tbase into the
-  strobe queues of pk_brx, with only +34.8 ps of slack (``make synth``). It is
-  likely to fail once wires are added, and the time base should register the
-  strobe before it steers the word counters.
+- The frame strobe still reaches the time base's outputs in its own cycle,
+  because the specification places word 0 in the cycle the strobe marks. The
+  strobe queues of pk_brx now compare against the flywheel time and the strobe
+  only selects among the results, pk_dba no longer adds on the strobe path,
+  and the notice ready output takes a cutoff predicted a cycle ahead. A
+  ``make synth`` run after the strobe queue change showed the queues at
+  +214.9 ps and one failing path, -61.3 ps from ``frame_strobe_lane`` to
+  ``s_ntc_tready``, which the predicted cutoff removes. ``make synth`` has not
+  completed on the final revision, so the block's worst slack is not known.
 - The CI list takes well over the ten minutes aimed at, because the top-level
   tests simulate millions of cycles each. The longest tests (saturate_64,
   map_deadline, share_1024, rotation_512, commit_flag_clear) are in the long
@@ -90,13 +94,6 @@ Weaknesses
   words counts as rogue. Neither case is covered by a test.
 - No test drives a statistics counter to its 48-bit saturation, which would
   take 2^31 updates.
-- ``make synth`` fails with -61.3 ps on the port-to-port path from
-  ``frame_strobe_lane`` to ``s_ntc_tready``. pk_notice drops its ready in the
-  cutoff cycle, and ``tb_cutoff`` of a realigning strobe depends on the strobe
-  input, so the path holds only 675 ps between the input and output delays,
-  most of it spent in the buffer trees of the realign and cutoff nets. The
-  ready should come from a registered cutoff term. The strobe queues of pk_brx
-  no longer lie on the strobe path (worst +214.9 ps there).
 - range_max fails (``make test TEST=range_max``, long list, listed in
   ``dv/known_failures.list``). With EQD_MAX at 1,600,000 bits every ranging
   window has two parts and its lock close falls in the next frame. The map

@@ -89,16 +89,18 @@ the statistics were connected, and have not been measured again since.
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles * | `make test TEST=unit_dba SEED=1` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112 | `make test TEST=range_drift SEED=1` |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | `make test TEST=notice_load SEED=1` |
-| Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +34.8 ps | `make synth` |
-| Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,771 ps | `make synth` |
-| Standard cells and macros | | 170,809 cells, 104 macros | `make synth` |
+| Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +34.8 ps * | `make synth` |
+| Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,771 ps * | `make synth` |
+| Standard cells and macros | | 170,809 cells, 104 macros * | `make synth` |
 
 The saturate_64 figures come from a passing run of `make test
 TEST=saturate_64 SEED=7` (200 frames, 35,040 strobes all on their words, 197
 maps compared record by record with the reference model, 0 errors).
 
 The timing figures come from synthesis only, without placement or wires, and
-`make pnr` is not set up yet.
+`make pnr` is not set up yet. A later `make synth`, with the notice queue,
+the monitor, the windows and the statistics but before the last timing fixes,
+is described in the known issues.
 
 ### CI time
 
