@@ -117,7 +117,8 @@ Findings
      - The window opens in the frame being planned and the grant is EQD_MAX
        later.
      - unit_range (EqD at exactly EQD_MAX, two-part windows, a grant moved
-       past the frame end), unit_plan (window parts and records)
+       past the frame end), unit_plan (window parts and records); range_max
+       covers it at the top and still fails (see the known issues)
    * - S1
      - When the overhead of the ONUs waiting for surplus exceeds the capacity
        left after pass 2 (100 ONUs at 700 assured words and 156 surplus-only
@@ -144,7 +145,8 @@ Findings
      - serious
      - A ranging grant is always answered with EqD 0, and the testbench's ONU
        model must do the same.
-     - unit_range (a suspended ONU ranged again gets the same EqD)
+     - unit_range and range_again (an ONU suspended for missing bursts, and
+       one after ``rst`` alone, ranged again to the same EqD)
    * - S4
      - A later commit of an unrelated change re-sent a preset ONU's table EqD
        and undid drift corrections.
