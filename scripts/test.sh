@@ -117,6 +117,6 @@ done < <(grep -E '^(ok|bad) ' "$results")
 if [ ${#xfail[@]} -gt 0 ]; then
   echo "known failures (dv/known_failures.list): ${xfail[*]}"
 fi
-echo "wall time $(($(date +%s) - start)) s with $jobs jobs on $cores cores, cpu time (user, system) $(times | tail -n 1)"
+echo "wall time $(($(date +%s) - start)) s with $jobs jobs on $cores cores"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
