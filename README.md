@@ -66,7 +66,8 @@ make test TEST=saturate_64 SEED=7
 make test BUILD=min             # without the optional units
 ```
 
-`bash .ci/run` runs lint, elab and the CI test list for both builds. The
+`bash .ci/run` runs lint, elab, the CI test list for both builds (`make
+test-both`) and the mutants (`make mutants`). The
 specification is `doc/interface.rst`, the design as built is
 `doc/architecture.rst`, and `sw/pk_regs.h` is the register header for
 software.
