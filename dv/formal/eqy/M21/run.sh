@@ -28,9 +28,15 @@ fi
 cp "$root/$file" "$work/gold/"
 cp "$root/$file" "$work/gate/"
 target="$work/gate/$(basename "$file")"
+# A line that has moved since the draw is found by its text, as the mutant
+# runner does, when that text occurs once in the file.
 if [ "$(sed -n "${line}p" "$target")" != "$old" ]; then
-  echo "FAIL $id: line $line of $file no longer holds the old text"
-  exit 1
+  hits=$(grep -nFx -- "$old" "$target" | cut -d: -f1)
+  if [ "$(printf '%s\n' "$hits" | grep -c .)" -ne 1 ]; then
+    echo "FAIL $id: the old text of line $line of $file is gone or not unique"
+    exit 1
+  fi
+  line=$hits
 fi
 python3 - "$target" "$line" "$new" <<'PY'
 import sys

@@ -80,9 +80,9 @@ the statistics were connected, and have not been measured again since.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% * | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst * | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst * | `make test TEST=saturate_64 SEED=7` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=7` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
+| Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
 | Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% * | `make test TEST=share_1024 SEED=1` |
 | Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,633 * | `make test TEST=map_deadline SEED=1` |
 | Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 * | `make test TEST=map_deadline SEED=1` |
@@ -95,8 +95,9 @@ the statistics were connected, and have not been measured again since.
 | Standard cells and macros | | 170,809 cells, 104 macros * | `make synth` |
 
 The saturate_64 figures come from a passing run of `make test
-TEST=saturate_64 SEED=7` (200 frames, 35,040 strobes all on their words, 197
-maps compared record by record with the reference model, 0 errors).
+TEST=saturate_64 SEED=7` with every unit connected (200 frames, 35,040 strobes
+all on their words, 197 maps compared record by record with the reference
+model, 0 errors). The run before the new units gave the same figures.
 
 The timing figures come from synthesis only, without placement or wires, and
 `make pnr` is not set up yet. A later `make synth`, with the notice queue,
