@@ -62,6 +62,16 @@ sed -n '/^Design pk_top/,$p' "$build/sta.log"
 echo
 echo "Yosys statistics in $reports/synth_stat.txt, timing reports in $build/sta"
 
+# CELLS PER UNIT
+if [ "${SYNTH_HIERARCHICAL:-0}" = 1 ]; then
+  echo
+  python3 "$repo/scripts/synth_units.py" "$reports/synth_stat.txt" >"$build/units.md" || {
+    cat "$build/units.md"
+    fail "no cell totals per unit"
+  }
+  cat "$build/units.md"
+fi
+
 # SUMMARY
 wns=$(awk '$1 == "clk" && $2 ~ /^-?[0-9.]+$/ { print $2 }' "$build/sta.log")
 [ -n "$wns" ] || fail "no setup slack found for clk"

@@ -12,14 +12,24 @@ read_sdc $::env(STA_SDC)
 
 proc unit_of {pin} {
   set name [get_full_name $pin]
-  if {[string first "/" $name] < 0} {
+  set slash [string last "/" $name]
+  if {$slash < 0} {
     return "port"
   }
-  set dot [string first "." $name]
-  if {$dot < 0} {
+  # The unit is the first name of the instance path, cut at "/" in a
+  # hierarchical netlist and at "." in a flat one.
+  set inst [string range $name 0 [expr {$slash - 1}]]
+  set cut -1
+  foreach mark {"/" "."} {
+    set at [string first $mark $inst]
+    if {$at >= 0 && ($cut < 0 || $at < $cut)} {
+      set cut $at
+    }
+  }
+  if {$cut < 0} {
     return "top"
   }
-  return [string range $name 0 [expr {$dot - 1}]]
+  return [string range $inst 0 [expr {$cut - 1}]]
 }
 
 proc short_name {pin} {
@@ -60,7 +70,10 @@ set cells 0
 set cell_area 0.0
 set macro_area 0.0
 array set macros {}
-foreach inst [get_cells *] {
+foreach inst [get_cells -hierarchical *] {
+  if {[get_property $inst is_hierarchical]} {
+    continue
+  }
   set lib_cell [get_lib_cells -of_objects $inst]
   set area [get_property $lib_cell area]
   set ref [get_property $inst ref_name]
