@@ -16,6 +16,8 @@ module pk_tbase_chk (
     input logic        tb_locked,
     input logic        tb_slip,
     input logic        tb_missing,
+    input logic        tb_realign,
+    input logic        tb_realign_lane,
     input logic [31:0] frame_reg,
     input logic [31:0] frame_inc_reg
 );
@@ -59,21 +61,32 @@ module pk_tbase_chk (
   assert property (@(posedge clk) disable iff (rst) tb_l1_valid |-> tb_l1_tag == tb_frame[2:0]);
   a_alternate :
   assert property (@(posedge clk) disable iff (rst)
-      primed_q && !frame_strobe |-> tb_l1_valid != $past(
+      primed_q && !tb_realign |-> tb_l1_valid != $past(
       tb_l1_valid
   ));
   a_continuous :
   assert property (@(posedge clk) disable iff (rst)
-      primed_q && !frame_strobe |-> {tb_l0_tag, tb_l0_word} == step(
+      primed_q && !tb_realign |-> {tb_l0_tag, tb_l0_word} == step(
       last_tag_q, last_word_q, 1
   ));
 
+  // REALIGN
+  // A realign comes one cycle after its strobe and publishes the one-word
+  // cycle that follows word 0.
+  a_realign_after_strobe :
+  assert property (@(posedge clk) disable iff (rst) tb_realign |-> primed_q && $past(frame_strobe));
+  a_realign_time :
+  assert property (@(posedge clk) disable iff (rst)
+      tb_realign |-> !tb_l1_valid && tb_fcyc == 17'd1 && tb_l0_tag == tb_frame[2:0] &&
+      tb_l0_word == (tb_realign_lane ? 17'd1 : 17'd2));
+
   // FRAME START
   a_start_at_cycle0 :
-  assert property (@(posedge clk) disable iff (rst) tb_frame_start == (tb_fcyc == 17'd0));
+  assert property (@(posedge clk) disable iff (rst)
+      !tb_realign |-> tb_frame_start == (tb_fcyc == 17'd0));
   a_start_holds_word0 :
   assert property (@(posedge clk) disable iff (rst)
-      tb_frame_start |-> tb_l0_word == 17'd0 || (tb_l1_valid && tb_l1_word == 17'd0));
+      tb_frame_start && !tb_realign |-> tb_l0_word == 17'd0 || (tb_l1_valid && tb_l1_word == 17'd0));
   a_word0_is_start :
   assert property (@(posedge clk) disable iff (rst)
       tb_l0_word == 17'd0 || (tb_l1_valid && tb_l1_word == 17'd0) |-> tb_frame_start);
@@ -101,9 +114,13 @@ module pk_tbase_chk (
   a_slip_missing_apart :
   assert property (@(posedge clk) disable iff (rst) !(tb_slip && tb_missing));
   a_slip_on_strobe :
-  assert property (@(posedge clk) disable iff (rst) tb_slip |-> frame_strobe && tb_frame_start);
+  assert property (@(posedge clk) disable iff (rst) tb_slip |-> tb_realign);
   a_missing_no_strobe :
-  assert property (@(posedge clk) disable iff (rst) tb_missing |-> !frame_strobe && tb_frame_start);
+  assert property (@(posedge clk) disable iff (rst) tb_missing |-> primed_q && !$past(
+      frame_strobe
+  ) && $past(
+      tb_frame_start
+  ));
   a_lock_lost_by_slip :
   assert property (@(posedge clk) disable iff (rst) primed_q && $fell(
       tb_locked
@@ -114,22 +131,24 @@ module pk_tbase_chk (
 endmodule
 
 bind pk_tbase pk_tbase_chk u_pk_tbase_chk (
-    .clk           (clk),
-    .rst           (rst),
-    .frame_strobe  (frame_strobe),
-    .tb_frame      (tb_frame),
-    .tb_fcyc       (tb_fcyc),
-    .tb_mod3       (tb_mod3),
-    .tb_l0_tag     (tb_l0_tag),
-    .tb_l0_word    (tb_l0_word),
-    .tb_l1_valid   (tb_l1_valid),
-    .tb_l1_tag     (tb_l1_tag),
-    .tb_l1_word    (tb_l1_word),
-    .tb_frame_start(tb_frame_start),
-    .tb_sf_start   (tb_sf_start),
-    .tb_locked     (tb_locked),
-    .tb_slip       (tb_slip),
-    .tb_missing    (tb_missing),
-    .frame_reg     (frame_reg),
-    .frame_inc_reg (frame_inc_reg)
+    .clk            (clk),
+    .rst            (rst),
+    .frame_strobe   (frame_strobe),
+    .tb_frame       (tb_frame),
+    .tb_fcyc        (tb_fcyc),
+    .tb_mod3        (tb_mod3),
+    .tb_l0_tag      (tb_l0_tag),
+    .tb_l0_word     (tb_l0_word),
+    .tb_l1_valid    (tb_l1_valid),
+    .tb_l1_tag      (tb_l1_tag),
+    .tb_l1_word     (tb_l1_word),
+    .tb_frame_start (tb_frame_start),
+    .tb_sf_start    (tb_sf_start),
+    .tb_locked      (tb_locked),
+    .tb_slip        (tb_slip),
+    .tb_missing     (tb_missing),
+    .tb_realign     (tb_realign),
+    .tb_realign_lane(tb_realign_lane),
+    .frame_reg      (frame_reg),
+    .frame_inc_reg  (frame_inc_reg)
 );

@@ -39,55 +39,78 @@ module pk_tbase (
   localparam [`PK_WORD_W-1:0] WORD_ONE = 1;
   localparam [`PK_WORD_W-1:0] WORD_TWO = 2;
   localparam [`PK_WORD_W-1:0] WORD_THREE = 3;
+  localparam [`PK_WORD_W-1:0] WORD_FOUR = 4;
   localparam [`PK_FCYC_W-1:0] FCYC_ONE = 1;
+  localparam [`PK_FCYC_W-1:0] FCYC_TWO = 2;
 
   // FLYWHEEL STATE
-  reg                    two_word_reg;  // cycle holds two word starts
-  reg  [ `PK_WORD_W-1:0] l0_word_reg;
-  reg  [  `PK_TAG_W-1:0] l0_tag_reg;
-  reg  [ `PK_WORD_W-1:0] l1_word_reg;
-  reg  [  `PK_TAG_W-1:0] l1_tag_reg;
-  reg                    zero_l0_reg;  // word 0 in lane 0 of this cycle
-  reg                    zero_l1_reg;  // word 0 in lane 1 of this cycle
-  reg  [ `PK_FCYC_W-1:0] fcyc_reg;
-  reg  [`PK_FRAME_W-1:0] frame_reg;
-  reg  [`PK_FRAME_W-1:0] frame_inc_reg;  // always frame_reg + 1
-  reg  [            1:0] mod3_reg;
+  reg                   two_word_reg;  // cycle holds two word starts
+  reg [ `PK_WORD_W-1:0] l0_word_reg;
+  reg [  `PK_TAG_W-1:0] l0_tag_reg;
+  reg [ `PK_WORD_W-1:0] l1_word_reg;
+  reg [  `PK_TAG_W-1:0] l1_tag_reg;
+  reg                   zero_l0_reg;  // word 0 in lane 0 of this cycle
+  reg                   zero_l1_reg;  // word 0 in lane 1 of this cycle
+  reg [ `PK_FCYC_W-1:0] fcyc_reg;
+  reg [`PK_FRAME_W-1:0] frame_reg;
+  reg [`PK_FRAME_W-1:0] frame_inc_reg;  // always frame_reg + 1
+  reg [            1:0] mod3_reg;
 
-  reg                    aligned_reg;
-  reg                    good_reg;  // one strobe in place since alignment
-  reg                    locked_reg;
+  reg                   strobe_reg;
+  reg                   strobe_lane_reg;
+  reg                   zero_l0_prev_reg;  // word 0 in lane 0 of the last cycle
+  reg                   zero_l1_prev_reg;  // word 0 in lane 1 of the last cycle
 
-  reg  [ `PK_WORD_W-1:0] snap_word_reg;
-  reg  [ `PK_FCYC_W-1:0] snap_fcyc_reg;
+  reg                   aligned_reg;
+  reg                   good_reg;  // one strobe in place since alignment
+  reg                   locked_reg;
 
-  reg                    two_word_next;
-  reg  [ `PK_WORD_W-1:0] l0_word_next;
-  reg  [  `PK_TAG_W-1:0] l0_tag_next;
-  reg  [ `PK_WORD_W-1:0] l1_word_next;
-  reg  [  `PK_TAG_W-1:0] l1_tag_next;
-  reg                    zero_l0_next;
-  reg                    zero_l1_next;
-  reg  [ `PK_FCYC_W-1:0] fcyc_next;
-  reg  [`PK_FRAME_W-1:0] frame_next;
-  reg  [`PK_FRAME_W-1:0] frame_inc_next;
-  reg  [            1:0] mod3_next;
+  reg [ `PK_WORD_W-1:0] snap_word_reg;
+  reg [ `PK_FCYC_W-1:0] snap_fcyc_reg;
+
+  reg                   two_word_next;
+  reg [ `PK_WORD_W-1:0] l0_word_next;
+  reg [  `PK_TAG_W-1:0] l0_tag_next;
+  reg [ `PK_WORD_W-1:0] l1_word_next;
+  reg [  `PK_TAG_W-1:0] l1_tag_next;
+  reg                   zero_l0_next;
+  reg                   zero_l1_next;
+  reg [ `PK_FCYC_W-1:0] fcyc_next;
+  reg [`PK_FRAME_W-1:0] frame_next;
+  reg [`PK_FRAME_W-1:0] frame_inc_next;
+  reg [            1:0] mod3_next;
+
+  // STROBE INPUT
+  always @(posedge clk) begin
+    if (rst) begin
+      strobe_reg      <= 1'b0;
+      strobe_lane_reg <= 1'b0;
+    end else begin
+      strobe_reg      <= frame_strobe;
+      strobe_lane_reg <= frame_strobe_lane;
+    end
+  end
 
   // STROBE CHECK
+  // The strobe is judged one cycle late against the time published in its
+  // own cycle, and a realign overrides the published time of the cycle after
+  // the strobe.
   wire                   zero_now = zero_l0_reg | zero_l1_reg;
-  wire                   strobe_expected = frame_strobe_lane ? zero_l1_reg : zero_l0_reg;
-  wire                   in_place = frame_strobe & aligned_reg & strobe_expected;
-  wire                   realign = frame_strobe & ~in_place;
+  wire                   zero_prev = zero_l0_prev_reg | zero_l1_prev_reg;
+  wire                   strobe_expected = strobe_lane_reg ? zero_l1_prev_reg : zero_l0_prev_reg;
+  wire                   in_place = strobe_reg & aligned_reg & strobe_expected;
+  wire                   realign = strobe_reg & ~in_place;
+  wire                   align_step = ~zero_prev;  // realign steps the frame number
 
-  // Frame number after a realign: the strobe cycle steps the number once,
-  // also when the flywheel has already stepped it in the same cycle.
+  // Frame number after a realign: the strobe steps the number once, also
+  // when the flywheel has stepped it in the strobe cycle or in this one.
+  wire                   align_keep = zero_prev | zero_now;
   wire [`PK_FRAME_W-1:0] frame_plus2 = frame_reg + 32'd2;
-  wire [`PK_FRAME_W-1:0] align_frame = zero_now ? frame_reg : frame_inc_reg;
-  wire [`PK_FRAME_W-1:0] align_frame_inc = zero_now ? frame_inc_reg : frame_plus2;
+  wire [`PK_FRAME_W-1:0] align_frame = align_keep ? frame_reg : frame_inc_reg;
+  wire [`PK_FRAME_W-1:0] align_frame_inc = align_keep ? frame_inc_reg : frame_plus2;
   wire [            1:0] mod3_inc = (mod3_reg == 2'd2) ? 2'd0 : mod3_reg + 2'd1;
-  wire [            1:0] align_mod3 = zero_now ? mod3_reg : mod3_inc;
+  wire [            1:0] align_mod3 = align_keep ? mod3_reg : mod3_inc;
   wire [  `PK_TAG_W-1:0] align_tag = align_frame[`PK_TAG_W-1:0];
-  wire [  `PK_TAG_W-1:0] align_tag_prev = align_tag - 3'd1;
 
   // FLYWHEEL STEP
   // Next words follow the last word of this cycle: one of them after a
@@ -103,14 +126,14 @@ module pk_tbase (
 
   always @(*) begin
     if (realign) begin
-      two_word_next  = 1'b0;
-      l0_word_next   = frame_strobe_lane ? WORD_ONE : WORD_TWO;
+      two_word_next  = 1'b1;
+      l0_word_next   = strobe_lane_reg ? WORD_TWO : WORD_THREE;
       l0_tag_next    = align_tag;
-      l1_word_next   = frame_strobe_lane ? WORD_TWO : WORD_THREE;
+      l1_word_next   = strobe_lane_reg ? WORD_THREE : WORD_FOUR;
       l1_tag_next    = align_tag;
       zero_l0_next   = 1'b0;
       zero_l1_next   = 1'b0;
-      fcyc_next      = FCYC_ONE;
+      fcyc_next      = FCYC_TWO;
       frame_next     = align_frame;
       frame_inc_next = align_frame_inc;
       mod3_next      = align_mod3;
@@ -147,29 +170,33 @@ module pk_tbase (
   // Reset leaves word 0 of frame 0 in lane 0 of the first cycle (phase A).
   always @(posedge clk) begin
     if (rst) begin
-      two_word_reg  <= 1'b1;
-      l0_word_reg   <= {`PK_WORD_W{1'b0}};
-      l0_tag_reg    <= {`PK_TAG_W{1'b0}};
-      l1_word_reg   <= WORD_ONE;
-      l1_tag_reg    <= {`PK_TAG_W{1'b0}};
-      zero_l0_reg   <= 1'b1;
-      zero_l1_reg   <= 1'b0;
-      fcyc_reg      <= {`PK_FCYC_W{1'b0}};
-      frame_reg     <= {`PK_FRAME_W{1'b0}};
-      frame_inc_reg <= 32'd1;
-      mod3_reg      <= 2'd0;
+      two_word_reg     <= 1'b1;
+      l0_word_reg      <= {`PK_WORD_W{1'b0}};
+      l0_tag_reg       <= {`PK_TAG_W{1'b0}};
+      l1_word_reg      <= WORD_ONE;
+      l1_tag_reg       <= {`PK_TAG_W{1'b0}};
+      zero_l0_reg      <= 1'b1;
+      zero_l1_reg      <= 1'b0;
+      zero_l0_prev_reg <= 1'b0;
+      zero_l1_prev_reg <= 1'b0;
+      fcyc_reg         <= {`PK_FCYC_W{1'b0}};
+      frame_reg        <= {`PK_FRAME_W{1'b0}};
+      frame_inc_reg    <= 32'd1;
+      mod3_reg         <= 2'd0;
     end else begin
-      two_word_reg  <= two_word_next;
-      l0_word_reg   <= l0_word_next;
-      l0_tag_reg    <= l0_tag_next;
-      l1_word_reg   <= l1_word_next;
-      l1_tag_reg    <= l1_tag_next;
-      zero_l0_reg   <= zero_l0_next;
-      zero_l1_reg   <= zero_l1_next;
-      fcyc_reg      <= fcyc_next;
-      frame_reg     <= frame_next;
-      frame_inc_reg <= frame_inc_next;
-      mod3_reg      <= mod3_next;
+      two_word_reg     <= two_word_next;
+      l0_word_reg      <= l0_word_next;
+      l0_tag_reg       <= l0_tag_next;
+      l1_word_reg      <= l1_word_next;
+      l1_tag_reg       <= l1_tag_next;
+      zero_l0_reg      <= zero_l0_next;
+      zero_l1_reg      <= zero_l1_next;
+      zero_l0_prev_reg <= zero_l0_reg & ~realign;
+      zero_l1_prev_reg <= zero_l1_reg & ~realign;
+      fcyc_reg         <= fcyc_next;
+      frame_reg        <= frame_next;
+      frame_inc_reg    <= frame_inc_next;
+      mod3_reg         <= mod3_next;
     end
   end
 
@@ -190,41 +217,48 @@ module pk_tbase (
   end
 
   // PUBLISHED TIME
-  // A realigning strobe overrides the flywheel in its own cycle, so word 0
-  // and the frame start are seen in the cycle that the strobe marks. The
-  // override is one mux level behind the strobe inputs.
+  // In the strobe cycle the flywheel time is published. A realign then
+  // gives the one-word cycle after word 0 (word 1 after lane 1, word 2 after
+  // lane 0) in place of the flywheel, and the counters follow it from the
+  // next cycle.
   assign tb_frame = realign ? align_frame : frame_reg;
   assign tb_mod3 = realign ? align_mod3 : mod3_reg;
-  assign tb_fcyc = realign ? {`PK_FCYC_W{1'b0}} : fcyc_reg;
-  assign tb_l0_tag = realign ? (frame_strobe_lane ? align_tag_prev : align_tag) : l0_tag_reg;
-  assign tb_l0_word = realign ? (frame_strobe_lane ? WORD_LAST : {`PK_WORD_W{1'b0}}) : l0_word_reg;
-  assign tb_l1_valid = realign | two_word_reg;
-  assign tb_l1_tag = realign ? align_tag : l1_tag_reg;
-  assign tb_l1_word = realign ? (frame_strobe_lane ? {`PK_WORD_W{1'b0}} : WORD_ONE) : l1_word_reg;
+  assign tb_fcyc = realign ? FCYC_ONE : fcyc_reg;
+  assign tb_l0_tag = realign ? align_tag : l0_tag_reg;
+  assign tb_l0_word = realign ? (strobe_lane_reg ? WORD_ONE : WORD_TWO) : l0_word_reg;
+  assign tb_l1_valid = ~realign & two_word_reg;
+  assign tb_l1_tag = l1_tag_reg;
+  assign tb_l1_word = l1_word_reg;
 
   // Flywheel time and realign terms apart, so a consumer can compare with
-  // the flywheel and keep the strobe to a final select.
+  // the flywheel and keep the realign to a final select.
   assign tb_realign = realign;
-  assign tb_realign_lane = frame_strobe_lane;
+  assign tb_realign_lane = strobe_lane_reg;
   assign tb_align_tag = align_tag;
   assign tb_fly_two = two_word_reg;
   assign tb_fly_last_tag = last_tag;
   assign tb_fly_last_word = last_word;
 
-  assign tb_frame_start = realign | zero_now;
+  assign tb_frame_start = realign ? align_step : zero_now;
   assign tb_sf_start = tb_frame_start & (tb_frame[`PK_TAG_W-1:0] == {`PK_TAG_W{1'b0}});
 
   // TIMELINE PULSES
   wire cutoff_match = (fcyc_reg == cfg_cutoff);
   wire deadline_match = (fcyc_reg == cfg_deadline);
 
-  assign tb_cutoff = realign ? (cfg_cutoff == {`PK_FCYC_W{1'b0}}) : cutoff_match;
-  assign tb_deadline = realign ? (cfg_deadline == {`PK_FCYC_W{1'b0}}) : deadline_match;
+  // A frame entered by a realign has no cycle 0, so a setting of 0 fires
+  // with cycle 1 to keep one pulse per frame.
+  wire cutoff_early = (cfg_cutoff == FCYC_ONE) | (align_step & (cfg_cutoff == {`PK_FCYC_W{1'b0}}));
+  wire deadline_early = (cfg_deadline == FCYC_ONE) |
+      (align_step & (cfg_deadline == {`PK_FCYC_W{1'b0}}));
+
+  assign tb_cutoff = realign ? cutoff_early : cutoff_match;
+  assign tb_deadline = realign ? deadline_early : deadline_match;
 
   // STATUS
   assign tb_locked = locked_reg;
   assign tb_slip = realign & aligned_reg;
-  assign tb_missing = aligned_reg & zero_now & ~frame_strobe;
+  assign tb_missing = aligned_reg & zero_prev & ~strobe_reg;
 
   // SNAPSHOT
   always @(posedge clk) begin
