@@ -4,7 +4,7 @@
 module tb_tbase;
 
   localparam longint FRAME_WORDS = 100000;
-  localparam longint WATCHDOG = 3_000_000;
+  localparam longint WATCHDOG = 4_000_000;
 
   // DUT
   logic        clk = 1'b0;
@@ -70,21 +70,33 @@ module tb_tbase;
   longint origin_lane;
   longint origin_frame;
   longint frame_index;  // frames since the origin, for the current cycle
-  bit     aligned;
-  bit     good;
-  bit     locked;
+  bit aligned;
+  bit good;
+  bit locked;
   longint snap_word;
   longint snap_fcyc;
-  bit     snap_pending;
+  bit snap_pending;
 
-  int     errors = 0;
-  int     count_slip = 0;
-  int     count_missing = 0;
-  int     count_lock = 0;
-  int     count_snap = 0;
-  int     count_cutoff = 0;
-  int     count_deadline = 0;
-  int     count_phase                                                    [3];
+  // Strobe of the last cycle, judged in this one against the time published
+  // in its own cycle
+  bit last_strobe;
+  bit last_lane;
+  bit last_zero;  // last cycle held word 0
+  bit last_zero_lane;
+  longint last_frame_index;
+  longint last_frame;
+
+  int errors = 0;
+  int count_slip = 0;
+  int count_missing = 0;
+  int count_lock = 0;
+  int count_snap = 0;
+  int count_cutoff = 0;
+  int count_deadline = 0;
+  int count_early = 0;  // cutoff or deadline of 0 fired in a realign cycle
+  int count_strobe_snap = 0;
+  int count_zero_realign[2];  // realign cycles that the old count held word 0 in
+  int count_phase[3];
 
   function automatic longint floor_div(longint a, longint b);
     floor_div = (a >= 0) ? a / b : -((-a + b - 1) / b);
@@ -131,11 +143,14 @@ module tb_tbase;
 
   // One cycle of the model, with the inputs of that cycle
   task automatic model_cycle(longint c, bit strobe, bit lane);
-    bit     zero_here;
-    bit     zero_lane;
     bit     in_place;
+    bit     realign;
+    bit     step;
     bit     exp_slip;
     bit     exp_missing;
+    bit     exp_start;
+    bit     exp_cutoff;
+    bit     exp_deadline;
     longint frame_now;
     longint first;
     bit     two;
@@ -143,26 +158,33 @@ module tb_tbase;
     longint w0;
     longint w1;
 
-    while (start_cycle(frame_index + 1) <= c) frame_index++;
-    zero_here   = (start_cycle(frame_index) == c);
-    zero_lane   = start_lane(frame_index);
-    in_place    = strobe && aligned && zero_here && (zero_lane == lane);
-    exp_slip    = strobe && !in_place && aligned;
-    exp_missing = aligned && zero_here && !strobe;
-
-    if (strobe && !in_place) begin
-      frame_now = origin_frame + frame_index + (zero_here ? 0 : 1);
-      model_origin(c, lane, frame_now);
-      count_phase[lane?1 : 0]++;
+    // Strobe of the last cycle
+    in_place    = last_strobe && aligned && last_zero && (last_zero_lane == last_lane);
+    realign     = last_strobe && !in_place;
+    exp_slip    = realign && aligned;
+    exp_missing = aligned && last_zero && !last_strobe;
+    step        = 1'b0;
+    if (realign) begin
+      if (start_cycle(last_frame_index + 1) == c)
+        count_zero_realign[start_lane(last_frame_index+1)]++;
+      frame_now = origin_frame + last_frame_index + (last_zero ? 0 : 1);
+      step      = (frame_now != last_frame);
+      model_origin(c - 1, last_lane, frame_now);
+      count_phase[last_lane?1 : 0]++;
     end
 
     // Published time of this cycle
+    while (start_cycle(frame_index + 1) <= c) frame_index++;
     cycle_words(c, first, two);
-    fcyc = c - start_cycle(frame_index);
-    w0   = mod_pos(first, FRAME_WORDS);
-    w1   = mod_pos(first + 1, FRAME_WORDS);
-    check("tb_frame", tb_frame, origin_frame + frame_index, c);
-    check("tb_mod3", tb_mod3, mod_pos(origin_frame + frame_index, 3), c);
+    fcyc         = c - start_cycle(frame_index);
+    frame_now    = origin_frame + frame_index;
+    w0           = mod_pos(first, FRAME_WORDS);
+    w1           = mod_pos(first + 1, FRAME_WORDS);
+    exp_start    = (fcyc == 0) || step;
+    exp_cutoff   = (fcyc == cfg_cutoff) || (step && cfg_cutoff == 0);
+    exp_deadline = (fcyc == cfg_deadline) || (step && cfg_deadline == 0);
+    check("tb_frame", tb_frame, frame_now, c);
+    check("tb_mod3", tb_mod3, mod_pos(frame_now, 3), c);
     check("tb_fcyc", tb_fcyc, fcyc, c);
     check("tb_l0_word", tb_l0_word, w0, c);
     check("tb_l0_tag", tb_l0_tag, mod_pos(origin_frame + floor_div(first, FRAME_WORDS), 8), c);
@@ -172,10 +194,10 @@ module tb_tbase;
       check("tb_l1_tag", tb_l1_tag, mod_pos(origin_frame + floor_div(first + 1, FRAME_WORDS), 8),
             c);
     end
-    check("tb_frame_start", tb_frame_start, fcyc == 0, c);
-    check("tb_sf_start", tb_sf_start, fcyc == 0 && mod_pos(origin_frame + frame_index, 8) == 0, c);
-    check("tb_cutoff", tb_cutoff, fcyc == cfg_cutoff, c);
-    check("tb_deadline", tb_deadline, fcyc == cfg_deadline, c);
+    check("tb_frame_start", tb_frame_start, exp_start, c);
+    check("tb_sf_start", tb_sf_start, exp_start && mod_pos(frame_now, 8) == 0, c);
+    check("tb_cutoff", tb_cutoff, exp_cutoff, c);
+    check("tb_deadline", tb_deadline, exp_deadline, c);
     check("tb_slip", tb_slip, exp_slip, c);
     check("tb_missing", tb_missing, exp_missing, c);
     check("tb_locked", tb_locked, locked, c);
@@ -186,6 +208,8 @@ module tb_tbase;
     if (fcyc == 0) count_phase[2] += (two == 0);
     if (tb_cutoff) count_cutoff++;
     if (tb_deadline) count_deadline++;
+    if (realign && fcyc != 0 && (tb_cutoff || tb_deadline) && (cfg_cutoff == 0 || cfg_deadline == 0))
+      count_early++;
     count_slip += exp_slip;
     count_missing += exp_missing;
 
@@ -195,8 +219,9 @@ module tb_tbase;
       snap_fcyc    = fcyc;
       snap_pending = 1'b1;
       count_snap++;
+      count_strobe_snap += strobe;
     end
-    if (strobe && !in_place) begin
+    if (realign) begin
       aligned = 1'b1;
       good    = 1'b0;
       locked  = 1'b0;
@@ -205,14 +230,26 @@ module tb_tbase;
       if (good) locked = 1'b1;
       good = 1'b1;
     end
+    last_strobe      = strobe;
+    last_lane        = lane;
+    last_zero        = (fcyc == 0);
+    last_zero_lane   = two && (w0 != 0);
+    last_frame_index = frame_index;
+    last_frame       = frame_now;
   endtask
 
   task automatic model_reset();
     model_origin(0, 0, 0);
-    aligned      = 1'b0;
-    good         = 1'b0;
-    locked       = 1'b0;
-    snap_pending = 1'b0;
+    aligned          = 1'b0;
+    good             = 1'b0;
+    locked           = 1'b0;
+    snap_pending     = 1'b0;
+    last_strobe      = 1'b0;
+    last_lane        = 1'b0;
+    last_zero        = 1'b0;
+    last_zero_lane   = 1'b0;
+    last_frame_index = 0;
+    last_frame       = 0;
   endtask
 
   // STIMULUS
@@ -256,8 +293,11 @@ module tb_tbase;
       end
       frame_strobe      = strobe;
       frame_strobe_lane = strobe ? lane : 1'($urandom_range(0, 1));
-      snap_req          = ($urandom_range(0, 3999) == 0);
-      rst               = 1'b0;
+      // Snapshots are taken often around strobes, where the published time
+      // switches from the flywheel to the realigned count.
+      if (strobe || last_strobe) snap_req = 1'($urandom_range(0, 1));
+      else snap_req = ($urandom_range(0, 3999) == 0);
+      rst = 1'b0;
       #0.1;
       model_cycle(cycle - segment_start, strobe, lane);
       cycle++;
@@ -283,17 +323,18 @@ module tb_tbase;
     longint shift;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    cfg_cutoff   = 17'($urandom_range(1000, 60000));
-    cfg_deadline = 17'($urandom_range(int'(cfg_cutoff) + 1, 66666));
-    cycle        = 0;
-    count_phase  = '{0, 0, 0};
+    cfg_cutoff         = 17'($urandom_range(1000, 60000));
+    cfg_deadline       = 17'($urandom_range(int'(cfg_cutoff) + 1, 66666));
+    cycle              = 0;
+    count_phase        = '{0, 0, 0};
+    count_zero_realign = '{0, 0};
 
     // SEGMENT 1
     // Free run for a frame and a half, align on a phase B strobe, walk
     // through B, C and A in place and lose one strobe. Then slip to a far
     // word with a lane change, onto a phase C strobe, two cycles late in
     // lane 1 and one word late into a two-word cycle.
-    w            = 150000 + $urandom_range(0, 30000);
+    w                  = 150000 + $urandom_range(0, 30000);
     while (mod_pos(w, 3) != 1) w++;
     plan_run(w, 7, 5);
     shift = $urandom_range(10000, 60000);
@@ -321,14 +362,44 @@ module tb_tbase;
     do_reset();
     run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 1000);
 
+    // SEGMENT 3
+    // With CUTOFF and DEADLINE at 0, align in mid-frame, realign again in
+    // the very next cycle, run in place and slip to another mid-frame word.
+    // The realigned frames have no cycle 0. Then, in each phase, a strobe
+    // comes one cycle ahead of word 0, so that the realign lands on the old
+    // word 0, and three strobes in place follow.
+    cfg_cutoff   = 17'd0;
+    cfg_deadline = 17'd0;
+    w            = 50000 + $urandom_range(0, 30000);
+    while (mod_pos(w, 3) != 0) w++;
+    plan_strobe(w);
+    w += 2;
+    plan_run(w, 4, -1);
+    w += $urandom_range(20000, 40000);
+    plan_run(w, 3, -1);
+    for (int k = 0; k < 3; k++) begin
+      shift = w - 1;
+      while (floor_div(2 * shift, 3) != floor_div(2 * w, 3) - 1) shift--;
+      plan_strobe(shift);
+      w += FRAME_WORDS;
+      plan_run(w, 3, -1);
+    end
+    do_reset();
+    run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 1000);
+
     // RESULT
     $display("slips %0d, missing %0d, locks %0d, snapshots %0d, cutoffs %0d, deadlines %0d",
              count_slip, count_missing, count_lock, count_snap, count_cutoff, count_deadline);
     $display("alignments in lane 0 %0d, lane 1 %0d, one-word starts %0d", count_phase[0],
              count_phase[1], count_phase[2]);
+    $display("pulses of a zero setting after a realign %0d, snapshots in strobe cycles %0d",
+             count_early, count_strobe_snap);
+    $display("realigns onto the old word 0 in lane 0 %0d, lane 1 %0d", count_zero_realign[0],
+             count_zero_realign[1]);
     if (count_slip < 4 || count_missing < 2 || count_lock < 4 || count_snap < 10 ||
         count_phase[0] < 2 || count_phase[1] < 2 || count_phase[2] < 2 ||
-        count_cutoff < 20 || count_deadline < 20)
+        count_cutoff < 20 || count_deadline < 20 || count_early < 2 || count_strobe_snap < 5 ||
+        count_zero_realign[0] < 1 || count_zero_realign[1] < 1)
       $display("FAIL unit_tbase: scenario did not reach every case");
     else if (errors != 0) $display("FAIL unit_tbase: %0d mismatches", errors);
     else $display("PASS unit_tbase");
