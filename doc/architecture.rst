@@ -130,24 +130,37 @@ pk_tbase publishes in every cycle the frame number ``tb_frame``, the frame
 cycle ``tb_fcyc``, the frame number modulo 3 ``tb_mod3`` (a counter that steps
 with the frame number), and the words of the cycle: ``tb_l0_tag`` and
 ``tb_l0_word`` always, ``tb_l1_tag`` and ``tb_l1_word`` when ``tb_l1_valid``.
-``tb_frame_start`` is high in the cycle holding word 0 (``tb_fcyc`` is 0 there,
-and ``tb_frame`` already holds the new number). ``tb_sf_start`` is high with
+``tb_frame_start`` is high in the cycle where ``tb_frame`` steps, which is the
+cycle holding word 0 (``tb_fcyc`` is 0 there) or a realign cycle that steps the
+frame number (``tb_fcyc`` is 1 there). ``tb_sf_start`` is high with
 ``tb_frame_start`` when the new frame number is a multiple of 8. ``tb_cutoff``
 and ``tb_deadline`` are high in the cycle whose frame cycle equals CUTOFF and
-DEADLINE. ``tb_slip`` and ``tb_missing`` are one-cycle pulses. ``snap_req``
+DEADLINE, and a setting of 0 fires in a realign cycle that steps the frame
+number. ``tb_slip`` and ``tb_missing`` are one-cycle pulses. ``snap_req``
 from pk_csr stores ``tb_l0_word`` and ``tb_fcyc`` of that cycle into
 ``tb_snap_word`` and ``tb_snap_fcyc``.
 
-The published time of a realigning strobe's cycle depends on the strobe input,
-so pk_tbase also gives the two cases apart. ``tb_fly_last_tag`` and
-``tb_fly_last_word`` hold the last word of the cycle as the flywheel counts it,
-and ``tb_fly_two`` is high when the flywheel cycle holds two words.
-``tb_realign`` is high when a strobe realigns in this cycle (the first alignment
-included), ``tb_realign_lane`` gives its lane, and ``tb_align_tag`` is the tag
-of the frame it starts. pk_brx compares its queue heads with both and lets
-``tb_realign`` select the result, so the strobe input reaches the queues through
-one select and not through the time compares. For the same reason pk_dba adds 2
-to the frame latched at the cutoff one cycle after the latch.
+pk_tbase registers ``frame_strobe`` and ``frame_strobe_lane`` first, so no
+other unit sees a path from those ports except through that flop. In the strobe
+cycle every output follows the flywheel. In the next cycle the registered strobe
+is checked against the flywheel time of the strobe cycle. An in-place strobe
+changes nothing. A realign replaces the published time of that cycle with the
+one-word cycle that follows word 0 (word 1 of the new frame after a lane 1
+strobe, word 2 after lane 0, frame cycle 1) and loads the counters with the
+two-word cycle after it. From that cycle on, the time is as if word 0 had been
+placed in the strobe cycle. ``tb_slip`` and ``tb_missing`` come in the same cycle as the
+check, and lock one cycle later.
+
+The override still costs a select after the realign term, so pk_tbase also
+gives the two cases apart. ``tb_fly_last_tag`` and ``tb_fly_last_word`` hold the
+last word of the cycle as the flywheel counts it, and ``tb_fly_two`` is high
+when the flywheel cycle holds two words. ``tb_realign`` is high in the realign
+cycle (the first alignment included), ``tb_realign_lane`` gives the lane of the
+strobe, and ``tb_align_tag`` is the tag of the frame it starts. The last word of
+a realign cycle is therefore word 1 (lane 1) or word 2 (lane 0) of
+``tb_align_tag``, in a one-word cycle. pk_brx compares its queue heads with both
+and lets ``tb_realign`` select the result. For the same reason pk_dba adds 2 to
+the frame latched at the cutoff one cycle after the latch.
 
 Table read ports of pk_csr
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -172,7 +172,13 @@ the low three bits of a frame number. Times inside the block are pairs of frame
 tag and word, compared modulo 8.
 
 ``frame_strobe`` is high for one cycle, the cycle holding word 0, and
-``frame_strobe_lane`` gives the lane of word 0 in that cycle.
+``frame_strobe_lane`` gives the lane of word 0 in that cycle. Both inputs are
+registered before they are used, so the block acts on a strobe in the cycle
+after it. In the strobe cycle itself the block still runs on the time it was
+counting (the flywheel): a TIME_FRAME read, a report or a notice accepted in that
+cycle gets the flywheel time, and a cutoff or deadline that the flywheel reaches
+in that cycle is taken. From the cycle after the strobe on, time is exactly as
+if word 0 had been placed in the given lane of the strobe cycle.
 
 - The first strobe after reset or after a slip aligns the time base: word 0 is
   placed in the given lane of that cycle, and the frame number steps. A strobe
@@ -187,6 +193,15 @@ tag and word, compared modulo 8.
 - When the flywheel reaches word 0 and no strobe comes in that cycle, the
   MISSING flag is set, the MISSING_STROBE counter counts, and the flywheel
   carries on. Missing strobes are only detected once the time base is aligned.
+
+The alignment, the in-place check and its outcome (the slip with every discard
+it causes, lock, or a missing strobe) take effect in the cycle after the strobe,
+or after the flywheel's word 0 when no strobe came. That cycle is the first of
+the new time, and a strobe in it is judged against the realigned time. An
+in-place strobe changes nothing. When a realign steps the frame number, the step
+is seen in the cycle after the strobe, which is frame cycle 1 of the new frame,
+so that frame has no frame cycle 0. A CUTOFF or DEADLINE of 0 then takes effect
+in frame cycle 1, so the frame still gets its cutoff and deadline.
 
 A slip discards every frame planned before it: maps not yet fully sent are
 closed with an abort mark, no strobes fire for those frames, and the next DBA
