@@ -13,15 +13,12 @@ Targets and checks not yet run
   (``make synth``), well over the 40,000 cells that route in reasonable time,
   so the layout will have to run at reduced size or unit by unit.
 - Coverage and formal targets are not in CI yet.
-- The frame strobe still reaches the time base's outputs in its own cycle,
-  because the specification places word 0 in the cycle the strobe marks. The
-  strobe queues of pk_brx now compare against the flywheel time and the strobe
-  only selects among the results, pk_dba no longer adds on the strobe path,
-  and the notice ready output takes a cutoff predicted a cycle ahead. A
-  ``make synth`` run after the strobe queue change showed the queues at
-  +214.9 ps and one failing path, -61.3 ps from ``frame_strobe_lane`` to
-  ``s_ntc_tready``, which the predicted cutoff removes. ``make synth`` has not
-  completed on the final revision, so the block's worst slack is not known.
+- The frame strobe and its lane are now registered at the time base input, so
+  no timing path starts at those ports any more. A ``make synth`` run before
+  that change showed the strobe queues of pk_brx at +214.9 ps and one failing
+  path, -61.3 ps from ``frame_strobe_lane`` to ``s_ntc_tready``. ``make synth``
+  has not been run on the registered strobe, so the block's worst slack is not
+  known.
 - The CI list takes well over the ten minutes aimed at, because the top-level
   tests simulate millions of cycles each. The longest tests (saturate_64,
   map_deadline, share_1024, rotation_512, commit_flag_clear) are in the long

@@ -94,8 +94,9 @@ Unit tests
      - CRC-32, frame order, deadline, abort at the abort point, slot states,
        slip, framer backpressure, descriptor and record reads of the ring
    * - unit_tbase
-     - the three frame phases, lock, missing strobe, slip and realign, cutoff
-       and deadline pulses, snapshot
+     - the three frame phases, lock, missing strobe, slip and realign in the
+       cycle after the strobe, strobes in consecutive cycles and one cycle ahead
+       of word 0, cutoff and deadline pulses (also at 0), snapshots around strobes
    * - unit_brx
      - strobes on their words and lanes, leads across a frame boundary, dead
        frames skipped, slip
