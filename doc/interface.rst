@@ -175,10 +175,11 @@ tag and word, compared modulo 8.
 ``frame_strobe_lane`` gives the lane of word 0 in that cycle. Both inputs are
 registered before they are used, so the block acts on a strobe in the cycle
 after it. In the strobe cycle itself the block still runs on the time it was
-counting (the flywheel): a TIME_FRAME read, a report or a notice accepted in that
-cycle gets the flywheel time, and a cutoff or deadline that the flywheel reaches
-in that cycle is taken. From the cycle after the strobe on, time is exactly as
-if word 0 had been placed in the given lane of the strobe cycle.
+counting (the flywheel). A report or notice accepted in that cycle, or a
+TIME_FRAME read that samples the time in it, gets the flywheel time, and a
+cutoff or deadline that the flywheel reaches in that cycle is taken. From the
+cycle after the strobe on, time is exactly as if word 0 had been placed in the
+given lane of the strobe cycle.
 
 - The first strobe after reset or after a slip aligns the time base: word 0 is
   placed in the given lane of that cycle, and the frame number steps. A strobe
