@@ -24,6 +24,10 @@ warn_opts=(-Wno-fatal -Wno-lint -Wno-style)
 failed=()
 lines=0
 
+# A build is reused only while every source it can read is unchanged.
+sources=$(find rtl dv -type f \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' \) |
+  LC_ALL=C sort | xargs cat | md5sum | cut -c1-8)
+
 # CASES OF ONE SIMULATION LINE
 run_sim() {
   local index=$1 top=$2 results=$3
@@ -41,7 +45,7 @@ run_sim() {
 
   # Lines with the same sources and options share one build.
   local key obj
-  key=$(printf '%s\n' "$top" "${opts[@]}" "${files[@]}" | md5sum | cut -c1-8)
+  key=$(printf '%s\n' "$sources" "$top" "${opts[@]}" "${files[@]}" | md5sum | cut -c1-8)
   obj="$out/$top-$key"
   if [ ! -f "$obj/built" ]; then
     rm -rf "$obj"
