@@ -1,4 +1,6 @@
 // Invariants of the arrival monitor and the ONU-context op merge.
+`include "pk_defs.vh"
+
 module pk_mon_list_chk #(
     parameter int DEPTH = 32,
     parameter int PW = 5,
@@ -8,6 +10,11 @@ module pk_mon_list_chk #(
     input logic             rst,
     input logic             flush,
     input logic             load_valid,
+    input logic [     19:0] load_reset,
+    input logic [     19:0] load_open,
+    input logic [     19:0] load_close,
+    input logic [     19:0] load_decide,
+    input logic [     19:0] load_extent,
     input logic             push,
     input logic             decide,
     input logic             retire,
@@ -42,6 +49,28 @@ module pk_mon_list_chk #(
   // Every expected burst of a sent frame must find room, or it goes unmonitored.
   a_no_overflow :
   assert property (@(posedge clk) disable iff (rst || flush) load_valid |-> push);
+
+  // LOADED TIMES
+  // Times are a frame tag over a word, a later tag one to three frames ahead.
+  function automatic bit time_le(logic [19:0] a, logic [19:0] b);
+    logic [2:0] ahead;
+    ahead = b[19:17] - a[19:17];
+    return (ahead == 3'd0) ? (a[16:0] <= b[16:0]) : !ahead[2];
+  endfunction
+
+  function automatic bit in_frame(logic [19:0] t);
+    return 32'(t[16:0]) < `PK_FRAME_WORDS;
+  endfunction
+
+  // Every entry, a window part too, holds a lock window that is not empty,
+  // with each time on a word of its frame.
+  a_load_words :
+  assert property (@(posedge clk) disable iff (rst) push |-> in_frame(load_reset) &&
+      in_frame(load_open) && in_frame(load_close) && in_frame(load_decide) &&
+      in_frame(load_extent));
+  a_load_lock_window :
+  assert property (@(posedge clk) disable iff (rst) push |-> time_le(load_open, load_close) &&
+      time_le(load_close, load_decide) && time_le(load_close, load_extent));
 
   // ORDER
   a_retire_decided :
@@ -161,6 +190,11 @@ bind pk_mon_list pk_mon_list_chk #(
     .rst           (rst),
     .flush         (flush),
     .load_valid    (load_valid),
+    .load_reset    (load_reset),
+    .load_open     (load_open),
+    .load_close    (load_close),
+    .load_decide   (load_decide),
+    .load_extent   (load_extent),
     .push          (push),
     .decide        (decide),
     .retire        (retire),

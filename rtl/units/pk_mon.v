@@ -101,13 +101,27 @@ module pk_mon #(
   // LOAD, STAGE 1
   // The decision point and the extent end are formed on offsets, ahead of the
   // frame conversion.
+  wire signed [      OFS_W-1:0] exp_reset = {exp_data[`PK_BD_OFS_W-1], exp_data[`PK_BD_RESET]};
+  wire signed [      OFS_W-1:0] exp_open = {exp_data[`PK_BD_OFS_W-1+18], exp_data[`PK_BD_OPEN]};
   wire signed [      OFS_W-1:0] exp_close = {exp_data[`PK_BD_OFS_W-1+36], exp_data[`PK_BD_CLOSE]};
   wire signed [      OFS_W-1:0] exp_last = {exp_data[`PK_BD_OFS_W-1+99], exp_data[`PK_BD_LAST]};
+
+  // A window of two parts gives its first part no close and its second part no
+  // reset or open. The first part is closed at its last word (the frame end)
+  // and the second opened at word 0, so the parts hold the window between them.
+  wire                          close_none = exp_data[`PK_BD_CLOSE] == `PK_BD_NONE;
+  wire                          open_none = exp_data[`PK_BD_OPEN] == `PK_BD_NONE;
+  wire                          reset_none = exp_data[`PK_BD_RESET] == `PK_BD_NONE;
+  wire signed [      OFS_W-1:0] close_decide = exp_close + DECIDE_LAG;
+  wire signed [      OFS_W-1:0] last_decide = exp_last + DECIDE_LAG;
 
   reg                           load1_valid_reg;
   reg         [`PK_BURST_W-1:0] load1_data_reg;
   reg         [  `PK_TAG_W-1:0] load1_tag_reg;
   reg         [            1:0] load1_slot_reg;
+  reg signed  [      OFS_W-1:0] load1_reset_reg;
+  reg signed  [      OFS_W-1:0] load1_open_reg;
+  reg signed  [      OFS_W-1:0] load1_close_reg;
   reg signed  [      OFS_W-1:0] load1_decide_reg;
   reg signed  [      OFS_W-1:0] load1_extent_reg;
 
@@ -117,11 +131,14 @@ module pk_mon #(
   end
 
   always @(posedge clk) begin
-    load1_data_reg   <= exp_data;
-    load1_tag_reg    <= exp_tag;
-    load1_slot_reg   <= exp_slot;
-    load1_decide_reg <= exp_close + DECIDE_LAG;
-    load1_extent_reg <= (exp_last > exp_close) ? exp_last : exp_close;
+    load1_data_reg <= exp_data;
+    load1_tag_reg <= exp_tag;
+    load1_slot_reg <= exp_slot;
+    load1_reset_reg <= reset_none ? {OFS_W{1'b0}} : exp_reset;
+    load1_open_reg <= open_none ? {OFS_W{1'b0}} : exp_open;
+    load1_close_reg <= close_none ? exp_last : exp_close;
+    load1_decide_reg <= close_none ? last_decide : close_decide;
+    load1_extent_reg <= (close_none || exp_last > exp_close) ? exp_last : exp_close;
   end
 
   // LOAD, STAGE 2
@@ -145,9 +162,9 @@ module pk_mon #(
   end
 
   always @(posedge clk) begin
-    load2_reset_reg <= to_time(load1_tag_reg, {load1_data_reg[17], load1_data_reg[`PK_BD_RESET]});
-    load2_open_reg <= to_time(load1_tag_reg, {load1_data_reg[35], load1_data_reg[`PK_BD_OPEN]});
-    load2_close_reg <= to_time(load1_tag_reg, {load1_data_reg[53], load1_data_reg[`PK_BD_CLOSE]});
+    load2_reset_reg <= to_time(load1_tag_reg, load1_reset_reg);
+    load2_open_reg <= to_time(load1_tag_reg, load1_open_reg);
+    load2_close_reg <= to_time(load1_tag_reg, load1_close_reg);
     load2_delim_reg <= to_time(load1_tag_reg, {load1_data_reg[81], load1_data_reg[`PK_BD_DELIM]});
     load2_decide_reg <= to_time(load1_tag_reg, load1_decide_reg);
     load2_extent_reg <= to_time(load1_tag_reg, load1_extent_reg);
@@ -649,7 +666,9 @@ module pk_mon #(
 
   wire unused_ok = ^{load_full, op_room, op_level, reset_room, reset_level, track_level,
                      corr_level, susp_room, susp_level, check_time_reg[0],
-                     load1_data_reg[`PK_BD_PROF], load1_data_reg[`PK_BD_LAST], err_reg[24:16], ans_data_reg[63:56],
+                     load1_data_reg[`PK_BD_RESET], load1_data_reg[`PK_BD_OPEN],
+                     load1_data_reg[`PK_BD_CLOSE], load1_data_reg[`PK_BD_PROF],
+                     load1_data_reg[`PK_BD_LAST], err_reg[24:16], ans_data_reg[63:56],
                      ans_data_reg[31], ans_data_reg[29:22]};
 
 endmodule

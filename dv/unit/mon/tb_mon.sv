@@ -185,6 +185,8 @@ module tb_mon;
     longint r, o, c, d, x, last;
     int onu, kind, frame, first, count;
     bit taken, decided, dropped;
+    bit split;  // window of two parts, the second in the next frame
+    bit head_fed;
   } burst_t;
   burst_t bursts[$];
 
@@ -227,6 +229,8 @@ module tb_mon;
   longint slip_cycle = -1;
   longint releases = 0;
   longint window_hits = 0, dropped_fed = 0, crossing_hits = 0;
+  longint split_head_hits = 0, split_tail_hits = 0;
+  longint carry_pos = 0;  // first word free after a window of two parts
 
   function automatic int index_of(int onu);
     for (int i = 0; i < NONU; i++) if (onu_id[i] == onu) return i;
@@ -257,6 +261,8 @@ module tb_mon;
     b.taken = 0;
     b.decided = 0;
     b.dropped = 0;
+    b.split = 0;
+    b.head_fed = 0;
     if (kind >= 2) begin
       b.r = s;
       b.o = s;
@@ -271,6 +277,8 @@ module tb_mon;
   task automatic plan_frames(int first_frame, int last_frame);
     for (int f = first_frame; f <= last_frame; f++) begin
       longint pos = longint'(f) * FW + $urandom_range(0, 100);
+      longint split_start = longint'(f + 1) * FW - $urandom_range(600, 4000);
+      if (pos < carry_pos) pos = carry_pos;
       while (pos < longint'(f + 1) * FW - 4500) begin
         int pick = $urandom_range(0, 99);
         int i = $urandom_range(0, NONU - 1);
@@ -294,8 +302,17 @@ module tb_mon;
           pos += len + $urandom_range(0, 300);
         end
       end
-      // a burst whose lock window closes in the next frame
-      begin
+      if (f % 2 == 0 && f < FRAMES) begin
+        // a window of two parts, fed as one descriptor for each frame
+        longint len;
+        if (split_start < pos) split_start = pos;
+        len = longint'(f + 1) * FW - split_start + $urandom_range(400, 3000);
+        add_burst(split_start, len, onu_id[$urandom_range(0, NONU - 1)], 2 + $urandom_range(0, 1),
+                  f, 0, 0, 0);
+        bursts[bursts.size()-1].split = 1;
+        carry_pos = split_start + len + $urandom_range(0, 300);
+      end else begin
+        // a burst whose lock window closes in the next frame
         longint s = longint'(f + 1) * FW - 60;
         if (s > pos) add_burst(s, 60, onu_id[$urandom_range(0, NONU - 1)], 0, f, 80, 24, 100);
       end
@@ -311,6 +328,18 @@ module tb_mon;
     longint c;
     meas_t m;
     if (b.kind >= 2) begin
+      // answers on each side of the frame end of a window of two parts, often
+      // on the words next to it
+      if (b.split) begin
+        longint boundary = longint'(b.frame + 1) * FW;
+        m.bitpos = $urandom_range(0, 31);
+        if ($urandom_range(0, 1) == 0) m.word = boundary - 1 - $urandom_range(0, 3);
+        else m.word = $urandom_range(int'(b.o - b.r), int'(boundary - 1 - b.r)) + b.r;
+        schedule(m);
+        if ($urandom_range(0, 1) == 0) m.word = boundary + $urandom_range(0, 3);
+        else m.word = $urandom_range(int'(boundary - b.r), int'(b.c - b.r)) + b.r;
+        schedule(m);
+      end
       // a few answers anywhere in the window
       repeat ($urandom_range(0, 3)) begin
         m.word = $urandom_range(int'(b.o - b.r), int'(b.c - b.r)) + b.r;
@@ -373,6 +402,8 @@ module tb_mon;
     rx_t rx;
     if (bursts[k].kind >= 2) begin
       window_hits++;
+      if (bursts[k].split && m.word < longint'(bursts[k].frame + 1) * FW) split_head_hits++;
+      else if (bursts[k].split) split_tail_hits++;
       return;
     end
     if (bursts[k].c / FW != bursts[k].frame) crossing_hits++;
@@ -574,7 +605,9 @@ module tb_mon;
       exp_valid <= 1'b0;
       if (!stop_feed && next_feed < bursts.size() && bursts[next_feed].r - FEED_AHEAD <= l0) begin
         automatic burst_t b = bursts[next_feed];
-        automatic longint base = longint'(b.frame) * FW;
+        automatic bit second = b.split && b.head_fed;
+        automatic int frame = second ? b.frame + 1 : b.frame;
+        automatic longint base = longint'(frame) * FW;
         automatic logic [`PK_BURST_W-1:0] desc = '0;
         desc[`PK_BD_RESET] = 18'(b.r - base);
         desc[`PK_BD_OPEN]  = 18'(b.o - base);
@@ -586,12 +619,27 @@ module tb_mon;
         desc[`PK_BD_COUNT] = 5'(b.count);
         desc[`PK_BD_KIND]  = 2'(b.kind);
         desc[`PK_BD_LAST]  = 18'(b.last - base);
+        // The first part runs to the frame end without a close, the second
+        // from word 0 without a reset or open.
+        if (b.split && !second) begin
+          desc[`PK_BD_CLOSE] = `PK_BD_NONE;
+          desc[`PK_BD_LAST]  = 18'(FW - 1);
+        end
+        if (second) begin
+          desc[`PK_BD_RESET] = `PK_BD_NONE;
+          desc[`PK_BD_OPEN]  = `PK_BD_NONE;
+          desc[`PK_BD_DELIM] = 18'd100;
+        end
         exp_valid <= 1'b1;
         exp_data  <= desc;
-        exp_tag   <= 3'(b.frame);
-        exp_slot  <= 2'(b.frame);
-        plan_arrival(next_feed);
-        next_feed++;
+        exp_tag   <= 3'(frame);
+        exp_slot  <= 2'(frame);
+        if (b.split && !second) begin
+          bursts[next_feed].head_fed = 1;
+        end else begin
+          plan_arrival(next_feed);
+          next_feed++;
+        end
       end
 
       // the model acts on the inputs of this cycle
@@ -765,8 +813,11 @@ module tb_mon;
              got_rogue);
     $display("window answers %0d, bursts received across a frame end %0d, bursts lost to the slip %0d",
              window_hits, crossing_hits, dropped_fed);
+    $display("answers in windows of two parts %0d before the frame end, %0d after it",
+             split_head_hits, split_tail_hits);
     if (got_corr == 0 || got_susp == 0 || got_missing == 0 || got_unmatched == 0 || got_rx == 0 ||
-        releases == 0 || window_hits == 0 || crossing_hits == 0 || dropped_fed == 0)
+        releases == 0 || window_hits == 0 || crossing_hits == 0 || dropped_fed == 0 ||
+        split_head_hits == 0 || split_tail_hits == 0)
       fail("a monitor case never happened");
     if (ROGUE_EN != 0 && got_rogue == 0) fail("no rogue word seen");
     if (fails == 0) $display("PASS unit_mon");
