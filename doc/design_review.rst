@@ -117,8 +117,8 @@ Findings
      - The window opens in the frame being planned and the grant is EQD_MAX
        later.
      - unit_range (EqD at exactly EQD_MAX, two-part windows, a grant moved
-       past the frame end), unit_plan (window parts and records); range_max
-       covers it at the top and still fails (see the known issues)
+       past the frame end), unit_plan (window parts and records), range_max
+       at the top
    * - S1
      - When the overhead of the ONUs waiting for surplus exceeds the capacity
        left after pass 2 (100 ONUs at 700 assured words and 156 surplus-only

@@ -49,10 +49,6 @@ Verification gaps
 - The eqy proofs of M11, M12 and M16 took 11, 12 and 5 minutes on the shared
   machine and run again in every mutant run.
 
-- range_max fails on the full tree: the in-flight bound of the lock-close
-  strobe queue in pk_brx (``a_inflight_bound`` of ``pk_brx_queue_chk``) fires
-  near cycle 1,185,000, with ranging windows of two parts at EQD_MAX =
-  1,600,000 bits. The records and EqD values matched the model up to then.
 - Energy of an honest ONU that arrives a few bits late spills into the guard
   after its burst, which lies outside every extent, so range_drift counts 546
   rogue words with no rogue transmitter. The block and the model agree, and
@@ -94,11 +90,10 @@ Weaknesses
   words counts as rogue. Neither case is covered by a test.
 - No test drives a statistics counter to its 48-bit saturation, which would
   take 2^31 updates.
-- range_max fails (``make test TEST=range_max``, long list, listed in
-  ``dv/known_failures.list``). With EQD_MAX at 1,600,000 bits every ranging
-  window has two parts and its lock close falls in the next frame. The map
-  records, EqD values and strobes match the reference model, but at the end
-  MON_UNMATCHED reads 3 where the model expects 0, so three delimiters in the
-  two-part windows were not matched by pk_mon. The cause is not found yet. An
-  earlier failure of the same test, a strobe queue read that was never retired
-  for a window part without a strobe of that kind, is fixed.
+- pk_mon holds a window of two parts as two list entries, the first closed at
+  the frame end and the second opened at word 0. When the part in the next
+  frame is shorter than DELIM(0) + 8 - CLOSE_LAG(0) words, the lock close
+  falls before the frame end, and the first entry still takes delimiters up to
+  the frame end that should count as unmatched, and the checker assertion
+  ``a_load_lock_window`` fires on the second entry. The reset profile values
+  (CLOSE_LAG 40, DELIM 32) never give such a window, and no test sets them so.

@@ -108,7 +108,8 @@ Unit tests
    * - unit_mon
      - pk_mon and pk_ctx_arb against a transaction model of the monitor over
        eight frames of random bursts and windows: matching with overlapping
-       and frame-crossing lock windows, second and stray delimiters, drift
+       and frame-crossing lock windows, windows of two parts answered on both
+       sides of the frame end, second and stray delimiters, drift
        blocks, corrections and their release, window and missing-run
        suspensions, received-burst events, rogue words in total and per frame,
        a slip that drops bursts already fed, ranging ops sharing the context
