@@ -50,6 +50,10 @@ module pk_brx_queue #(
   localparam integer E_M2 = 40;
   localparam integer E_PROF = 60;
 
+  // Last word of a realign cycle by strobe lane
+  localparam [`PK_WORD_W-1:0] ALIGN_LAST_LANE0 = 2;
+  localparam [`PK_WORD_W-1:0] ALIGN_LAST_LANE1 = 1;
+
   // READER
   reg reading_reg;
   reg [`PK_TAG_W-1:0] frame_tag_reg;
@@ -141,8 +145,8 @@ module pk_brx_queue #(
 
   // The head is compared with the flywheel time and with both lanes of a
   // realigning strobe, and the strobe only selects among the results, to
-  // keep the frame strobe input off the compares. A realign leaves the last
-  // word of its cycle at word 1 (lane 0) or word 0 (lane 1) of the new frame.
+  // keep the realign term off the compares. A realign cycle holds one word,
+  // word 2 (lane 0 strobe) or word 1 (lane 1 strobe) of the new frame.
   wire [TIME_W-1:0] fly_time = {fly_tag, fly_word};
   wire [`PK_TAG_W-1:0] head_tag = head_reg[E_TAG+:`PK_TAG_W];
   wire [`PK_WORD_W-1:0] head_word = head_reg[E_WORD+:`PK_WORD_W];
@@ -151,12 +155,17 @@ module pk_brx_queue #(
 
   wire fly_l0 = head_valid_reg & (head_reg[E_M1+:TIME_W] == fly_time);
   wire fly_l1 = head_valid_reg & ~fly_two & (head_reg[E_M2+:TIME_W] == fly_time);
+  wire [`PK_WORD_W-1:0] head_m2_word = head_reg[E_M2+:`PK_WORD_W];
+  wire [`PK_TAG_W-1:0] head_m2_tag = head_reg[E_M2+`PK_WORD_W+:`PK_TAG_W];
   wire align_m1_tag = (head_m1_tag == align_tag);
-  wire align_lane0 = head_valid_reg & align_m1_tag & (head_m1_word == {{(`PK_WORD_W - 1) {1'b0}}, 1'b1});
-  wire align_lane1 = head_valid_reg & align_m1_tag & (head_m1_word == {`PK_WORD_W{1'b0}});
+  wire align_m2_tag = (head_m2_tag == align_tag);
+  wire align_l0_lane0 = head_valid_reg & align_m1_tag & (head_m1_word == ALIGN_LAST_LANE0);
+  wire align_l0_lane1 = head_valid_reg & align_m1_tag & (head_m1_word == ALIGN_LAST_LANE1);
+  wire align_l1_lane0 = head_valid_reg & align_m2_tag & (head_m2_word == ALIGN_LAST_LANE0);
+  wire align_l1_lane1 = head_valid_reg & align_m2_tag & (head_m2_word == ALIGN_LAST_LANE1);
 
-  wire hit_l0 = realign ? (realign_lane ? align_lane1 : align_lane0) : fly_l0;
-  wire hit_l1 = ~realign & fly_l1;
+  wire hit_l0 = realign ? (realign_lane ? align_l0_lane1 : align_l0_lane0) : fly_l0;
+  wire hit_l1 = realign ? (realign_lane ? align_l1_lane1 : align_l1_lane0) : fly_l1;
   wire hit = hit_l0 | hit_l1;
 
   // Late when the strobe word is at or before the last word of this cycle.
@@ -166,10 +175,8 @@ module pk_brx_queue #(
   wire [`PK_TAG_W-1:0] align_rel = head_tag - align_tag;
   wire align_behind = align_rel[2];
   wire align_now = (align_rel == 3'd0);
-  wire head_word_zero = (head_word == {`PK_WORD_W{1'b0}});
-  wire head_word_one = (head_word == {{(`PK_WORD_W - 1) {1'b0}}, 1'b1});
-  wire align_late_lane0 = align_behind | (align_now & (head_word_zero | head_word_one));
-  wire align_late_lane1 = align_behind | (align_now & head_word_zero);
+  wire align_late_lane0 = align_behind | (align_now & (head_word <= ALIGN_LAST_LANE0));
+  wire align_late_lane1 = align_behind | (align_now & (head_word <= ALIGN_LAST_LANE1));
   wire late = head_valid_reg & (realign ? (realign_lane ? align_late_lane1 : align_late_lane0) : fly_late);
 
   assign late_req = late & ~hold;

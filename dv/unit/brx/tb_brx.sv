@@ -534,7 +534,7 @@ module tb_brx;
         errors++;
         $display("ERROR cycle %0d: brx_profile %0d without brx_reset", c, brx_profile);
       end
-      if (tb_slip != (c == slip_cycle)) begin
+      if (tb_slip != (c == slip_cycle + 1)) begin
         errors++;
         $display("ERROR cycle %0d: slip pulse %0d", c, tb_slip);
       end
