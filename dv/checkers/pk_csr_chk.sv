@@ -215,3 +215,79 @@ bind pk_csr pk_csr_chk u_pk_csr_chk (
     .onu_sh_gnt        (onu_sh_gnt),
     .commit_pending    (commit_pending)
 );
+
+module pk_csr_check_chk #(
+    parameter int BOUND = 2000
+) (
+    input logic       clk,
+    input logic       rst,
+    input logic       start,
+    input logic       done,
+    input logic       idle,
+    input logic       onu_pass,
+    input logic       sweep_busy,
+    input logic       o3_v,
+    input logic       map_rd_en,
+    input logic [9:0] map_rd_addr,
+    input logic       map_wr_en,
+    input logic [9:0] map_wr_addr,
+    input logic       smap_rd_en
+);
+
+  int age;
+  int longest = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst) age <= 0;
+    else if (start) age <= 1;
+    else if (age != 0 && !done) age <= age + 1;
+    else if (done) age <= 0;
+    if (!rst && done && age > longest) longest <= age;
+  end
+
+  final if (longest != 0) $display("pk_csr_check: longest check %0d cycles", longest);
+
+  // CLEARING
+  // The map is only clean for a check that starts after the sweep, in idle.
+  a_start_after_sweep :
+  assert property (@(posedge clk) disable iff (rst) start |-> !sweep_busy && idle);
+
+  a_sweep_alone :
+  assert property (@(posedge clk) disable iff (rst) sweep_busy |-> idle);
+
+  // The ONU pass writes back before the SLA pass reads and clears.
+  a_onu_pipe_drained :
+  assert property (@(posedge clk) disable iff (rst) o3_v |-> onu_pass);
+
+  // Only the ONU pass reads beside a write of the same entry, and it forwards that write.
+  a_map_collision :
+  assert property (@(posedge clk) disable iff (rst)
+                   map_rd_en && map_wr_en && map_rd_addr == map_wr_addr |-> onu_pass);
+
+  a_walk_clears_behind :
+  assert property (@(posedge clk) disable iff (rst) smap_rd_en |=> map_wr_en);
+
+  // CYCLE BOUND
+  a_check_bound :
+  assert property (@(posedge clk) disable iff (rst) age <= BOUND);
+
+  c_check_done :
+  cover property (@(posedge clk) disable iff (rst) done);
+
+endmodule
+
+bind pk_csr_check pk_csr_check_chk u_pk_csr_check_chk (
+    .clk        (clk),
+    .rst        (rst),
+    .start      (start),
+    .done       (done),
+    .idle       (state_reg == C_IDLE),
+    .onu_pass   (state_reg == C_ONU),
+    .sweep_busy (sweep_busy_reg),
+    .o3_v       (o3_v_reg),
+    .map_rd_en  (map_rd_en),
+    .map_rd_addr(map_rd_addr),
+    .map_wr_en  (map_wr_en),
+    .map_wr_addr(map_wr_addr),
+    .smap_rd_en (smap_rd_en_reg)
+);

@@ -46,20 +46,20 @@ module pk_csr_check (
   localparam [4:0] C_SLA = 5'd6;
   localparam [4:0] C_PIN = 5'd7;
   localparam [4:0] C_SORT = 5'd8;
-  localparam [4:0] C_OVL0 = 5'd9;
-  localparam [4:0] C_OVL1 = 5'd10;
-  localparam [4:0] C_OVL2 = 5'd11;
-  localparam [4:0] C_TIME0 = 5'd12;
-  localparam [4:0] C_TIME1 = 5'd13;
-  localparam [4:0] C_TIME2 = 5'd14;
-  localparam [4:0] C_SUM0 = 5'd15;
-  localparam [4:0] C_SUM1 = 5'd16;
-  localparam [4:0] C_SUM2 = 5'd17;
-  localparam [4:0] C_SUM3 = 5'd18;
-  localparam [4:0] C_SUM4 = 5'd19;
-  localparam [4:0] C_END = 5'd20;
+  localparam [4:0] C_OVL = 5'd9;
+  localparam [4:0] C_TIME0 = 5'd10;
+  localparam [4:0] C_TIME1 = 5'd11;
+  localparam [4:0] C_TIME2 = 5'd12;
+  localparam [4:0] C_SUM0 = 5'd13;
+  localparam [4:0] C_SUM1 = 5'd14;
+  localparam [4:0] C_SUM2 = 5'd15;
+  localparam [4:0] C_SUM3 = 5'd16;
+  localparam [4:0] C_SUM4 = 5'd17;
+  localparam [4:0] C_END = 5'd18;
 
   localparam [3:0] DRAIN = 4'd8;  // covers the read latency and the data pipelines
+  localparam [3:0] OVL_DRAIN = 4'd2;
+  localparam [9:0] LAST_ALLOC = 10'd1023;
   localparam [31:0] FRAME_WORDS = `PK_FRAME_WORDS;
   localparam [18:0] FRAME_END = `PK_FRAME_WORDS;
 
@@ -204,23 +204,29 @@ module pk_csr_check (
   reg  [          9:0] o2_first_reg;
   reg  [          4:0] o2_count_reg;
   reg  [          1:0] o2_prof_reg;
-  reg  [       1023:0] start_bits_reg;  // an ONU block begins at this allocation
-  reg  [       1023:0] dup_bits_reg;  // and a second one begins there too
+  reg                  o3_v_reg;
+  reg  [`PK_ONU_W-1:0] o3_onu_reg;
+  reg                  o3_range_bad_reg;
+  reg                  o3_mark_reg;
+  reg  [          9:0] o3_first_reg;
+  reg  [          4:0] o3_count_reg;
+  reg  [          1:0] o3_prof_reg;
 
   wire [         10:0] o1_end = {1'b0, o1_first_reg} + {6'd0, o1_count_reg};
   wire                 o1_on = (o1_mode_reg != `PK_MODE_OFF);
   wire                 o1_range_bad = o1_on && ((o1_count_reg > 5'd16) || (o1_end > 11'd1024));
-  wire                 o2_dup = start_bits_reg[o2_first_reg];
 
   always @(posedge clk) begin
     if (rst || start) begin
       onu_ret_reg <= {`PK_ONU_W{1'b0}};
       o1_v_reg    <= 1'b0;
       o2_v_reg    <= 1'b0;
+      o3_v_reg    <= 1'b0;
     end else begin
       if (onu_rd_valid && (state_reg == C_ONU)) onu_ret_reg <= onu_ret_reg + 1'b1;
       o1_v_reg <= onu_rd_valid && (state_reg == C_ONU);
       o2_v_reg <= o1_v_reg;
+      o3_v_reg <= o2_v_reg;
     end
   end
 
@@ -237,48 +243,118 @@ module pk_csr_check (
     o2_first_reg     <= o1_first_reg;
     o2_count_reg     <= o1_count_reg;
     o2_prof_reg      <= o1_prof_reg;
+    o3_onu_reg       <= o2_onu_reg;
+    o3_range_bad_reg <= o2_range_bad_reg;
+    o3_mark_reg      <= o2_mark_reg;
+    o3_first_reg     <= o2_first_reg;
+    o3_count_reg     <= o2_count_reg;
+    o3_prof_reg      <= o2_prof_reg;
   end
+
+  // START MAP
+  // Each allocation's entry says whether a marked ONU block begins there and whether a second one
+  // does too, with the count, ONU and profile of the lower-numbered of them.
+  localparam integer MAP_W = 17;
+  localparam integer MAP_START = 16;
+  localparam integer MAP_DUP = 15;
+
+  reg smap_rd_en_reg;
+  reg [9:0] smap_rd_addr_reg;
+  reg sweep_busy_reg;
+  reg [9:0] sweep_addr_reg;
+  reg clear_en_reg;
+  reg [9:0] clear_addr_reg;
+  reg fw1_v_reg;
+  reg [9:0] fw1_addr_reg;
+  reg [MAP_W-1:0] fw1_data_reg;
+  reg fw2_v_reg;
+  reg [9:0] fw2_addr_reg;
+  reg [MAP_W-1:0] fw2_data_reg;
+  reg map_wr_en;
+  reg [9:0] map_wr_addr;
+  reg [MAP_W-1:0] map_wr_data;
+  wire [MAP_W-1:0] map_rd_data;
+
+  // The ONU pass reads an entry at o1 and writes it back at o3. The two writes before it in
+  // flight are forwarded, because a read beside a write of the same entry returns no data.
+  wire map_rd_en = o1_v_reg || smap_rd_en_reg;
+  wire [9:0] map_rd_addr = o1_v_reg ? o1_first_reg : smap_rd_addr_reg;
+  wire o3_write = o3_v_reg && o3_mark_reg;
+  wire o3_fw1 = fw1_v_reg && (fw1_addr_reg == o3_first_reg);
+  wire o3_fw2 = fw2_v_reg && (fw2_addr_reg == o3_first_reg);
+  wire [MAP_W-1:0] o3_old = o3_fw1 ? fw1_data_reg : o3_fw2 ? fw2_data_reg : map_rd_data;
+  wire o3_dup = o3_old[MAP_START];
+  wire [    MAP_W-1:0] o3_entry = o3_dup ? {2'b11, o3_old[MAP_DUP-1:0]} :
+      {2'b10, o3_count_reg, o3_onu_reg, o3_prof_reg};
 
   always @(posedge clk) begin
     if (rst || start) begin
-      start_bits_reg <= 1024'd0;
-      dup_bits_reg   <= 1024'd0;
-    end else if (o2_v_reg && o2_mark_reg) begin
-      start_bits_reg[o2_first_reg] <= 1'b1;
-      if (o2_dup) dup_bits_reg[o2_first_reg] <= 1'b1;
+      fw1_v_reg <= 1'b0;
+      fw2_v_reg <= 1'b0;
+    end else begin
+      fw1_v_reg <= o3_write;
+      fw2_v_reg <= fw1_v_reg;
+    end
+    fw1_addr_reg <= o3_first_reg;
+    fw1_data_reg <= o3_entry;
+    fw2_addr_reg <= fw1_addr_reg;
+    fw2_data_reg <= fw1_data_reg;
+  end
+
+  // Clearing. A sweep after reset zeroes the map, and it ends with the table sweeps of pk_csr, so
+  // no check can start before it. The SLA pass then clears each entry the cycle after reading it,
+  // which leaves the map zero for the next check.
+  always @(posedge clk) begin
+    if (rst) begin
+      sweep_busy_reg <= 1'b1;
+      sweep_addr_reg <= 10'd0;
+    end else if (sweep_busy_reg) begin
+      sweep_busy_reg <= (sweep_addr_reg != LAST_ALLOC);
+      sweep_addr_reg <= sweep_addr_reg + 1'b1;
     end
   end
 
-  // Start map: count, ONU and profile of the block beginning at each marked allocation. Of two
-  // blocks with one start it keeps the lower-numbered ONU.
-  wire [14:0] smap_rd_data;
-  reg         smap_rd_en_reg;
-  reg  [ 9:0] smap_rd_addr_reg;
+  always @(posedge clk) begin
+    if (rst) clear_en_reg <= 1'b0;
+    else clear_en_reg <= smap_rd_en_reg;
+    clear_addr_reg <= smap_rd_addr_reg;
+  end
+
+  always @(*) begin
+    map_wr_en   = 1'b0;
+    map_wr_addr = o3_first_reg;
+    map_wr_data = o3_entry;
+    if (sweep_busy_reg) begin
+      map_wr_en   = 1'b1;
+      map_wr_addr = sweep_addr_reg;
+      map_wr_data = {MAP_W{1'b0}};
+    end else if (clear_en_reg) begin
+      map_wr_en   = 1'b1;
+      map_wr_addr = clear_addr_reg;
+      map_wr_data = {MAP_W{1'b0}};
+    end else if (o3_write) begin
+      map_wr_en = 1'b1;
+    end
+  end
 
   pk_ram_1r1w #(
       .DEPTH(1024),
-      .WIDTH(15)
+      .WIDTH(MAP_W)
   ) u_start_map (
       .clk    (clk),
-      .wr_en  (o2_v_reg && o2_mark_reg && !o2_dup),
-      .wr_addr(o2_first_reg),
-      .wr_data({o2_count_reg, o2_onu_reg, o2_prof_reg}),
-      .rd_en  (smap_rd_en_reg),
-      .rd_addr(smap_rd_addr_reg),
-      .rd_data(smap_rd_data)
+      .wr_en  (map_wr_en),
+      .wr_addr(map_wr_addr),
+      .wr_data(map_wr_data),
+      .rd_en  (map_rd_en),
+      .rd_addr(map_rd_addr),
+      .rd_data(map_rd_data)
   );
 
-  // Read the start map a cycle after the SLA entry so that both arrive together. The start bits are
-  // taken at issue and delayed to match, which keeps their 1,024-way muxes off the walk.
-  reg [2:0] start_bit_pipe_reg;
-  reg [2:0] dup_bit_pipe_reg;
-
+  // Read the map a cycle after the SLA entry so that both arrive together.
   always @(posedge clk) begin
     if (rst) smap_rd_en_reg <= 1'b0;
     else smap_rd_en_reg <= sla_rd_en;
-    smap_rd_addr_reg   <= sla_rd_addr;
-    start_bit_pipe_reg <= {start_bit_pipe_reg[1:0], start_bits_reg[sla_rd_addr]};
-    dup_bit_pipe_reg   <= {dup_bit_pipe_reg[1:0], dup_bits_reg[sla_rd_addr]};
+    smap_rd_addr_reg <= sla_rd_addr;
   end
 
   // SLA PASS
@@ -289,11 +365,11 @@ module pk_csr_check (
   reg  [  `PK_ONU_W-1:0] max_onu_reg;
   reg  [            1:0] max_prof_reg;
 
-  wire [            4:0] sm_count = smap_rd_data[14:10];
-  wire [  `PK_ONU_W-1:0] sm_onu = smap_rd_data[9:2];
-  wire [            1:0] sm_prof = smap_rd_data[1:0];
-  wire                   walk_start = start_bit_pipe_reg[2];
-  wire                   walk_dup = dup_bit_pipe_reg[2];
+  wire [            4:0] sm_count = map_rd_data[14:10];
+  wire [  `PK_ONU_W-1:0] sm_onu = map_rd_data[9:2];
+  wire [            1:0] sm_prof = map_rd_data[1:0];
+  wire                   walk_start = map_rd_data[MAP_START];
+  wire                   walk_dup = map_rd_data[MAP_DUP];
   wire [           10:0] walk_end = {1'b0, sla_ret_reg} + {6'd0, sm_count};
   wire                   walk_inside = ({1'b0, sla_ret_reg} < max_end_reg);
   wire                   walk_own = walk_start || walk_inside;
@@ -423,7 +499,7 @@ module pk_csr_check (
   reg rate_fail_reg;
   reg [`PK_ALLOC_W-1:0] rate_idx_reg;
 
-  wire rng_hit_o2 = o2_v_reg && (o2_range_bad_reg || (o2_mark_reg && o2_dup));
+  wire rng_hit_o3 = o3_v_reg && (o3_range_bad_reg || (o3_mark_reg && o3_dup));
   wire rng_hit_walk = sla_in && walk_overlap;
   wire [  `PK_ONU_W-1:0] walk_pair_min = (walk_inside && (max_onu_reg < sm_onu)) ? max_onu_reg : sm_onu;
 
@@ -442,9 +518,9 @@ module pk_csr_check (
         mode_fail_reg <= 1'b1;
         mode_idx_reg  <= o2_onu_reg;
       end
-      if (rng_hit_o2 && (!rng_fail_reg || (o2_onu_reg < rng_idx_reg))) begin
+      if (rng_hit_o3 && (!rng_fail_reg || (o3_onu_reg < rng_idx_reg))) begin
         rng_fail_reg <= 1'b1;
-        rng_idx_reg  <= o2_onu_reg;
+        rng_idx_reg  <= o3_onu_reg;
       end else if (rng_hit_walk && (!rng_fail_reg || (walk_pair_min < rng_idx_reg))) begin
         rng_fail_reg <= 1'b1;
         rng_idx_reg  <= walk_pair_min;
@@ -499,11 +575,23 @@ module pk_csr_check (
   endgenerate
 
   // PIN PASS
-  wire [ 4:0] pin_step = issue_reg[4:0];
-  wire        pin_issue = (state_reg == C_PIN) && !issue_reg[5];
+  // The same pipeline runs twice: over the slots in slot order for the sums and ranks, then over
+  // them in OFFSET order for the overlap test.
+  wire        pin_pass = (state_reg == C_PIN);
+  wire        ovl_pass = (state_reg == C_OVL);
+
+  reg         ord_v_reg;
+  reg  [ 4:0] ord_pos_reg;
+  reg  [ 4:0] ord_slot_reg;
+  reg  [ 4:0] order_reg                                                      [0:31];
+
+  wire [ 4:0] pin_step = ovl_pass ? ord_slot_reg : issue_reg[4:0];
+  wire [ 4:0] pin_pos = ovl_pass ? ord_pos_reg : issue_reg[4:0];
+  wire        pin_issue = ovl_pass ? ord_v_reg : (pin_pass && !issue_reg[5]);
 
   reg         p1_v_reg;
   reg  [ 4:0] p1_s_reg;
+  reg  [ 4:0] p1_pos_reg;
   reg         p1_en_reg;
   reg         p1_alloc_en_reg;
   reg  [16:0] p1_off_reg;
@@ -513,7 +601,6 @@ module pk_csr_check (
   reg         p2_en_reg;
   reg         p2_alloc_en_reg;
   reg  [18:0] p2_end_reg;
-  reg  [18:0] pin_end_reg                                       [0:31];
   reg  [31:0] acc_pin_reg;
   reg  [ 5:0] pin_cnt_reg;
   reg         pfr_fail_reg;
@@ -521,13 +608,18 @@ module pk_csr_check (
 
   always @(posedge clk) begin
     if (rst || start) begin
-      p1_v_reg <= 1'b0;
-      p2_v_reg <= 1'b0;
+      ord_v_reg <= 1'b0;
+      p1_v_reg  <= 1'b0;
+      p2_v_reg  <= 1'b0;
     end else begin
-      p1_v_reg <= pin_issue;
-      p2_v_reg <= p1_v_reg;
+      ord_v_reg <= ovl_pass && !issue_reg[5];
+      p1_v_reg  <= pin_issue;
+      p2_v_reg  <= p1_v_reg;
     end
+    ord_pos_reg     <= issue_reg[4:0];
+    ord_slot_reg    <= order_reg[issue_reg[4:0]];
     p1_s_reg        <= pin_step;
+    p1_pos_reg      <= pin_pos;
     p1_en_reg       <= pin_en[pin_step];
     p1_alloc_en_reg <= pin_alloc_en_reg[pin_step];
     p1_off_reg      <= pin_offset[pin_step];
@@ -536,7 +628,6 @@ module pk_csr_check (
     p2_en_reg       <= p1_en_reg;
     p2_alloc_en_reg <= p1_alloc_en_reg;
     p2_end_reg      <= {2'b00, p1_off_reg} + {1'b0, p1_len_reg};
-    if (p1_v_reg) pin_end_reg[p1_s_reg] <= {2'b00, p1_off_reg} + {1'b0, p1_len_reg};
   end
 
   always @(posedge clk) begin
@@ -545,7 +636,7 @@ module pk_csr_check (
       pin_cnt_reg  <= 6'd0;
       pfr_fail_reg <= 1'b0;
       pfr_idx_reg  <= 5'd0;
-    end else begin
+    end else if (pin_pass) begin
       if (p1_v_reg && p1_en_reg) begin
         acc_pin_reg <= acc_pin_reg + {14'd0, p1_len_reg};
         pin_cnt_reg <= pin_cnt_reg + 1'b1;
@@ -558,86 +649,50 @@ module pk_csr_check (
     end
   end
 
-  // PIN SORT
-  // Odd-even transposition sort by {disabled, OFFSET}; ties keep slot order.
-  reg [17:0] srt_key_reg [0:31];
-  reg [ 4:0] srt_slot_reg[0:31];
-  reg [18:0] srt_end_reg [0:31];
-  reg [31:0] swap_vec;
+  // PIN RANK
+  // A slot's rank is the number of slots ahead of it by {disabled, OFFSET}, ties by slot number.
+  // Each slot of the pin pass is compared with all 32 at once.
+  reg [4:0] rank_reg[0:31];
+  reg [31:0] ahead_vec;
+  wire [17:0] p1_key = {!p1_en_reg, p1_off_reg};
 
   always @(*) begin
-    swap_vec = 32'd0;
-    for (i = 0; i < 31; i = i + 1) begin
-      if ((i[0] == issue_reg[0]) && (srt_key_reg[i] > srt_key_reg[i+1])) swap_vec[i] = 1'b1;
+    for (i = 0; i < 32; i = i + 1) begin
+      ahead_vec[i] = (p1_key < {!pin_en[i], pin_offset[i]}) ||
+                     ((p1_key == {!pin_en[i], pin_offset[i]}) && (p1_s_reg < i[4:0]));
     end
   end
 
   always @(posedge clk) begin
-    if (state_reg == C_PIN) begin
-      for (i = 0; i < 32; i = i + 1) begin
-        srt_key_reg[i]  <= {!pin_en[i], pin_offset[i]};
-        srt_slot_reg[i] <= i[4:0];
-      end
-    end else if (state_reg == C_SORT) begin
-      for (i = 0; i < 31; i = i + 1) begin
-        if (swap_vec[i]) begin
-          srt_key_reg[i]    <= srt_key_reg[i+1];
-          srt_key_reg[i+1]  <= srt_key_reg[i];
-          srt_slot_reg[i]   <= srt_slot_reg[i+1];
-          srt_slot_reg[i+1] <= srt_slot_reg[i];
-          srt_end_reg[i]    <= srt_end_reg[i+1];
-          srt_end_reg[i+1]  <= srt_end_reg[i];
-        end
-      end
+    for (i = 0; i < 32; i = i + 1) begin
+      if (rst || start) rank_reg[i] <= 5'd0;
+      else if (pin_pass && p1_v_reg && ahead_vec[i]) rank_reg[i] <= rank_reg[i] + 1'b1;
     end
-    if (state_reg == C_PIN) begin
-      for (i = 0; i < 32; i = i + 1) srt_end_reg[i] <= pin_end_reg[i];
-    end
+  end
+
+  // PIN ORDER
+  // The ranks are a permutation, so one slot a cycle fills every entry.
+  wire [4:0] sort_slot = issue_reg[4:0];
+
+  always @(posedge clk) begin
+    if (state_reg == C_SORT) order_reg[rank_reg[sort_slot]] <= sort_slot;
   end
 
   // PIN OVERLAP
-  reg [31:0] ovl_vec_reg;
-  reg        ovl_fail_reg;
-  reg [ 4:0] ovl_pos_reg;
-  reg [ 4:0] ovl_idx_reg;
-  reg        ovl_any;
-  reg [ 4:0] ovl_first;
-
-  always @(*) begin
-    ovl_any   = 1'b0;
-    ovl_first = 5'd0;
-    for (i = 31; i >= 1; i = i - 1) begin
-      if (ovl_vec_reg[i]) begin
-        ovl_any   = 1'b1;
-        ovl_first = i[4:0];
-      end
-    end
-  end
+  // In OFFSET order a burst overlaps an earlier one exactly when it begins before the end of the
+  // burst just ahead of it, which is in p2 while the burst is in p1.
+  reg ovl_fail_reg;
+  reg [4:0] ovl_idx_reg;
+  wire       ovl_hit = ovl_pass && p1_v_reg && (p1_pos_reg != 5'd0) &&
+      ({1'b0, p1_pos_reg} < pin_cnt_reg) && (p2_end_reg > {2'b00, p1_off_reg});
 
   always @(posedge clk) begin
     if (rst || start) begin
-      ovl_vec_reg  <= 32'd0;
       ovl_fail_reg <= 1'b0;
-      ovl_pos_reg  <= 5'd0;
       ovl_idx_reg  <= 5'd0;
-    end else begin
-      case (state_reg)
-        C_OVL0: begin
-          for (i = 1; i < 32; i = i + 1) begin
-            ovl_vec_reg[i] <= (i < pin_cnt_reg) &&
-                              (srt_end_reg[i-1] > {2'b00, srt_key_reg[i][16:0]});
-          end
-        end
-        C_OVL1: begin
-          ovl_fail_reg <= ovl_any;
-          ovl_pos_reg  <= ovl_first;
-        end
-        C_OVL2: begin
-          ovl_idx_reg <= srt_slot_reg[ovl_pos_reg];
-        end
-        default: begin
-        end
-      endcase
+    end else if (ovl_hit && !ovl_fail_reg) begin
+      ovl_fail_reg <= 1'b1;
+      ovl_idx_reg  <= p1_s_reg;
     end
   end
 
@@ -785,12 +840,18 @@ module pk_csr_check (
           end
         end
         C_SORT: begin
-          if (issue_reg[4:0] != 5'd31) issue_reg <= issue_reg + 1'b1;
-          else state_reg <= C_OVL0;
+          issue_reg <= issue_reg + 1'b1;
+          drain_reg <= 4'd0;
+          if (issue_reg[4:0] == 5'd31) begin
+            state_reg <= C_OVL;
+            issue_reg <= 11'd0;
+          end
         end
-        C_OVL0:  state_reg <= C_OVL1;
-        C_OVL1:  state_reg <= C_OVL2;
-        C_OVL2:  state_reg <= C_TIME0;
+        C_OVL: begin
+          if (!issue_reg[5]) issue_reg <= issue_reg + 1'b1;
+          else if (drain_reg != OVL_DRAIN) drain_reg <= drain_reg + 1'b1;
+          else state_reg <= C_TIME0;
+        end
         C_TIME0: state_reg <= C_TIME1;
         C_TIME1: state_reg <= C_TIME2;
         C_TIME2: state_reg <= C_SUM0;
@@ -854,7 +915,7 @@ module pk_csr_check (
   genvar k;
   generate
     for (k = 0; k < 32; k = k + 1) begin : g_order
-      assign pin_order[k*5+:5] = srt_slot_reg[k];
+      assign pin_order[k*5+:5] = order_reg[k];
     end
   endgenerate
 

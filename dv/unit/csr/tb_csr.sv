@@ -1266,6 +1266,107 @@ module tb_csr;
     wait_ready();
   endtask
 
+  // START MAP
+  // Blocks sharing a FIRST, in consecutive ONUs and one apart, refuse with the lowest ONU.
+  task automatic test_check_map();
+    phase = "same FIRST in three consecutive ONUs";
+    clk_reset_pulse(10);
+    for (int o = 100; o < 103; o++) tbl_write(1, o, onu_entry(2, 0, 700, 2, 0), OKAY);
+    commit_refused(1, 100);
+    phase = "same FIRST in the next two ONUs";
+    tbl_write(1, 100, onu_entry(2, 0, 710, 2, 0), OKAY);
+    commit_refused(1, 101);
+    phase = "same FIRST two ONUs apart";
+    tbl_write(1, 100, onu_entry(2, 0, 700, 2, 0), OKAY);
+    tbl_write(1, 101, onu_entry(1, 0, 702, 2, 0), OKAY);
+    commit_refused(1, 100);
+    phase = "same FIRST with a disabled ONU between";
+    tbl_write(1, 101, onu_entry(0, 0, 700, 2, 0), OKAY);
+    commit_refused(1, 100);
+
+    // An entry left from the checks above would overlap ONU 103's block and refuse it.
+    phase = "start map clean for the next check";
+    for (int o = 100; o < 103; o++) tbl_write(1, o, 0, OKAY);
+    tbl_write(1, 103, onu_entry(2, 0, 696, 8, 0), OKAY);
+    commit_pass();
+    tbl_write(1, 103, 0, OKAY);
+    commit_pass();
+  endtask
+
+  // A reset in the SLA pass leaves the map entries it has not yet cleared. The sweep after the
+  // reset must remove them before the next check.
+  task automatic test_check_reset_sweep();
+    phase = "clk reset in the SLA pass of the check";
+    clk_reset_pulse(10);
+    tbl_write(1, 100, onu_entry(2, 0, 900, 2, 0), OKAY);
+    wr(R_CTRL, 32'd1);
+    @(posedge clk iff (dut.u_check.sla_rd_en && dut.u_check.sla_rd_addr == 10'd100));
+    clk_reset_pulse(10);
+    rd_check(R_CTRL, 32'd0);
+
+    phase = "commit after a reset in the SLA pass";
+    tbl_write(1, 101, onu_entry(2, 0, 896, 8, 0), OKAY);
+    commit_pass();
+  endtask
+
+  // PINNED ORDER
+  // Enabled slots apart in random order, disabled ones on a few shared offsets. The expected order
+  // is sorted here by enable, OFFSET and slot.
+  task automatic test_check_pin_order();
+    int offset[32];
+    bit en[32];
+    int order[$];
+    int ends[32];
+    int pos[32];
+    int spot[$];
+    int n;
+    int victim;
+    int ovh0;
+    logic [31:0] p0;
+
+    phase = "pinned order of 32 slots";
+    clk_reset_pulse(10);
+    tbl_write(1, 0, onu_entry(2, 0, 0, 4, 0), OKAY);
+    for (int a = 0; a < 4; a++) tbl_write(0, a, sla_entry(0, 0, 10, 1, 0, 1), OKAY);
+    rd(R_PROF, p0);
+    ovh0 = p0[7:0] + p0[15:8] + p0[23:16];
+    for (int k = 0; k < 24; k++) spot.push_back(k);
+    spot.shuffle();
+    n = 0;
+    for (int s = 0; s < 32; s++) begin
+      en[s] = (s % 3 != 1);
+      if (en[s]) begin
+        offset[s] = 2000 + 4000 * spot[n] + $urandom_range(0, 100);
+        n++;
+      end else begin
+        offset[s] = 2000 + 4000 * $urandom_range(0, 3);
+      end
+      ends[s] = offset[s] + ovh0 + 50;
+      wr(R_PIN + 12'(8 * s), {en[s], 14'd0, 17'(offset[s])});
+      wr(R_PIN + 12'(8 * s + 4), {2'd0, 10'(s % 4), 3'd0, 17'd50});
+    end
+    for (int s = 0; s < 32; s++) order.push_back(s);
+    order.sort() with (int'(!en[item]) * 64'd1_000_000_000 + offset[item] * 64 + item);
+    foreach (order[k]) pos[order[k]] = k;
+    commit_pass();
+    check_eq(cfg_pin_count, n, "pinned count of 32 slots");
+    for (int k = 0; k < 32; k++)
+      check_eq(cfg_pin_order[5*k+:5], order[k], $sformatf("pinned order position %0d", k));
+
+    // Move one enabled slot back into the burst ahead of it, then do the same at the last one.
+    phase = "refusal PIN_OVERLAP in the middle of 21 slots";
+    victim = order[12];
+    wr(R_PIN + 12'(8 * victim), {1'b1, 14'd0, 17'(ends[order[11]] - 1)});
+    commit_refused(4, victim);
+    wr(R_PIN + 12'(8 * victim), {1'b1, 14'd0, 17'(ends[order[11]])});
+    commit_pass();
+    phase = "refusal PIN_OVERLAP at the last enabled slot";
+    victim = order[n-1];
+    wr(R_PIN + 12'(8 * victim), {1'b1, 14'd0, 17'(ends[order[n-2]] - 1)});
+    commit_refused(4, victim);
+    for (int s = 0; s < 64; s++) wr(R_PIN + 12'(4 * s), 32'd0);
+  endtask
+
   // Reset of the clk side during the check and during copy-back leaves no commit behind.
   task automatic test_reset_mid_commit();
     phase = "clk reset during the check";
@@ -1789,6 +1890,9 @@ module tb_csr;
     test_reset_mid_commit();
     test_clk_reset();
     test_axi_reset();
+    test_check_map();
+    test_check_reset_sweep();
+    test_check_pin_order();
 
     if (errors == 0 && checks > 500) $display("PASS tb_csr (%0d checks)", checks);
     else $display("FAIL tb_csr: %0d errors in %0d checks", errors, checks);
