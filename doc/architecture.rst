@@ -80,6 +80,10 @@ Memories
      - 2 x 256 x 64
      - pk_ram_1p
      - pk_csr
+   * - commit check start map
+     - 1,024 x 17
+     - pk_ram_1r1w
+     - pk_csr
    * - allocation context
      - 1,024 x 128
      - pk_rmw
@@ -412,6 +416,105 @@ Configuration buses
 fields, and ``cfg_pinned`` slot s in bits ``64s+63:64s`` with the ``PK_PIN_``
 fields. ``cfg_pin_order`` lists the enabled slots in increasing OFFSET, 5 bits
 each, then the disabled ones, and ``cfg_pin_count`` the number of enabled ones.
+
+Commit check
+~~~~~~~~~~~~
+
+pk_csr_check reads the shadow bank once per commit. It takes four cycles on the
+profiles, then passes over the 256 ONU entries, the 1,024 SLA entries and twice
+over the 32 pinned slots, each pass issuing one read or step per cycle. It ends
+with the timeline rule and the admission and record sums. Each rule keeps its
+first failure as the entries stream by, and the verdict picks the rule of
+highest priority at the end.
+
+The start map is a 1,024 x 17 ``pk_ram_1r1w`` indexed by allocation. The entry
+at a marked ONU's FIRST holds a start bit, a duplicate bit, and the COUNT, ONU
+and profile of the lowest-numbered ONU whose block begins there. The ONU pass
+reads the entry at each ONU's FIRST one stage after the ONU entry arrives and
+writes it back two stages later. The two writes still in flight are forwarded to the read,
+because the wrapper returns no data for a read beside a write of the same
+entry. The SLA pass reads the entry of each allocation beside its SLA entry and
+writes zero to it in the next cycle, so the map is zero again when the check
+ends. A check never stops part way except by ``rst``, and after ``rst`` a sweep
+writes zero to every entry. The sweep takes 1,024 cycles like the table sweeps
+of pk_csr, so no COMMIT write can be applied before it has ended.
+
+The pin pass ranks the slots by enable, OFFSET and slot number. In each step
+the slot in the pipeline is compared with all 32 slots, and every slot that
+sorts behind it counts up. The ranks form a permutation, so the next 32 cycles
+write each slot into its place of the order (``cfg_pin_order``). The overlap
+walk then runs the pin pipeline a second time in that order and compares the
+OFFSET of each enabled burst with the end of the burst ahead of it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - profiles
+     - 4
+   * - ONU pass, with drain
+     - 265
+   * - SLA pass, with drain
+     - 1,033
+   * - pin pass, order, overlap walk
+     - 103
+   * - timeline
+     - 3
+   * - split and poll sums, P enabled pinned slots
+     - P + 2 to 256
+   * - totals and verdict
+     - 6
+
+The longest check (POLL_LIMIT of 255) ends 1,670 cycles after the COMMIT write
+is applied.
+
+We reduced the check's own state without changing a refusal or the cycle bound.
+The start and duplicate bitmaps (2,048 flops, with their 1,024-way write decoders
+and read muxes) became two bits of the start map, which already used 8 macros
+of 64 bits for its 15-bit entry. A 1,024 x 1 RAM on its own would not have
+saved anything, because the wrapper builds arrays of up to 4,096 bits from flops.
+The 32-slot odd-even sort kept its own copy of every key, slot number and burst
+end, and the pin pass kept the burst ends as well (1,984 flops in all). Ranking
+needs only 32 counters of 5 bits and the order itself, and the burst ends are
+formed again on the second walk.
+
+The figures below are from Yosys on pk_csr_check alone (``read_slang`` of the
+unit and the RAM wrapper with the macros as black boxes, ``synth -top
+pk_csr_check``, ``stat``). Cells are Yosys generic gates.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pk_csr_check
+     - Cells
+     - Flops
+     - Macros
+   * - with bitmaps and odd-even sort
+     - 34,346
+     - 5,399
+     - 8 fakeregfile_128x64
+   * - start map bits and ranking
+     - 15,067
+     - 1,797
+     - 8 fakeregfile_128x64
+
+The order and the second walk add 32 cycles to the check. We left these
+as they are:
+
+- The ONU, profile and allocation enable of each pinned slot (352 flops) and
+  the order (160 flops) are outputs that pk_csr copies in the swap cycle, so
+  they must be held in flops.
+- The 32 rank counters are updated together in every step of the pin pass.
+- The 32-bit sums and the up to 256-cycle loop that forms the split and poll
+  terms by repeated addition are small, and the loop stays well inside the
+  bound.
+- The start map uses 17 of the 64 bits of its macros. Two entries per word
+  would halve its 8 macros, but the ONU pass would then write back a
+  neighbouring entry as well and the SLA pass would read two allocations per
+  word. We have not done this.
+- The 2,048-bit pinned table and the profiles come from the shadow registers of
+  pk_csr and are not state of the check.
 
 Statistics
 ~~~~~~~~~~

@@ -74,7 +74,9 @@ Unit tests
    * - unit_csr
      - register reset values, W1C flags and counters meeting their clearing
        write, the table window, commit pass and swap at the superframe start,
-       every refusal code, SLVERR cases and each reset alone
+       every refusal code, SLVERR cases and each reset alone, blocks sharing a
+       FIRST in consecutive ONUs, a reset in the SLA pass of a check, and the
+       order and overlap of 32 pinned slots
    * - unit_ctx
      - random report, ONU and debug ops against a reference array, forwarding
        of back-to-back ops, DBA passes with debug reads in the gaps
