@@ -301,9 +301,10 @@ module pk_csr_check (
     fw2_data_reg <= fw1_data_reg;
   end
 
-  // Clearing. A sweep after reset zeroes the map, and it ends with the table sweeps of pk_csr, so
-  // no check can start before it. The SLA pass then clears each entry the cycle after reading it,
-  // which leaves the map zero for the next check.
+  // CLEARING
+  // A sweep after reset zeroes the map. It ends with the table sweeps of pk_csr, so no check can
+  // start before it. The SLA pass then clears each entry the cycle after reading it, which leaves
+  // the map zero for the next check.
   always @(posedge clk) begin
     if (rst) begin
       sweep_busy_reg <= 1'b1;
