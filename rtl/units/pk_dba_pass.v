@@ -311,10 +311,10 @@ module pk_dba_pass (
   end
 
   // PINNED GRANTS
-  // The early lookup lands in stage B for the pass 1 estimate, the late one in
-  // stage F for the history of pass 3.
-  wire [`PK_GRANT_W-1:0] pin_early_words;
-  wire [`PK_GRANT_W-1:0] pin_late_words;
+  // Pass 1 looks up from stage R for the estimate in stage B, and pass 3 from
+  // stage E for the history in stage F. The passes never overlap, so one
+  // lookup serves both and its result is read only by the pass that asked.
+  wire [`PK_GRANT_W-1:0] pin_words;
 
   // STAGE C: STALE ESTIMATE, SURPLUS CLASS, DEFICIT SUM
   reg c_valid_reg, c_end_reg, c_head_reg, c_act_reg, c_opened_reg;
@@ -339,7 +339,7 @@ module pk_dba_pass (
   reg  [            33:0] c_deficit_sum_reg;
 
   wire                    b_limited = {8'd0, b_room_reg, 18'd0} < b_prod_prev_reg;
-  wire [     `PK_EST_W:0] b_est_pinned = {1'b0, b_ctx_reg[`PK_ACX_EST]} - {8'd0, pin_early_words};
+  wire [     `PK_EST_W:0] b_est_pinned = {1'b0, b_ctx_reg[`PK_ACX_EST]} - {8'd0, pin_words};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -509,6 +509,8 @@ module pk_dba_pass (
     e_deficit_reg       <= d_deficit_reg;
   end
 
+  wire [`PK_ALLOC_W-1:0] pin_alloc = pass3 ? e_alloc_reg : r_alloc_reg;
+
   pk_dba_pin u_pin (
       .clk(clk),
       .rst(rst),
@@ -516,10 +518,8 @@ module pk_dba_pass (
       .load_valid(pin_load_valid),
       .load_alloc(pin_load_alloc),
       .load_words(pin_load_words),
-      .early_alloc(r_alloc_reg),
-      .early_words(pin_early_words),
-      .late_alloc(e_alloc_reg),
-      .late_words(pin_late_words)
+      .lookup_alloc(pin_alloc),
+      .lookup_words(pin_words)
   );
 
   // STAGE L: TAKE LOOP
@@ -705,7 +705,7 @@ module pk_dba_pass (
   reg [PW-1:0] g_prod_prev_reg;
 
   wire f_est_zero = f_est_reg == {`PK_EST_W{1'b0}};
-  wire [`PK_GRANT_W-1:0] f_tot_pinned = pass3 ? f_tot_reg + pin_late_words : f_tot_reg;
+  wire [`PK_GRANT_W-1:0] f_tot_pinned = pass3 ? f_tot_reg + pin_words : f_tot_reg;
   wire [`PK_HIST_W-1:0] f_hist = {frame_t16[`PK_TAG_W-1:0], f_tot_pinned};
   wire [`PK_RATE_W-1:0] f_assured_next =
       f_est_zero ? {{(`PK_RATE_W - `PK_RATE_FRAC) {1'b0}}, f_credit_frac_reg} :

@@ -8,10 +8,8 @@ module pk_dba_pin (
     input  wire                   load_valid,
     input  wire [`PK_ALLOC_W-1:0] load_alloc,
     input  wire [`PK_GRANT_W-1:0] load_words,
-    input  wire [`PK_ALLOC_W-1:0] early_alloc,
-    output wire [`PK_GRANT_W-1:0] early_words,
-    input  wire [`PK_ALLOC_W-1:0] late_alloc,
-    output wire [`PK_GRANT_W-1:0] late_words
+    input  wire [`PK_ALLOC_W-1:0] lookup_alloc,
+    output wire [`PK_GRANT_W-1:0] lookup_words
 );
 
   // TABLE
@@ -37,41 +35,33 @@ module pk_dba_pin (
     end
   end
 
-  // LOOKUPS
+  // LOOKUP
   // An allocation owns at most one pinned grant per frame, so the hits are
   // merged with an OR.
-  reg [`PK_NUM_PINNED-1:0] early_hit_reg;
-  reg [`PK_NUM_PINNED-1:0] late_hit_reg;
-  reg [`PK_GRANT_W-1:0] early_sel;
-  reg [`PK_GRANT_W-1:0] late_sel;
+  reg [`PK_NUM_PINNED-1:0] hit_reg;
+  reg [`PK_GRANT_W-1:0] hit_words;
 
   integer i;
   always @(posedge clk) begin
     for (i = 0; i < `PK_NUM_PINNED; i = i + 1) begin
-      early_hit_reg[i] <= used_reg[i] && (alloc_reg[i] == early_alloc);
-      late_hit_reg[i]  <= used_reg[i] && (alloc_reg[i] == late_alloc);
+      hit_reg[i] <= used_reg[i] && (alloc_reg[i] == lookup_alloc);
     end
   end
 
   integer j;
   always @(*) begin
-    early_sel = {`PK_GRANT_W{1'b0}};
-    late_sel  = {`PK_GRANT_W{1'b0}};
+    hit_words = {`PK_GRANT_W{1'b0}};
     for (j = 0; j < `PK_NUM_PINNED; j = j + 1) begin
-      early_sel = early_sel | (early_hit_reg[j] ? words_reg[j] : {`PK_GRANT_W{1'b0}});
-      late_sel  = late_sel | (late_hit_reg[j] ? words_reg[j] : {`PK_GRANT_W{1'b0}});
+      hit_words = hit_words | (hit_reg[j] ? words_reg[j] : {`PK_GRANT_W{1'b0}});
     end
   end
 
-  reg [`PK_GRANT_W-1:0] early_words_reg;
-  reg [`PK_GRANT_W-1:0] late_words_reg;
+  reg [`PK_GRANT_W-1:0] words_out_reg;
 
   always @(posedge clk) begin
-    early_words_reg <= early_sel;
-    late_words_reg  <= late_sel;
+    words_out_reg <= hit_words;
   end
 
-  assign early_words = early_words_reg;
-  assign late_words  = late_words_reg;
+  assign lookup_words = words_out_reg;
 
 endmodule
