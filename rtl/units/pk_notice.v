@@ -203,12 +203,7 @@ module pk_notice (
   reg [`PK_NTC_TAG_W-1:0] i_tag_reg;
   reg [`PK_ALLOC_W-1:0] i_alloc_reg;
   reg [`PK_NTC_DEMAND_W-1:0] i_demand_reg;
-  reg i_en_reg;
-  reg [`PK_ALLOC_W-1:0] i_owner_reg;
-  reg [`PK_GRANT_W-1:0] i_size_reg;
-  reg [`PK_WORD_W-1:0] i_offset_reg;
   reg [`PK_ONU_W-1:0] i_onu_reg;
-  reg [`PK_PROF_W-1:0] i_prof_reg;
   reg [2:0] c_miss_reg;  // late, beyond the horizon, no slot
 
   always @(posedge clk) begin
@@ -238,12 +233,7 @@ module pk_notice (
     end
     i_alloc_reg <= b_alloc_reg;
     i_demand_reg <= b_demand_reg;
-    i_en_reg <= cfg_pinned[c_slot*64+`PK_PIN_EN];
-    i_owner_reg <= cfg_pinned[c_slot*64+52+:`PK_ALLOC_W];
-    i_size_reg <= cfg_pinned[c_slot*64+32+:`PK_GRANT_W];
-    i_offset_reg <= cfg_pinned[c_slot*64+:`PK_WORD_W];
-    i_onu_reg <= cfg_pin_onu[c_slot*`PK_ONU_W+:`PK_ONU_W];
-    i_prof_reg <= cfg_pin_prof[c_slot*`PK_PROF_W+:`PK_PROF_W];
+    i_onu_reg <= cfg_pin_onu[b_slot_reg*`PK_ONU_W+:`PK_ONU_W];  // read-out only
   end
 
   // STORE
@@ -273,12 +263,7 @@ module pk_notice (
   reg [`PK_NTC_TAG_W-1:0] m_tag_reg;
   reg [`PK_ALLOC_W-1:0] m_alloc_reg;
   reg [`PK_NTC_DEMAND_W-1:0] m_demand_reg;
-  reg m_en_reg;
-  reg [`PK_ALLOC_W-1:0] m_owner_reg;
-  reg [`PK_GRANT_W-1:0] m_size_reg;
-  reg [`PK_WORD_W-1:0] m_offset_reg;
   reg [`PK_ONU_W-1:0] m_onu_reg;
-  reg [`PK_PROF_W-1:0] m_prof_reg;
   reg m_onu_on_reg;
 
   always @(posedge clk) begin
@@ -298,12 +283,7 @@ module pk_notice (
     m_tag_reg <= i_tag_reg;
     m_alloc_reg <= i_alloc_reg;
     m_demand_reg <= i_demand_reg;
-    m_en_reg <= i_en_reg;
-    m_owner_reg <= i_owner_reg;
-    m_size_reg <= i_size_reg;
-    m_offset_reg <= i_offset_reg;
     m_onu_reg <= i_onu_reg;
-    m_prof_reg <= i_prof_reg;
     // pk_range latches grant_en at the cutoff, so it holds through the read-out.
     m_onu_on_reg <= grant_en[i_onu_reg];
   end
@@ -324,6 +304,11 @@ module pk_notice (
   reg [`PK_PROF_W-1:0] x_prof_reg;
   reg x_onu_on_reg;
 
+  // A read-out step takes its slot fields here, by the slot in its cell
+  // address, rather than carrying them from stage C. The active table changes
+  // only at a frame start, and a read-out never spans one.
+  wire [`PK_PIN_W-1:0] m_slot = m_addr_reg[`PK_PIN_W-1:0];
+
   always @(posedge clk) begin
     if (rst) begin
       x_valid_reg <= 1'b0;
@@ -341,12 +326,12 @@ module pk_notice (
     x_tag_reg <= m_tag_reg;
     x_alloc_reg <= m_alloc_reg;
     x_demand_reg <= m_demand_reg;
-    x_en_reg <= m_en_reg;
-    x_owner_reg <= m_owner_reg;
-    x_size_reg <= m_size_reg;
-    x_offset_reg <= m_offset_reg;
+    x_en_reg <= cfg_pinned[m_slot*64+`PK_PIN_EN];
+    x_owner_reg <= cfg_pinned[m_slot*64+52+:`PK_ALLOC_W];
+    x_size_reg <= cfg_pinned[m_slot*64+32+:`PK_GRANT_W];
+    x_offset_reg <= cfg_pinned[m_slot*64+:`PK_WORD_W];
     x_onu_reg <= m_onu_reg;
-    x_prof_reg <= m_prof_reg;
+    x_prof_reg <= cfg_pin_prof[m_slot*`PK_PROF_W+:`PK_PROF_W];
     x_onu_on_reg <= m_onu_on_reg;
   end
 
