@@ -228,9 +228,11 @@ pk_plan waits for that beat however late it comes, and without it pk_plan
 treats a list that shows no beat within 4 cycles as empty. pk_plan passes every
 pinned burst it keeps (one that meets no quiet window) to pk_dba on
 ``pin_kept_valid`` with the allocation and the words, before ``cap_valid``.
-pk_dba keeps those in a 32-entry table and looks each visited allocation up
-twice: in pass 1 the words come off the estimate, and in pass 3 they are added
-to the history entry.
+pk_dba keeps those in a 32-entry table and looks each visited allocation up in
+the passes that need it: in pass 1 the words come off the estimate, and in pass
+3 they are added to the history entry. The passes never overlap, so one bank of
+32 comparators serves both, fed from stage R in pass 1 and from stage E in
+pass 3. Either way the words arrive two cycles after the allocation.
 
 The notice pipeline has five register stages: accept, slot match, classify
 and RAM read issue, RAM read, cell update. The cell update writes in the cycle it reads
@@ -238,6 +240,103 @@ the RAM output, and the writes of the two cycles before are forwarded, which
 covers every younger op to the same cell. The 32 read-out steps enter the
 accept stage in the cutoff cycle and the 31 after it, while ``s_ntc_tready`` is
 low, so they follow every earlier notice and no notice can fall between them.
+A read-out step reads the ONU of its slot in the classify stage, for the
+grant-enable lookup, and EN, ALLOC, SIZE, OFFSET and the profile in the RAM
+read stage, by the slot in its cell address. Notices do not use these fields.
+
+Pinned-slot table
+~~~~~~~~~~~~~~~~~
+
+pk_csr holds the pinned-slot table in flops, as a shadow and an active copy,
+and copies the commit check's slot order and each slot's ONU and profile into
+the active bank at the swap. We looked at every reader of the active table to
+find state that could move to a RAM or go away:
+
+- The notice slot match compares a notice's allocation with EN and ALLOC of
+  all 32 slots in one cycle, at one notice per cycle. These 352 bits are read
+  in parallel.
+- The read-out reads one slot per cycle, in the stored order, for 32 cycles
+  after the cutoff. OFFSET, SIZE, the ONU and the profile are read only there.
+- pk_dba does not read the table. Its own 32-entry table holds the kept
+  pinned grants of one run and is searched by allocation once per cycle.
+
+The read-out fields could live in a RAM written after the swap, but a single
+bank would not keep a commit whole: CUTOFF may be as low as 0, so the read-out
+of the swap frame can start before a 32-cycle copy ends. Two banks, filled
+while the passed commit waits for its superframe start, would keep the swap
+atomic. At 32 entries (60 bits with the slot number) each bank stays under the
+4,096 bits at which the RAM wrappers change from flops to macros, so this would
+double the flops rather than remove them. An allocation-indexed RAM in place
+of the slot match would need 1,024 entries, the same second bank and a clear of
+the old owners at every commit. We kept the table in flops and removed the
+logic around it that was not needed:
+
+- pk_dba looked every allocation up twice, with two comparator banks and two
+  select trees. One lookup now serves both passes.
+- pk_notice carried the slot fields of a read-out step through two register
+  stages that did not use them. They are now read one stage before the cell
+  update. The active table changes only at a frame start, and a read-out never
+  spans one, so the values are the same.
+
+The figures below were taken on each unit alone with ``yosys`` (0.69):
+``synth -flatten -top <unit>`` then ``stat`` for the generic cells and flops,
+and for the area ``dfflibmap`` and ``abc -D 1875`` with the ASAP7 RVT
+slow-corner libraries, then ``stat -liberty``. The RAM macro of pk_notice has
+no area in these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Figure
+     - Before
+     - After
+   * - pk_dba_pin
+     - generic cells
+     - 5,590
+     - 3,324
+   * - pk_dba_pin
+     - flops
+     - 999
+     - 950
+   * - pk_dba_pin
+     - area (um\ :sup:`2`)
+     - 656.0
+     - 562.5
+   * - pk_notice
+     - generic cells
+     - 12,728
+     - 13,273
+   * - pk_notice
+     - flops
+     - 2,882
+     - 2,788
+   * - pk_notice
+     - area (um\ :sup:`2`)
+     - 1,979.7
+     - 1,950.1
+
+The generic cell count of pk_notice grows, with fewer ``$_MUX_`` cells and more
+gates, because ``abc`` builds the moved selects differently. The mapped area
+is smaller. pk_dba_pass gains a 10-bit select for the lookup.
+
+What was left, and why:
+
+- pk_csr keeps 1,440 shadow flops of the table and 1,926 active flops, which
+  add the order, the ONU and profile of each slot and the count (as counted
+  after ``synth``). The commit check keeps its own order, ONUs and profiles.
+  The reserved bits of the 64-bit slot registers are constants and
+  ``yosys`` removes them, so the 2,048-bit ``cfg_pinned`` bus costs no flops
+  beyond its 1,440 real bits. The active copies of the order, ONU and profile
+  are needed because every check rewrites the check's own, also one that is
+  refused.
+- ``cfg_pin_count`` has no reader in pk_top. Synthesis of the top removes it.
+- The pinned grant list in pk_notice (a FIFO of 40 x 55 bits, 2,200 flops) is
+  now the largest state of pk_notice. A beat could carry the slot number in
+  place of OFFSET, the allocation, the ONU and the profile if pk_plan read
+  those from the active table, but that needs the table to stay unchanged
+  until pk_plan takes the list, which we have not shown for a run after a
+  slip.
 
 Records and bursts
 ~~~~~~~~~~~~~~~~~~
