@@ -221,6 +221,7 @@ module tb_pk_dba;
   int       free_words = 100000;
   int       obstacles = 0;
   int       pinned = 0;
+  bit       pin_repeat = 0;  // let one allocation take several pinned grants
 
   task automatic fail(string msg);
     errors++;
@@ -391,6 +392,7 @@ module tb_pk_dba;
     int         cycle;
     int         nb;
     bit [127:0] dut_ctx;
+    int         last_pin;
     check_strays($sformatf("before the run of frame %0d", frame_n));
     stale_seen = 0;
     cut_seen   = 0;
@@ -410,16 +412,29 @@ module tb_pk_dba;
     @(negedge clk);
     run_start   = 1'b0;
 
-    // Pinned grants kept by the planner, one allocation each.
+    // Pinned grants kept by the planner. Two slots owned by one allocation
+    // give it two grants, which the model adds up.
     model.pin_words.delete();
+    last_pin = -1;
     for (int k = 0; k < pinned && k < 32; k++) begin
       int a;
+      int w;
       a = $urandom_range(0, 1023);
-      if (model.pin_words.exists(a)) continue;
-      model.pin_words[a] = $urandom_range(1, 3000);
+      if (pin_repeat && last_pin >= 0 && $urandom_range(0, 2) == 0) a = last_pin;
+      else if (pin_repeat && model.pin_words.size() > 0 && $urandom_range(0, 2) == 0)
+        void'(model.pin_words.first(a));
+      else if (model.pin_words.exists(a)) continue;
+      w = $urandom_range(1, 3000);
+      if (model.pin_words.exists(a)) model.pin_words[a] += w;
+      else model.pin_words[a] = w;
+      if (pin_repeat && $urandom_range(0, 3) == 0) begin
+        pin_kept_valid = 1'b0;
+        @(negedge clk);
+      end
       pin_kept_valid = 1'b1;
       pin_kept_alloc = a[9:0];
-      pin_kept_words = 17'(model.pin_words[a]);
+      pin_kept_words = 17'(w);
+      last_pin = a;
       @(negedge clk);
     end
     pin_kept_valid = 1'b0;
@@ -820,6 +835,22 @@ module tb_pk_dba;
   endtask
 
   // Every case starts from reset so that the sweep starts at ONU 0.
+  // Several pinned grants to one allocation, back to back and apart.
+  task automatic test_pin_repeat();
+    set_profiles(64, 96, 128, 200);
+    set_poll(0, 0, 0, 0);
+    random_tables();
+    pin_repeat = 1;
+    for (int f = 0; f < 30; f++) begin
+      free_words = $urandom_range(40000, 100000);
+      obstacles = $urandom_range(0, 8);
+      pinned = $urandom_range(2, 32);
+      random_reports($urandom_range(20, 100), 60000);
+      do_run();
+      frame_n++;
+    end
+  endtask
+
   task automatic test_cap_edges();
     int free_list  [7] = '{699, 700, 701, 1199, 1200, 1289, 1290};
     int expect_list[7] = '{540, 540, 501, 999, 1000, 1039, 1040};
@@ -874,6 +905,7 @@ module tb_pk_dba;
       "stale": test_stale();
       "capped": test_capped();
       "cap_edges": test_cap_edges();
+      "pin_repeat": test_pin_repeat();
       default: begin
         $display("FAIL %s: unknown test", test_name);
         $fatal(1);
