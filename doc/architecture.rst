@@ -228,11 +228,15 @@ pk_plan waits for that beat however late it comes, and without it pk_plan
 treats a list that shows no beat within 4 cycles as empty. pk_plan passes every
 pinned burst it keeps (one that meets no quiet window) to pk_dba on
 ``pin_kept_valid`` with the allocation and the words, before ``cap_valid``.
-pk_dba keeps those in a 32-entry table and looks each visited allocation up in
-the passes that need it: in pass 1 the words come off the estimate, and in pass
-3 they are added to the history entry. The passes never overlap, so one bank of
-32 comparators serves both, fed from stage R in pass 1 and from stage E in
-pass 3. Either way the words arrive two cycles after the allocation.
+pk_dba keeps those in a 32-entry table with one entry per allocation. Two
+enabled slots owned by one allocation can both give it a grant in a frame, so a
+grant whose allocation is already in the table, or is in the load one cycle
+ahead, is added to that entry. The loads use the lookup comparators, because
+they end before pass 1. pk_dba looks each visited allocation up in the passes
+that need it: in pass 1 the words come off the estimate, and in pass 3 they are
+added to the history entry. The passes never overlap, so one bank of 32
+comparators serves both, fed from stage R in pass 1 and from stage E in pass 3.
+Either way the words arrive two cycles after the allocation.
 
 The notice pipeline has five register stages: accept, slot match, classify
 and RAM read issue, RAM read, cell update. The cell update writes in the cycle it reads
@@ -294,15 +298,15 @@ no area in these figures.
    * - pk_dba_pin
      - generic cells
      - 5,590
-     - 3,324
+     - 3,646
    * - pk_dba_pin
      - flops
      - 999
-     - 950
+     - 978
    * - pk_dba_pin
      - area (um\ :sup:`2`)
      - 656.0
-     - 562.5
+     - 577.6
    * - pk_notice
      - generic cells
      - 12,728
@@ -318,7 +322,8 @@ no area in these figures.
 
 The generic cell count of pk_notice grows, with fewer ``$_MUX_`` cells and more
 gates, because ``abc`` builds the moved selects differently. The mapped area
-is smaller. pk_dba_pass gains a 10-bit select for the lookup.
+is smaller. pk_dba_pass gains a 10-bit select for the lookup. The pk_dba_pin
+figures after include the adder that sums the grants of one allocation.
 
 What was left, and why:
 
