@@ -86,7 +86,8 @@ Unit tests
        preset ONU across a later swap, grant enables sampled at the cutoff
    * - unit_dba
      - many consecutive runs against an independent model of the DBA
-       arithmetic, and the directed cases listed below
+       arithmetic, several pinned grants to one allocation (back to back and
+       apart), and the directed cases listed below
    * - unit_plan
      - burst merging and placement against an independent placement model,
        with and without pinned bursts and quiet windows
