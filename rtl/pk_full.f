@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+rtl/common
 rtl/common/macros/fakeram7_128x64.v
 rtl/common/macros/fakeram7_2048x39.v
 rtl/common/macros/fakeram7_256x256.v

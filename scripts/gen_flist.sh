@@ -3,6 +3,7 @@
 set -euo pipefail
 {
   echo "+incdir+rtl/include"
+  echo "+incdir+rtl/common"
   ls rtl/common/macros/*.v rtl/common/*.v rtl/units/*.v | sort
   echo "rtl/pk_top.v"
 } >rtl/pk_full.f
