@@ -9,44 +9,14 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../../.." && pwd)
 work=$(realpath -m "${1:?build directory}")/$id
 rm -rf "$work"
-mkdir -p "$work/gold" "$work/gate"
 
 # GOLD AND GATE COPIES
-row=$(grep -P "^$id\t" "$root/dv/mutants.tsv")
-if [ -z "$row" ]; then
-  echo "FAIL $id: no row in dv/mutants.tsv"
+if ! file=$("$root/dv/formal/eqy/apply_mutant.sh" "$id" "$work"); then
+  echo "$file"
   exit 1
 fi
-file=$(cut -f2 <<<"$row")
-line=$(cut -f3 <<<"$row")
-old=$(cut -f5 <<<"$row")
-new=$(cut -f6 <<<"$row")
 if [ "$file" != "$source_file" ]; then
   echo "FAIL $id: the row names $file, not $source_file"
-  exit 1
-fi
-cp "$root/$file" "$work/gold/"
-cp "$root/$file" "$work/gate/"
-target="$work/gate/$(basename "$file")"
-# A line that has moved since the draw is found by its text, as the mutant
-# runner does, when that text occurs once in the file.
-if [ "$(sed -n "${line}p" "$target")" != "$old" ]; then
-  hits=$(grep -nFx -- "$old" "$target" | cut -d: -f1)
-  if [ "$(printf '%s\n' "$hits" | grep -c .)" -ne 1 ]; then
-    echo "FAIL $id: the old text of line $line of $file is gone or not unique"
-    exit 1
-  fi
-  line=$hits
-fi
-python3 - "$target" "$line" "$new" <<'PY'
-import sys
-path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-lines = open(path).read().split("\n")
-lines[line - 1] = new
-open(path, "w").write("\n".join(lines))
-PY
-if cmp -s "$work/gold/$(basename "$file")" "$target"; then
-  echo "FAIL $id: the mutant text left the file unchanged"
   exit 1
 fi
 
