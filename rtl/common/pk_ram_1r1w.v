@@ -1,7 +1,8 @@
 // One-read one-write RAM wrapper over flops or ASAP7 fake register files.
 module pk_ram_1r1w #(
     parameter DEPTH = 1024,
-    parameter WIDTH = 64
+    parameter WIDTH = 64,
+    parameter FLOP_BITS = 4096  // largest array kept in flops
 ) (
     input  wire                                         clk,
     input  wire                                         wr_en,
@@ -13,7 +14,6 @@ module pk_ram_1r1w #(
 );
 
   localparam integer AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam integer FLOP_BITS = 4096;
   localparam USE_TILES = (DEPTH * WIDTH) > FLOP_BITS;
 
   // Tile catalogue (1R1W macros): depth, width, area in 0.1 um^2.

@@ -52,7 +52,7 @@ lint() {
         vl pk_ram_1r1w -GDEPTH=$1 -GWIDTH=$2
         vl pk_ram_1p -GDEPTH=$1 -GWIDTH=$2
     done
-    for p in "1 8" "5 7" "64 64" "65 64" "512 64" "100 100"; do
+    for p in "1 8" "5 7" "32 16" "32 17" "31 40" "40 75" "64 64" "65 64" "512 64" "100 100"; do
         set -- $p
         vl pk_fifo -GDEPTH=$1 -GWIDTH=$2
     done
@@ -120,7 +120,15 @@ pk_ram_1r1w 96   46   fakeregfile_32x46  3
 pk_ram_1r1w 64   100  fakeregfile_64x64  2
 pk_ram_1r1w 64   64   -                  0
 pk_fifo     512  64   fakeregfile_128x64 4
-pk_fifo     64   64   -                  0
+pk_fifo     256  8    fakeregfile_128x64 2
+pk_fifo     64   64   fakeregfile_64x64  1
+pk_fifo     40   75   fakeregfile_32x46  4
+pk_fifo     40   55   fakeregfile_64x64  1
+pk_fifo     32   22   fakeregfile_32x46  1
+pk_fifo     32   17   fakeregfile_32x46  1
+pk_fifo     32   16   -                  0
+pk_fifo     31   40   -                  0
+pk_fifo     16   62   -                  0
 pk_ram_1p   1024 128  fakeram_256x128    4
 pk_ram_1p   256  64   fakeram_256x64     1
 pk_ram_1p   1024 96   fakeram7_256x32    12

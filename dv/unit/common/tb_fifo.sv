@@ -1,8 +1,10 @@
-// tb_fifo: pk_fifo at flop sizes (1, 5, 16, 64 words; 64x64 is exactly 4096
-// bits) and RAM sizes (65x64 and 512x64 on fakeregfile_128x64, 100x100 two
-// tiles wide) under random push/pop phases that fill to full and drain to
-// empty, full-rate streaming and resets mid-run, against a scoreboard queue:
-// data order, nothing lost or duplicated, count, in_ready, throughput.
+// tb_fifo: pk_fifo in flops (1, 5, 16 words, 32x16 at the 512-bit edge, 31x40
+// below the depth edge) and in RAM (32x17 at the edge, 40x75 on four
+// fakeregfile_32x46, 256x8, 64x64, 65x64, 512x64, 100x100 two tiles wide)
+// under random push/pop phases that fill to full and drain to empty,
+// full-rate streaming and resets mid-run, against a scoreboard queue: data
+// order, nothing lost or duplicated, count, in_ready, out_valid exactly when
+// not empty, throughput.
 `timescale 1ns / 1ps
 
 module fifo_h #(
@@ -70,6 +72,7 @@ module fifo_h #(
         end else begin
             if (32'(count) != sb.size()) fail($sformatf("count %0d, scoreboard %0d", count, sb.size()));
             if (in_ready != (sb.size() != DEPTH)) fail("in_ready not equal to !full");
+            if (out_valid != (sb.size() != 0)) fail("out_valid not equal to !empty");
             if (sb.size() == DEPTH) n_full++;
             if (sb.size() == 0) n_empty++;
             if (out_valid && out_ready) begin
@@ -106,7 +109,7 @@ module tb_fifo;
     int   mode = 0;
     always #0.9375 clk = ~clk;  // 533.33 MHz
 
-    localparam int N = 7;
+    localparam int N = 12;
     int n_pop [N];
     int n_full [N];
     int n_empty [N];
@@ -126,6 +129,17 @@ module tb_fifo;
         .n_pop(n_pop[5]), .n_full(n_full[5]), .n_empty(n_empty[5]), .n_stream_stall(n_stall[5]));
     fifo_h #(.DEPTH(100), .WIDTH(100), .SEED(37)) h6 (.clk(clk), .rst(rst), .mode(mode),
         .n_pop(n_pop[6]), .n_full(n_full[6]), .n_empty(n_empty[6]), .n_stream_stall(n_stall[6]));
+
+    fifo_h #(.DEPTH(32),  .WIDTH(16),  .SEED(38)) h7 (.clk(clk), .rst(rst), .mode(mode),
+        .n_pop(n_pop[7]), .n_full(n_full[7]), .n_empty(n_empty[7]), .n_stream_stall(n_stall[7]));
+    fifo_h #(.DEPTH(32),  .WIDTH(17),  .SEED(39)) h8 (.clk(clk), .rst(rst), .mode(mode),
+        .n_pop(n_pop[8]), .n_full(n_full[8]), .n_empty(n_empty[8]), .n_stream_stall(n_stall[8]));
+    fifo_h #(.DEPTH(31),  .WIDTH(40),  .SEED(40)) h9 (.clk(clk), .rst(rst), .mode(mode),
+        .n_pop(n_pop[9]), .n_full(n_full[9]), .n_empty(n_empty[9]), .n_stream_stall(n_stall[9]));
+    fifo_h #(.DEPTH(40),  .WIDTH(75),  .SEED(41)) h10 (.clk(clk), .rst(rst), .mode(mode),
+        .n_pop(n_pop[10]), .n_full(n_full[10]), .n_empty(n_empty[10]), .n_stream_stall(n_stall[10]));
+    fifo_h #(.DEPTH(256), .WIDTH(8),   .SEED(42)) h11 (.clk(clk), .rst(rst), .mode(mode),
+        .n_pop(n_pop[11]), .n_full(n_full[11]), .n_empty(n_empty[11]), .n_stream_stall(n_stall[11]));
 
     task automatic run_mode(int m, int cycles);
         mode <= m;
