@@ -117,6 +117,76 @@ Memories
      - pk_fifo
      - pk_stat
 
+FIFO forms
+~~~~~~~~~~
+
+``pk_fifo`` keeps its words in flops, or in ASAP7 register files through
+``pk_ram_1r1w`` with a 4-word prefetch buffer. A FIFO of at least 32 words and
+more than 512 bits, and any FIFO above 4,096 bits, uses the register files.
+Below that size the prefetch buffer and the output register, which stay in
+flops, cost more than the macro saves. The two forms behave the same at the
+ports, cycle for cycle.
+
+We compared both forms of every FIFO above 512 bits. Cell area comes from Yosys
+mapping onto the ASAP7 RVT slow-corner liberty and macro area from the fake
+macros' liberty. The last column replaces each macro's liberty area with its LEF
+outline grown by the 2 um placement halo of the flow configuration, because
+standard cells cannot use that ring. The smaller FIFOs (at most 16 words or 352
+bits) stay in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Size
+     - Form
+     - Flops (um2)
+     - RAM (um2)
+     - RAM with halo (um2)
+   * - report FIFO, pk_plan grant and group FIFOs, pk_stat record and event
+       FIFOs
+     - 512 x 64, 512 x 27, 256 x 32, 1,024 x 27 and 512 x 17
+     - RAM, unchanged
+     - 20,090 for 512 x 64
+     - 1,402 for 512 x 64
+     -
+   * - pk_plan obstacle FIFO
+     - 40 x 75
+     - flops, now RAM (4 fakeregfile_32x46)
+     - 1,841
+     - 636
+     - 1,145
+   * - pk_notice pinned list
+     - 40 x 55
+     - flops, now RAM (1 fakeregfile_64x64)
+     - 1,355
+     - 452
+     - 618
+   * - pk_range_upd queues (2)
+     - 256 x 8
+     - flops, now RAM (2 fakeregfile_128x64 each)
+     - 1,325
+     - 622
+     - 1,002
+   * - pk_range_win discovery log
+     - 32 x 22
+     - flops, now RAM (1 fakeregfile_32x46)
+     - 447
+     - 194
+     - 321
+   * - pk_brx_queue FIFOs (3)
+     - 16 x 62
+     - flops, unchanged
+     - 615
+     - 407
+     - 661
+   * - pk_range op queue
+     - 16 x 36
+     - flops, unchanged
+     - 360
+     - 234
+     - 361
+
 Unit interfaces
 ---------------
 
@@ -481,8 +551,10 @@ from the macros' liberty and LEF views. Synthesis reads the liberty views
 instead.
 
 ``pk_fifo`` is a show-ahead FIFO that streams one word in and one out per
-cycle. Above 4,096 bits it keeps its words in ``pk_ram_1r1w`` with a small
-prefetch buffer that hides the read latency.
+cycle. In its RAM form a 4-word prefetch buffer hides the read latency. A
+buffer slot is taken when its RAM read is issued, so a word pushed while the
+RAM is empty goes straight into the buffer behind the reads in flight, and
+``out_valid`` is high exactly when ``count`` is not zero, as in the flop form.
 
 ``pk_rmw`` is the read-modify-write pipeline of the context tables. It takes
 one op per cycle, never stalls and leaves the modify step to its user, which

@@ -31,8 +31,8 @@ else
 fi
 
 # FORMAT
-# Every Verilog file the build reads, following nested file lists. Verible
-# checks one file per call.
+# Every Verilog file the build reads, following nested file lists, and the
+# includes of the common cells. Verible checks one file per call.
 rtl_files() {
   local list=$1 line
   while read -r line || [ -n "$line" ]; do
@@ -44,7 +44,7 @@ rtl_files() {
 }
 
 : >"$out/format.log"
-files=$( (rtl_files "rtl/pk_$build.f"; echo rtl/pk_top.v) | sort -u)
+files=$( (rtl_files "rtl/pk_$build.f"; echo rtl/pk_top.v; ls rtl/common/*.vh) | sort -u)
 off=0
 for f in $files; do
   if [ ! -f "$f" ]; then
