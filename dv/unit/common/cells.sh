@@ -7,6 +7,9 @@
 #           sizes with the ASAP7 fake macros read from their liberty as
 #           blackboxes (the models in rtl/common/macros are not read) and checks
 #           the tile type and count of each
+#   fifo_bmc  sby on pk_fifo in its RAM form: count, in_ready and out_valid
+#           proved for every cycle (abc pdr), word order and data for 15 cycles
+#           after reset, and a cover of a word that passes through the RAM
 set -u
 HERE="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 ROOT="$(cd "$HERE/../../.." && pwd)"
@@ -143,7 +146,32 @@ LIST
     fi
 }
 
+# ---------------------------------------------------------------- fifo_bmc
+fifo_bmc() {
+    local log="$BUILD/fifo_bmc.log" work task bad=0
+    work="$(realpath -m "$BUILD")/fifo_bmc"
+    : > "$log"
+    if ! command -v sby > /dev/null; then
+        echo "FAIL fifo_bmc: sby not found" | tee -a "$log"
+        record fifo_bmc "FAIL fifo_bmc: sby not found"
+        return
+    fi
+    rm -rf "$work"
+    for task in control bmc cover; do
+        (cd "$HERE" && timeout 900 sby -f fifo_bmc.sby -d "$work/$task" "$task") >> "$log" 2>&1
+        [ -f "$work/$task/PASS" ] || { echo "fifo_bmc: $task did not pass" >> "$log"; bad=1; }
+    done
+    if [ $bad = 0 ]; then
+        echo "PASS fifo_bmc" | tee -a "$log"
+        record fifo_bmc "PASS fifo_bmc"
+    else
+        echo "FAIL fifo_bmc: see $log"
+        record fifo_bmc "FAIL fifo_bmc: see $log"
+    fi
+}
+
 lint
 synmap
+fifo_bmc
 
 [ $fail -eq 0 ]
