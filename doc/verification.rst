@@ -69,8 +69,11 @@ Unit tests
      - What it checks
    * - unit_common
      - RAM wrappers against a behavioural array at flop and tiled sizes, the
-       FIFO under random push and pop with resets, and the handshake crossing
-       between 200 MHz and 533.33 MHz with resets of either side alone
+       FIFO in both forms under random push and pop with resets, and the
+       handshake crossing between 200 MHz and 533.33 MHz with resets of either
+       side alone. sby proves that the RAM form of the FIFO (32 x 17) gives the
+       count, ``in_ready`` and ``out_valid`` of a plain FIFO in every cycle
+       (abc pdr), and word order and data for 15 cycles after reset
    * - unit_csr
      - register reset values, W1C flags and counters meeting their clearing
        write, the table window, commit pass and swap at the superframe start,
