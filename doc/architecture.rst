@@ -529,7 +529,9 @@ address written in the same cycle returns undefined data (random bits in
 simulation), so every user forwards its own writes. Arrays of up to 4,096 bits
 are flops. Larger ones are tiled from the ASAP7 fake macros with the smallest
 total area, depth tiles selected by the upper address bits and the row select
-registered ahead of the output mux. The write mask of the register files is
+registered ahead of the output mux. ``pk_ram_1r1w`` takes the flop limit as the
+parameter ``FLOP_BITS``, which ``pk_fifo`` sets to 0 so that its RAM form is
+always tiled. The write mask of the register files is
 tied to all ones.
 
 .. list-table::

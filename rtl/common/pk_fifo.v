@@ -20,9 +20,9 @@ module pk_fifo #(
   localparam integer RAM_BITS = 512;
   localparam integer RAM_DEPTH = 32;
 
-  // Form by area. From 32 words and 512 bits up, one or a few ASAP7 register
-  // files plus the prefetch buffer take less area, macro halo included, than
-  // the flop array with its write enables and read mux.
+  // Form by area. At 32 words or more and above 512 bits, one or a few ASAP7
+  // register files plus the prefetch buffer take less area, macro halo
+  // included, than the flop array with its write enables and read mux.
   localparam USE_RAM = ((DEPTH * WIDTH) > FLOP_BITS) ||
       ((DEPTH >= RAM_DEPTH) && ((DEPTH * WIDTH) > RAM_BITS));
 
