@@ -1,7 +1,8 @@
 // One-read one-write RAM wrapper over flops or ASAP7 fake register files.
 module pk_ram_1r1w #(
     parameter DEPTH = 1024,
-    parameter WIDTH = 64
+    parameter WIDTH = 64,
+    parameter FLOP_BITS = 4096  // largest array kept in flops
 ) (
     input  wire                                         clk,
     input  wire                                         wr_en,
@@ -13,7 +14,6 @@ module pk_ram_1r1w #(
 );
 
   localparam integer AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam integer FLOP_BITS = 4096;
   localparam USE_TILES = (DEPTH * WIDTH) > FLOP_BITS;
 
   // Tile catalogue (1R1W macros): depth, width, area in 0.1 um^2.
@@ -53,35 +53,7 @@ module pk_ram_1r1w #(
     end
   endfunction
 
-  function integer cdiv;
-    input integer a;
-    input integer b;
-    begin
-      cdiv = (a + b - 1) / b;
-    end
-  endfunction
-
-  // Smallest total macro area; ties go to fewer tiles, then lower index.
-  function integer pick_kind;
-    input integer d;
-    input integer w;
-    integer k, n, cost, best, best_cost, best_n;
-    begin
-      best = 0;
-      best_n = cdiv(d, tile_d(0)) * cdiv(w, tile_w(0));
-      best_cost = best_n * tile_a(0);
-      for (k = 1; k < NKIND; k = k + 1) begin
-        n = cdiv(d, tile_d(k)) * cdiv(w, tile_w(k));
-        cost = n * tile_a(k);
-        if ((cost < best_cost) || ((cost == best_cost) && (n < best_n))) begin
-          best = k;
-          best_cost = cost;
-          best_n = n;
-        end
-      end
-      pick_kind = best;
-    end
-  endfunction
+  `include "pk_ram_pick.vh"
 
   reg [WIDTH-1:0] rd_data_reg;  // output register of either build
 

@@ -7,6 +7,9 @@
 #           sizes with the ASAP7 fake macros read from their liberty as
 #           blackboxes (the models in rtl/common/macros are not read) and checks
 #           the tile type and count of each
+#   fifo_bmc  sby on pk_fifo in its RAM form: count, in_ready and out_valid
+#           proved for every cycle (abc pdr), word order and data for 15 cycles
+#           after reset, and a cover of a word that passes through the RAM
 set -u
 HERE="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 ROOT="$(cd "$HERE/../../.." && pwd)"
@@ -52,7 +55,7 @@ lint() {
         vl pk_ram_1r1w -GDEPTH=$1 -GWIDTH=$2
         vl pk_ram_1p -GDEPTH=$1 -GWIDTH=$2
     done
-    for p in "1 8" "5 7" "64 64" "65 64" "512 64" "100 100"; do
+    for p in "1 8" "5 7" "32 16" "32 17" "31 40" "40 75" "64 64" "65 64" "512 64" "100 100"; do
         set -- $p
         vl pk_fifo -GDEPTH=$1 -GWIDTH=$2
     done
@@ -120,7 +123,15 @@ pk_ram_1r1w 96   46   fakeregfile_32x46  3
 pk_ram_1r1w 64   100  fakeregfile_64x64  2
 pk_ram_1r1w 64   64   -                  0
 pk_fifo     512  64   fakeregfile_128x64 4
-pk_fifo     64   64   -                  0
+pk_fifo     256  8    fakeregfile_128x64 2
+pk_fifo     64   64   fakeregfile_64x64  1
+pk_fifo     40   75   fakeregfile_32x46  4
+pk_fifo     40   55   fakeregfile_64x64  1
+pk_fifo     32   22   fakeregfile_32x46  1
+pk_fifo     32   17   fakeregfile_32x46  1
+pk_fifo     32   16   -                  0
+pk_fifo     31   40   -                  0
+pk_fifo     16   62   -                  0
 pk_ram_1p   1024 128  fakeram_256x128    4
 pk_ram_1p   256  64   fakeram_256x64     1
 pk_ram_1p   1024 96   fakeram7_256x32    12
@@ -135,7 +146,32 @@ LIST
     fi
 }
 
+# ---------------------------------------------------------------- fifo_bmc
+fifo_bmc() {
+    local log="$BUILD/fifo_bmc.log" work task bad=0
+    work="$(realpath -m "$BUILD")/fifo_bmc"
+    : > "$log"
+    if ! command -v sby > /dev/null; then
+        echo "FAIL fifo_bmc: sby not found" | tee -a "$log"
+        record fifo_bmc "FAIL fifo_bmc: sby not found"
+        return
+    fi
+    rm -rf "$work"
+    for task in control bmc cover; do
+        (cd "$HERE" && timeout 900 sby -f fifo_bmc.sby -d "$work/$task" "$task") >> "$log" 2>&1
+        [ -f "$work/$task/PASS" ] || { echo "fifo_bmc: $task did not pass" >> "$log"; bad=1; }
+    done
+    if [ $bad = 0 ]; then
+        echo "PASS fifo_bmc" | tee -a "$log"
+        record fifo_bmc "PASS fifo_bmc"
+    else
+        echo "FAIL fifo_bmc: see $log"
+        record fifo_bmc "FAIL fifo_bmc: see $log"
+    fi
+}
+
 lint
 synmap
+fifo_bmc
 
 [ $fail -eq 0 ]
