@@ -85,6 +85,7 @@ module tb_rpt;
   int unsigned n_cause[`PK_DROP_N];
   int unsigned ctx_pct = 85;
   int unsigned last_op_cyc = 0;
+  int unsigned last_event_cyc = 0;  // last report applied or dropped
   int unsigned n_drained = 0, drained_cyc = 0, cut_cyc = 0;
 
   // cutoff bookkeeping
@@ -171,6 +172,7 @@ module tb_rpt;
 
       // outcome of the oldest report
       if (ev_accepted || ev_drop != 0) begin
+        last_event_cyc = cyc;
         if (sent_q.size() == 0) fail("event without a report");
         if (ev_accepted && ev_drop != 0) fail("accepted and dropped together");
         if (!$onehot0(ev_drop)) fail($sformatf("drop causes not one-hot: %b", ev_drop));
@@ -221,7 +223,10 @@ module tb_rpt;
           fail("drained with reports before the mark left");
         if (op_q.size() != 0) fail("drained with context ops pending");
         if (n_ops != 0 && cyc - last_op_cyc < 8) fail("drained before the last op reached the RAM");
-        if (last_op_cyc > cut_cyc && cyc - last_op_cyc > 12) fail("drained late after the last op");
+        // Dropped reports at the end of the marked run make no op, so the
+        // bound runs from the later of the last op and the last outcome.
+        if (last_op_cyc > cut_cyc && cyc - last_op_cyc > 12 && cyc - last_event_cyc > 12)
+          fail("drained late after the last op and the last report outcome");
         n_drained++;
         drained_cyc = cyc;
       end
