@@ -337,7 +337,8 @@ A beat is **accepted** when ``s_ntc_tvalid`` and ``s_ntc_tready`` are both high
 at a rising edge of ``clk``. ``s_ntc_tready`` is 0 until READY, and after READY
 it is 1 in every cycle except the 32 cycles of frame cycles CUTOFF to
 CUTOFF + 31 of every frame, during which the cells are read out. A frame
-strobe that realigns the time base can also hold it low for its own cycle.
+strobe that realigns the time base can also hold it low for the cycle after
+the strobe, in which the realign takes effect.
 Every accepted beat counts once in NTC_ACCEPTED.
 
 Let N be the frame number and c the frame cycle of the acceptance cycle. The

@@ -94,3 +94,26 @@ Weaknesses
   the frame end that should count as unmatched, and the checker assertion
   ``a_load_lock_window`` fires on the second entry. The reset profile values
   (CLOSE_LAG 40, DELIM 32) never give such a window, and no test sets them so.
+- A realign takes effect in the cycle after its strobe. With CUTOFF 0 or 1 it
+  can bring the cutoff into that cycle, which the ready prediction of
+  pk_notice does not foresee, so ``s_ntc_tready`` is high in that cutoff
+  cycle. No test sets CUTOFF that low together with a realign.
+- With CUTOFF 0 or 1 in the frame of a commit swap, pk_notice reads the slot
+  number of rank 0 from the old order in the cutoff cycle while the slot
+  fields already come from the new table. No test covers it.
+- For ALLOC_RANGE and PIN_OVERLAP the specification gives REFUSE.INDEX as the
+  first failing entry, which is not exact when several entries overlap. The
+  commit check reports the lowest ONU of any overlapping pair (the later burst
+  in OFFSET order for slots), the reference model the lowest entry that
+  overlaps a lower-numbered one. unit_csr checks the former, and no top-level
+  test reaches such a table.
+- With QW_ALLOW at its reset value 0 no ranging window fits, so an ONU in
+  MODE 1 waits for ever and no flag or counter shows it.
+- The notice miss cause "expired" needs a slip that skips a cutoff. The
+  testbench models do not follow such a slip, so no top-level test produces
+  it. unit_notice does.
+- The FIFO proof of ``unit_common`` (``fifo_bmc``) proves count, ready and
+  valid of the RAM form for every cycle, but word order and data only to a
+  depth of 15 cycles. An unbounded run did not finish in 10 minutes.
+- Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
+  finds it by its line number alone, and a moved line will need a new draw.

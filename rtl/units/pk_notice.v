@@ -88,7 +88,7 @@ module pk_notice (
 
   // The cutoff cycle is predicted a cycle ahead from the frame cycle, so the
   // ready output does not depend on the frame strobe input in the same cycle.
-  // Only a strobe that realigns the time base in the predicted cycle makes the
+  // Only a realign of the time base in the predicted cycle makes the
   // prediction wrong, and then ready is low for that one cycle.
   reg cutoff_next_reg;
   wire [`PK_WORD_W-1:0] last_word = tb_l1_valid ? tb_l1_word : tb_l0_word;
