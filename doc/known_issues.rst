@@ -9,16 +9,15 @@ reported without failing it.
 Targets and checks not yet run
 ------------------------------
 
-- ``make pnr`` is not set up. The synthesized design has about 170,000 cells
-  (``make synth``), well over the 40,000 cells that route in reasonable time,
-  so the layout will have to run at reduced size or unit by unit.
+- ``make pnr`` is not set up. The synthesized design has 251,729 cells and
+  162 macros (``make synth``), well over the 40,000 cells that route in
+  reasonable time, so the layout will have to run at reduced size or unit by
+  unit.
 - Coverage and formal targets are not in CI yet.
-- The frame strobe and its lane are now registered at the time base input, so
-  no timing path starts at those ports any more. A ``make synth`` run before
-  that change showed the strobe queues of pk_brx at +214.9 ps and one failing
-  path, -61.3 ps from ``frame_strobe_lane`` to ``s_ntc_tready``. ``make synth``
-  has not been run on the registered strobe, so the block's worst slack is not
-  known.
+- The timing figures (``make synth``, +121.5 ps for ``clk`` at the slow
+  corner) come from synthesis without placement or wires. The worst path
+  drives the read address of all 64 tiles of the map record RAM, and its
+  buffer tree will only be known after placement.
 - The CI list takes well over the ten minutes aimed at, because the top-level
   tests simulate millions of cycles each. The longest tests (saturate_64,
   map_deadline, share_1024, rotation_512, commit_flag_clear) are in the long

@@ -90,9 +90,9 @@ the statistics were connected, and have not been measured again since.
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles * | `make test TEST=unit_dba SEED=1` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112 | `make test TEST=range_drift SEED=1` |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | `make test TEST=notice_load SEED=1` |
-| Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +34.8 ps * | `make synth` |
-| Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,771 ps * | `make synth` |
-| Standard cells and macros | | 170,809 cells, 104 macros * | `make synth` |
+| Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +121.5 ps | `make synth` |
+| Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,774.7 ps | `make synth` |
+| Standard cells and macros | | 251,729 cells, 162 macros | `make synth` |
 
 The saturate_64 figures come from a passing run of `make test
 TEST=saturate_64 SEED=7` with every unit connected (200 frames, 35,040 strobes
@@ -100,9 +100,53 @@ all on their words, 197 maps compared record by record with the reference
 model, 0 errors). The run before the new units gave the same figures.
 
 The timing figures come from synthesis only, without placement or wires, and
-`make pnr` is not set up yet. A later `make synth`, with the notice queue,
-the monitor, the windows and the statistics but before the last timing fixes,
-is described in the known issues.
+`make pnr` is not set up yet. Both synthesis runs below were made on the
+revision that holds the registered frame strobe, the smaller commit check and
+the FIFO forms, with every unit connected.
+
+### Cells per unit
+
+From `make synth SYNTH_HIERARCHICAL=1`, which keeps the units apart (table
+written by `scripts/synth_units.py`). That run gives 261,377 cells and a worst
+`clk` slack of +211.6 ps, because the units are not optimized across their
+boundaries. The flat run of `make synth` gives the figures in the table above.
+
+| Unit | Standard cells | Flops | Cell area (um2) | Macros | Macro area (um2) |
+|---|---|---|---|---|---|
+| u_csr | 59,356 | 9,098 | 8,050 | 18 | 14,617 |
+| u_map | 13,282 | 973 | 1,490 | 64 | 17,612 |
+| u_stat | 9,229 | 1,354 | 1,203 | 28 | 7,705 |
+| u_range | 50,215 | 7,603 | 6,849 | 7 | 1,734 |
+| u_dba | 25,882 | 6,375 | 4,295 | 8 | 2,202 |
+| u_ctx | 8,522 | 1,740 | 1,279 | 18 | 4,953 |
+| u_mon | 42,925 | 6,569 | 5,910 | 0 | 0 |
+| u_plan | 15,046 | 2,353 | 2,096 | 10 | 1,981 |
+| u_brx | 19,846 | 3,554 | 2,767 | 0 | 0 |
+| u_notice | 9,272 | 883 | 1,076 | 5 | 1,330 |
+| u_rpt | 6,368 | 1,101 | 863 | 4 | 1,101 |
+| u_tbase | 1,112 | 167 | 153 | 0 | 0 |
+| top | 322 | 22 | 36 | 0 | 0 |
+| total | 261,377 | 41,792 | 36,067 | 162 | 53,235 |
+
+The same command on the revision before those three changes gave 329,649
+cells and 54,520 flops. The commit check lost its two 1,024-bit bitmaps and
+its sort, the range update queues and four other FIFOs moved into register
+files, and pk_notice stopped carrying the slot fields through two stages.
+
+### Worst clk paths
+
+From `make synth` (flat), slow corner, before placement. The worst path
+reaches the read address of every tile of the map record RAM, so it fills the
+whole list of ten worst endpoints. The table gives the worst path into each
+of the five units with the least slack.
+
+| Slack | Cells | From | To |
+|---|---|---|---|
+| +121.5 ps | 15 | `_419710_`, a renamed flop that the hierarchical run places in the statistics event FIFO | read address of the map record RAM |
+| +281.6 ps | 32 | `u_range.walk_idx_reg` | count of the range update queue |
+| +360.7 ps | 28 | `_419696_`, a renamed flop that the hierarchical run places in the plan grant FIFO | `u_plan.desc_last_reg` |
+| +364.8 ps | 30 | `u_dba.u_pass.cap_left` | `u_dba.u_pass.polls_reg` |
+| +373.0 ps | 28 | `g_notice.u_notice.x_tag_reg` | write data of the notice store |
 
 ### CI time
 
