@@ -16,7 +16,7 @@ Targets and checks not yet run
 - Coverage and formal targets are not in CI yet.
 - The timing figures (``make synth``, +121.5 ps for ``clk`` at the slow
   corner) come from synthesis without placement or wires. The worst path
-  drives the read address of all 64 tiles of the map record RAM, and its
+  drives the read address of all 32 tiles of the map record RAM, and its
   buffer tree will only be known after placement.
 - The CI list takes well over the ten minutes aimed at, because the top-level
   tests simulate millions of cycles each. The longest tests (saturate_64,
