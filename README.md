@@ -87,7 +87,7 @@ the statistics were connected, and have not been measured again since.
 | Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,633 * | `make test TEST=map_deadline SEED=1` |
 | Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 * | `make test TEST=map_deadline SEED=1` |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | `make test TEST=strobe_cross SEED=1` |
-| DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles * | `make test TEST=unit_dba SEED=1` |
+| DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | `make test TEST=unit_dba SEED=1` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112 | `make test TEST=range_drift SEED=1` |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | `make test TEST=notice_load SEED=1` |
 | Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +121.5 ps | `make synth` |
