@@ -15,6 +15,11 @@ initial state of the RAM models (``+verilator+rand+reset+2``). The bound
 checkers in ``dv/checkers`` hold the protocol rules of the common cells and of
 each unit, and ``pk_inv_chk`` holds the invariants of the whole block.
 
+The scoreboard keeps its own copy of the time base and, like the block, acts on
+a frame strobe in the cycle after it. A report, notice, map beat or receiver
+strobe in the strobe cycle is therefore judged against the flywheel time, and a
+slip discards the planned maps and the expected strobes from the next cycle on.
+
 Running
 -------
 
@@ -232,7 +237,8 @@ at a given cycle until it is accepted or offer a new beat in every cycle. The
 scoreboard passes every accepted beat to the reference model, which keeps the
 notice store, reads it out at each cutoff and compares the pinned bursts and
 pinned grants of every map field for field. It also checks that
-``s_ntc_tready`` is low exactly in the 32 read-out cycles after each cutoff.
+``s_ntc_tready`` is low exactly in the 32 read-out cycles after each cutoff,
+and it allows READY low in the strobe cycle and the next cycle of a realign.
 Every test ends by reading NTC_ACCEPTED to NTC_QW_DROP and NOTICE_MISS over
 AXI and comparing them with the model's counts. The directed tests also check
 their counts and grants against values worked out from the specification.

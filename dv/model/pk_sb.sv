@@ -57,6 +57,12 @@ module pk_sb #(
   longint      frame_cycle0;
   int          phase;
   longint      next_cycle0;
+  bit          strobe_held;       // strobe of the last cycle, acted on in this one
+  bit          strobe_held_lane;
+  bit          strobe_realigns;   // the strobe of this cycle is not in place
+  longint      realign_cycle;
+  longint      readout_end;       // first cycle after the notice readout
+  bit          trailer_at_slip;   // a trailer was on the map port when the slip came
 
   // MAP STREAM
   ref_map      discarded[$];
@@ -169,27 +175,58 @@ module pk_sb #(
     return (p == 0) ? 66666 : 66667;
   endfunction
 
-  function automatic void frame_event(bit strobe, bit lane);
-    bit in_place = aligned && strobe && cycle == next_cycle0 && lane == (phase == 0);
-    if (strobe && !in_place) begin
-      if (aligned) begin
-        foreach (model.maps[i]) discarded.push_back(model.maps[i]);
-        model.ref_slip();
-        for (int k = 0; k < 3; k++) expected[k].delete();
-      end
-      phase = lane ? 1 : 0;
-    end else begin
-      phase = (phase + 1) % 3;
-    end
-    aligned = 1;
+  function automatic void flywheel_start();
+    phase = (phase + 1) % 3;
     frame++;
     frame_cycle0 = cycle;
     next_cycle0 = cycle + frame_length(phase);
-    model.ref_frame_start(frame, cycle, phase);
+    if (aligned) model.ref_frame_start(frame, cycle, phase);
+  endfunction
+
+  function automatic bit in_place(longint strobe_cycle, bit lane);
+    return aligned && frame_cycle0 == strobe_cycle && lane == (phase == 1);
+  endfunction
+
+  // Acts on the strobe of the last cycle. The new time counts from word 0 in the strobe cycle,
+  // and the frame number steps unless the flywheel started a frame in that cycle. Returns 1
+  // when the frame number steps.
+  function automatic bit strobe_event(bit lane);
+    longint strobe_cycle = cycle - 1;
+    bit step = frame_cycle0 != strobe_cycle;
+    bit was_aligned = aligned;
+    if (in_place(strobe_cycle, lane)) return 0;
+
+    // slip
+    if (aligned) begin
+      foreach (model.maps[i]) discarded.push_back(model.maps[i]);
+      model.ref_slip();
+      for (int k = 0; k < 3; k++) expected[k].delete();
+      trailer_at_slip = beat_index != 0 && m_map_tvalid && m_map_tdata[63:60] == 4'hF &&
+          !m_map_tdata[59];
+    end
+
+    // realign
+    phase = lane ? 1 : 0;
+    if (step) frame++;
+    frame_cycle0 = strobe_cycle;
+    next_cycle0 = strobe_cycle + frame_length(phase);
+    aligned = 1;
+    realign_cycle = cycle;
+    if (step || !was_aligned) begin
+      model.ref_frame_start(frame, strobe_cycle, phase);
+    end else begin
+      // The flywheel already started this frame in the strobe cycle and may have run its
+      // cutoff there, so the model keeps the frame and takes the new phase only.
+      model.cur_phase = phase;
+      model.aligned = 1;
+    end
+    return step;
   endfunction
 
   // MAP TRACKING
   function automatic void map_beat(bit [63:0] data, bit last);
+    bit slip_trailer = trailer_at_slip;
+    trailer_at_slip = 0;
     if (beat_index == 0) begin
       // A map aborted before its header went out is a lone trailer.
       if (data[63:60] == 4'h1)
@@ -240,56 +277,82 @@ module pk_sb #(
       model.ref_map_delivered(current.frame);
       expect_strobes(current);
       maps_delivered++;
+    end else if (slip_trailer) begin
+      // presented before the slip, so the frame is not sent
+      maps_aborted++;
     end else begin
       fail($sformatf("map %0d of a discarded frame sent whole", current.frame));
     end
   endfunction
 
   // NOTICE PORT
-  // Before the first strobe the design runs free from frame 0, which starts in the first cycle
-  // after rst falls.
-  longint free_cycle0;
   bit ntc_open;  // s_ntc_tready seen high since reset
   int notices_seen;
   int ntc_ready_errors;
 
+  // READY is low in the 32 readout cycles from a cutoff, which are frame cycles CUTOFF to
+  // CUTOFF + 31 except when a realign comes in between. There either value is taken. A
+  // realigning strobe may hold READY low in its own cycle and in the cycle it takes effect.
   function automatic void notice_cycle();
-    longint fcycle = aligned ? cycle - frame_cycle0 : cycle - free_cycle0;
+    longint fcycle = cycle - frame_cycle0;
     int unsigned cutoff = model.ref_cutoff();
-    bit want;
+    bit low_by_frame = fcycle >= cutoff && fcycle < cutoff + 32;
+    bit low_by_cutoff = cycle < readout_end;
+    bit realigning = strobe_realigns || cycle == realign_cycle;
+    bit may_low = model.notice_en && (low_by_frame || low_by_cutoff || realigning);
+    bit may_high = !(model.notice_en && low_by_frame && low_by_cutoff);
     if (s_ntc_tvalid && s_ntc_tready) begin
       notices_seen++;
-      void'(model.ref_notice(s_ntc_tdata, aligned ? frame : 0, int'(fcycle)));
+      void'(model.ref_notice(s_ntc_tdata, frame, int'(fcycle)));
     end
     if (s_ntc_tready) ntc_open = 1;
     if (!ntc_open) return;
-    want = !(model.notice_en && fcycle >= cutoff && fcycle < cutoff + 32);
-    if (s_ntc_tready != want) begin
+    if (s_ntc_tready ? !may_high : !may_low) begin
       ntc_ready_errors++;
       if (ntc_ready_errors <= 4)
-        fail($sformatf("s_ntc_tready %0d in frame cycle %0d, expected %0d", s_ntc_tready, fcycle,
-                       want));
+        fail($sformatf("s_ntc_tready %0d in frame cycle %0d", s_ntc_tready, fcycle));
     end
   endfunction
 
   // MAIN
   always @(posedge clk) begin
     if (rst) begin
-      free_cycle0 = cycle + 1;
       ntc_open = 0;
       model.ref_reset();
       aligned = 0;
+
+      // free run from frame 0, word 0 in the first cycle after rst
       frame = 0;
       phase = 0;
+      frame_cycle0 = cycle + 1;
+      next_cycle0 = cycle + 1 + frame_length(0);
+      strobe_held = 0;
+      strobe_realigns = 0;
+      realign_cycle = -1;
+      readout_end = 0;
+      trailer_at_slip = 0;
       beat_index = 0;
       discarded.delete();
       sent.delete();
       for (int k = 0; k < 3; k++) expected[k].delete();
     end else begin
-      if (frame_strobe || (aligned && cycle == next_cycle0))
-        frame_event(frame_strobe, frame_strobe_lane);
-      if (aligned && cycle - frame_cycle0 == longint'(model.ref_cutoff()))
-        void'(model.ref_run(frame));
+      bit stepped;
+
+      // time of this cycle
+      stepped = strobe_held ? strobe_event(strobe_held_lane) : 1'b0;
+      if (cycle == next_cycle0) flywheel_start();
+      strobe_held = frame_strobe;
+      strobe_held_lane = frame_strobe_lane;
+      strobe_realigns = frame_strobe && !in_place(cycle, frame_strobe_lane);
+
+      // cutoff
+      if (cycle - frame_cycle0 == longint'(model.ref_cutoff()) ||
+          (stepped && model.ref_cutoff() == 0)) begin
+        readout_end = cycle + 32;
+        if (aligned) void'(model.ref_run(frame));
+      end
+
+      // ports
       if (aligned) begin
         model.ref_tick(cycle);
         if (phy_meas_valid) model.ref_measure(phy_meas_word, phy_meas_bit, cycle);
@@ -297,7 +360,7 @@ module pk_sb #(
       end
       if (s_rpt_tvalid && s_rpt_tready) begin
         if (aligned) void'(model.ref_report(s_rpt_tdata, frame, int'(cycle - frame_cycle0)));
-        else fail("report accepted before the first frame strobe");
+        else fail("report accepted before the time base is aligned, which is not modelled");
       end
       notice_cycle();
       if (m_map_tvalid && m_map_tready) map_beat(m_map_tdata, m_map_tlast);
@@ -342,8 +405,14 @@ module pk_sb #(
     messages = 0;
     notices_seen = 0;
     ntc_ready_errors = 0;
-    free_cycle0 = 0;
     ntc_open = 0;
+    frame_cycle0 = 0;
+    next_cycle0 = frame_length(0);
+    strobe_held = 0;
+    strobe_realigns = 0;
+    realign_cycle = -1;
+    readout_end = 0;
+    trailer_at_slip = 0;
   end
 
 endmodule
