@@ -50,6 +50,13 @@ Verification gaps
   strobe queue in pk_brx (``a_inflight_bound`` of ``pk_brx_queue_chk``) fires
   near cycle 1,185,000, with ranging windows of two parts at EQD_MAX =
   1,600,000 bits. The records and EqD values matched the model up to then.
+- strobe_realign fails (long list, listed in ``dv/known_failures.list``).
+  After a commit that sets CUTOFF to 0 the block takes no cutoff in the swap
+  frame, so no map is planned for two frames later, while the model runs that
+  cutoff in frame cycle 0 with the new value. The specification does not say
+  which CUTOFF the swap frame uses. In a frame entered by a realign with
+  CUTOFF 0 the cutoff comes in frame cycle 1, but ``s_ntc_tready`` is still high
+  there and ``a_ready_low_readout`` of ``pk_notice_chk`` fires.
 - Energy of an honest ONU that arrives a few bits late spills into the guard
   after its burst, which lies outside every extent, so range_drift counts 546
   rogue words with no rogue transmitter. The block and the model agree, and
