@@ -56,7 +56,9 @@ Verification gaps
   cutoff in frame cycle 0 with the new value. The specification does not say
   which CUTOFF the swap frame uses. In a frame entered by a realign with
   CUTOFF 0 the cutoff comes in frame cycle 1, but ``s_ntc_tready`` is still high
-  there and ``a_ready_low_readout`` of ``pk_notice_chk`` fires.
+  there and ``a_ready_low_readout`` of ``pk_notice_chk`` fires. In the min
+  build the run goes on, and three frames after that realign the list overflow
+  assertion of pk_mon (``a_no_overflow``) fires. Its cause is not known.
 - Energy of an honest ONU that arrives a few bits late spills into the guard
   after its burst, which lies outside every extent, so range_drift counts 546
   rogue words with no rogue transmitter. The block and the model agree, and
