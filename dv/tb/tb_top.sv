@@ -888,6 +888,7 @@ module tb_top;
   // TESTS
 `include "saturate_64.sv"
 `include "strobe_cross.sv"
+`include "strobe_realign.sv"
 `include "map_deadline.sv"
 `include "commit_traffic.sv"
 `include "commit_flag_clear.sv"
@@ -925,7 +926,7 @@ module tb_top;
                            "regs_reset", "stat_counts", "min_options", "commit_records",
                            "notice_load", "notice_late", "notice_corner", "notice_reset",
                            "notice_qw", "range_drift", "range_max", "range_again",
-                           "drift_window"};
+                           "drift_window", "strobe_realign"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -965,6 +966,7 @@ module tb_top;
   `PK_TEST(range_max)
   `PK_TEST(range_again)
   `PK_TEST(drift_window)
+  `PK_TEST(strobe_realign)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
