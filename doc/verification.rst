@@ -160,6 +160,12 @@ from what the block saw.
      - an arrival 600 bits late while bursts are planned (suspension, strobes
        of the planned bursts, no overlap), three missing bursts, an unmatched
        delimiter, rogue energy, and a new preset that brings the ONU back
+   * - range_log
+     - a discovery window answered by 40 ONUs fills the log of 32 entries,
+       and the 8 answers beyond it count in DISC_OVF and set the DISC_OVF flag
+       and ``irq``. Firmware reads all 32 entries (word and bit against the
+       model) and the level falls to 0. The flag and the counter stay until
+       cleared, and a second window of 12 answers fits in the log
 
 Directed cases of the second review
 -----------------------------------

@@ -225,6 +225,8 @@ package pk_ref_pkg;
     extern function void window_decide(int unsigned n);
     extern function void window_result();
     extern function void window_cancel();
+    // A DISC_LOG read made while no window is outstanding, which pops the oldest entry.
+    extern function bit [31:0] ref_disc_log_read();
     extern function void queue_ranging(int o, bit [21:0] value, int seq);
     extern function void drift_sample(int o, int err);
     extern function void suspend(int o, int cause);
@@ -1569,6 +1571,15 @@ package pk_ref_pkg;
     win_out = 0;
     win_armed = 0;
     n_cancelled++;
+  endfunction
+
+  function bit [31:0] pk_ref_model::ref_disc_log_read();
+    bit [31:0] value = '0;
+    if (disc_log_word.size() == 0) return value;
+    value[31] = 1'b1;
+    value[21:17] = 5'(disc_log_bit.pop_front());
+    value[16:0] = 17'(disc_log_word.pop_front());
+    return value;
   endfunction
 
   function void pk_ref_model::window_result();
