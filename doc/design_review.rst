@@ -145,8 +145,10 @@ Findings
      - serious
      - A ranging grant is always answered with EqD 0, and the testbench's ONU
        model must do the same.
-     - unit_range and range_again (an ONU suspended for missing bursts, and
-       one after ``rst`` alone, ranged again to the same EqD)
+     - unit_range, range_again (an ONU suspended for missing bursts, and
+       one after ``rst`` alone, ranged again to the same EqD) and range_rst
+       (three ONUs whose windows were cut short by ``rst`` alone, ranged
+       again to the same EqD)
    * - S4
      - A later commit of an unrelated change re-sent a preset ONU's table EqD
        and undid drift corrections.

@@ -166,6 +166,14 @@ from what the block saw.
        and ``irq``. Firmware reads all 32 entries (word and bit against the
        model) and the level falls to 0. The flag and the counter stay until
        cleared, and a second window of 12 answers fits in the log
+   * - range_rst
+     - ``rst`` alone in a ranging window at three points: after the cutoff
+       that decided it but before its grant was delivered, after the ONU's
+       delimiter was measured but before the lock close, and after the lock
+       close but before the result. After each reset the registers, tables
+       and flags read their reset values, ``irq`` is low, no strobe, window
+       record or EqD update follows before the next commit, and the
+       interrupted ONU is then ranged to the same EqD as a first ranging
 
 Directed cases of the second review
 -----------------------------------

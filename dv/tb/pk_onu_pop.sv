@@ -148,6 +148,13 @@ module pk_onu_pop (
     eqd_hist_count[o]++;
   endfunction
 
+  // An EqD the ONU already holds, kept across resets of the block from now on.
+  function automatic void hold_eqd(int o, int unsigned value);
+    keep_eqd = 1'b1;
+    eqd_base[o] = value;
+    eqd_hist_count[o] = 0;
+  endfunction
+
   // Required EqD in frame t, before drift.
   function automatic int unsigned eqd_req_at(int o, int t);
     if (req_change[o] && req_switch_frame[o] >= 0 && t >= req_switch_frame[o]) return eqd_req_next[o];

@@ -916,6 +916,7 @@ module tb_top;
 `include "range_again.sv"
 `include "drift_window.sv"
 `include "range_log.sv"
+`include "range_rst.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -926,7 +927,7 @@ module tb_top;
                            "regs_reset", "stat_counts", "min_options", "commit_records",
                            "notice_load", "notice_late", "notice_corner", "notice_reset",
                            "notice_qw", "range_drift", "range_max", "range_again",
-                           "drift_window", "range_log"};
+                           "drift_window", "range_log", "range_rst"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -967,6 +968,7 @@ module tb_top;
   `PK_TEST(range_again)
   `PK_TEST(drift_window)
   `PK_TEST(range_log)
+  `PK_TEST(range_rst)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
