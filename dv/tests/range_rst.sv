@@ -122,12 +122,11 @@
     reg_expect(REG_FLAGS, 32'h0, 32'hFFFF_FFFF, "FLAGS after rst");
     reg_expect(REG_IRQ_EN, 32'h0, 32'hFFFF_FFFF, "IRQ_EN after rst");
     if (irq !== 1'b0) fail("irq high after rst");
-    for (int i = 0; i < 16; i++) if (i != CNT_MAP_SENT) counter_expect(i, 0, $sformatf("%0d after rst", i));
-    reg_expect(REG_CNT_RANGE_FAIL, 0, 32'hFFFF_FFFF, "RANGE_FAIL after rst");
-    reg_expect(REG_CNT_DISC_OVF, 0, 32'hFFFF_FFFF, "DISC_OVF after rst");
-    reg_expect(REG_CNT_MON_UNMATCHED, 0, 32'hFFFF_FFFF, "MON_UNMATCHED after rst");
-    reg_expect(REG_CNT_MON_MISSING, 0, 32'hFFFF_FFFF, "MON_MISSING after rst");
-    reg_expect(REG_CNT_MON_SUSPEND, 0, 32'hFFFF_FFFF, "MON_SUSPEND after rst");
+    // the free-running time base reaches its first cutoff long after these reads
+    for (int i = 0; i < 16; i++) counter_expect(i, 0, $sformatf("%s after rst", counter_names[i]));
+    for (int i = 0; i < 15; i++)
+      reg_expect(REG_NTC_BASE + 12'(4 * i), 0, 32'hFFFF_FFFF, $sformatf("%s after rst", counter2_names[i]));
+    reg_expect(REG_CNT_ROGUE_FRAME, 0, 32'hFFFF_FFFF, "ROGUE_FRAME after rst");
     reg_expect(REG_RANGE_ONU, 0, 32'hFFFF_FFFF, "RANGE_ONU after rst");
     reg_expect(REG_MON_ONU, 0, 32'hFFFF_FFFF, "MON_ONU after rst");
     reg_expect(REG_DISC_LOG_LEVEL, 0, 32'hFFFF_FFFF, "DISC_LOG_LEVEL after rst");
