@@ -50,6 +50,9 @@ newer=$(find rtl dv/model dv/tb dv/checkers dv/tests -newer "$binary" -type f \
   \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null | head -1)
 if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)" != "$options" ]; then
   rm -f "$binary"
+  # The binary takes the time the build started, so a source edited during
+  # the build is newer than it and is built next time.
+  touch "$obj/started"
   if command -v ccache >/dev/null; then
     export OBJCACHE=ccache
     export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
@@ -61,6 +64,7 @@ if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)
     echo "FAIL $test: build failed (see $obj/build.log)"
     exit 1
   fi
+  touch -r "$obj/started" "$binary"
   echo "$options" >"$obj/options"
 fi
 flock -u 9
