@@ -243,17 +243,32 @@ module pk_tbase (
   assign tb_sf_start = tb_frame_start & (tb_frame[`PK_TAG_W-1:0] == {`PK_TAG_W{1'b0}});
 
   // TIMELINE PULSES
-  wire cutoff_match = (fcyc_reg == cfg_cutoff);
   wire deadline_match = (fcyc_reg == cfg_deadline);
 
   // A frame entered by a realign has no cycle 0, so a setting of 0 fires
   // with cycle 1 to keep one pulse per frame.
-  wire cutoff_early = (cfg_cutoff == FCYC_ONE) | (align_step & (cfg_cutoff == {`PK_FCYC_W{1'b0}}));
   wire deadline_early = (cfg_deadline == FCYC_ONE) |
       (align_step & (cfg_deadline == {`PK_FCYC_W{1'b0}}));
 
-  assign tb_cutoff = realign ? cutoff_early : cutoff_match;
   assign tb_deadline = realign ? deadline_early : deadline_match;
+
+  // CUTOFF
+  // The cutoff fires in the first cycle of a frame at or past CUTOFF. A swap
+  // changes CUTOFF in frame cycle 1, and a realign can skip frame cycle 0, so
+  // an equal compare could miss a frame or fire twice in it.
+  reg  cutoff_done_reg;  // cutoff taken in this frame
+  wire cutoff_open_fly = zero_now | ~cutoff_done_reg;
+  wire cutoff_open_align = align_step | ~cutoff_done_reg;
+  wire cutoff_fly = cutoff_open_fly & (fcyc_reg >= cfg_cutoff);
+  wire cutoff_early = cutoff_open_align & (cfg_cutoff <= FCYC_ONE);
+  wire cutoff_done_next = tb_cutoff | (cutoff_done_reg & ~tb_frame_start);
+
+  assign tb_cutoff = realign ? cutoff_early : cutoff_fly;
+
+  always @(posedge clk) begin
+    if (rst) cutoff_done_reg <= 1'b0;
+    else cutoff_done_reg <= cutoff_done_next;
+  end
 
   // STATUS
   assign tb_locked = locked_reg;

@@ -94,6 +94,10 @@ module tb_tbase;
   int count_cutoff = 0;
   int count_deadline = 0;
   int count_early = 0;  // cutoff or deadline of 0 fired in a realign cycle
+  int count_swap_cutoff = 0;  // cutoff in frame cycle 1 after a change of CUTOFF
+  bit cutoff_done;  // model took the cutoff of this frame
+  longint cutoff_change_at[$];  // segment cycles in which CUTOFF changes
+  logic [16:0] cutoff_change_to[$];
   int count_strobe_snap = 0;
   int count_zero_realign[2];  // realign cycles that the old count held word 0 in
   int count_phase[3];
@@ -181,7 +185,9 @@ module tb_tbase;
     w0           = mod_pos(first, FRAME_WORDS);
     w1           = mod_pos(first + 1, FRAME_WORDS);
     exp_start    = (fcyc == 0) || step;
-    exp_cutoff   = (fcyc == cfg_cutoff) || (step && cfg_cutoff == 0);
+    if (exp_start) cutoff_done = 1'b0;
+    exp_cutoff = !cutoff_done && fcyc >= cfg_cutoff;
+    if (exp_cutoff) cutoff_done = 1'b1;
     exp_deadline = (fcyc == cfg_deadline) || (step && cfg_deadline == 0);
     check("tb_frame", tb_frame, frame_now, c);
     check("tb_mod3", tb_mod3, mod_pos(frame_now, 3), c);
@@ -207,6 +213,7 @@ module tb_tbase;
     end
     if (fcyc == 0) count_phase[2] += (two == 0);
     if (tb_cutoff) count_cutoff++;
+    if (tb_cutoff && !realign && fcyc == 1 && cfg_cutoff == 0) count_swap_cutoff++;
     if (tb_deadline) count_deadline++;
     if (realign && fcyc != 0 && (tb_cutoff || tb_deadline) && (cfg_cutoff == 0 || cfg_deadline == 0))
       count_early++;
@@ -250,6 +257,7 @@ module tb_tbase;
     last_zero_lane   = 1'b0;
     last_frame_index = 0;
     last_frame       = 0;
+    cutoff_done      = 1'b0;
   endtask
 
   // STIMULUS
@@ -297,6 +305,10 @@ module tb_tbase;
       // switches from the flywheel to the realigned count.
       if (strobe || last_strobe) snap_req = 1'($urandom_range(0, 1));
       else snap_req = ($urandom_range(0, 3999) == 0);
+      if (cutoff_change_at.size() != 0 && cutoff_change_at[0] == cycle - segment_start) begin
+        cfg_cutoff = cutoff_change_to.pop_front();
+        void'(cutoff_change_at.pop_front());
+      end
       rst = 1'b0;
       #0.1;
       model_cycle(cycle - segment_start, strobe, lane);
@@ -387,6 +399,19 @@ module tb_tbase;
     do_reset();
     run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 1000);
 
+    // SEGMENT 4
+    // Free run while CUTOFF changes in frame cycle 1, as it does at a commit
+    // swap. From 50,000 to 0 the cutoff comes in cycle 1, and from 0 back to
+    // 50,000 the frame keeps the single cutoff of its cycle 0.
+    cfg_cutoff   = 17'd50000;
+    cfg_deadline = 17'd60000;
+    do_reset();
+    cutoff_change_at.push_back(start_cycle(1) + 1);
+    cutoff_change_to.push_back(17'd0);
+    cutoff_change_at.push_back(start_cycle(3) + 1);
+    cutoff_change_to.push_back(17'd50000);
+    run_until(segment_start + start_cycle(5));
+
     // RESULT
     $display("slips %0d, missing %0d, locks %0d, snapshots %0d, cutoffs %0d, deadlines %0d",
              count_slip, count_missing, count_lock, count_snap, count_cutoff, count_deadline);
@@ -396,10 +421,11 @@ module tb_tbase;
              count_early, count_strobe_snap);
     $display("realigns onto the old word 0 in lane 0 %0d, lane 1 %0d", count_zero_realign[0],
              count_zero_realign[1]);
+    $display("cutoffs in frame cycle 1 after CUTOFF changed to 0 %0d", count_swap_cutoff);
     if (count_slip < 4 || count_missing < 2 || count_lock < 4 || count_snap < 10 ||
         count_phase[0] < 2 || count_phase[1] < 2 || count_phase[2] < 2 ||
         count_cutoff < 20 || count_deadline < 20 || count_early < 2 || count_strobe_snap < 5 ||
-        count_zero_realign[0] < 1 || count_zero_realign[1] < 1)
+        count_swap_cutoff < 1 || count_zero_realign[0] < 1 || count_zero_realign[1] < 1)
       $display("FAIL unit_tbase: scenario did not reach every case");
     else if (errors != 0) $display("FAIL unit_tbase: %0d mismatches", errors);
     else $display("PASS unit_tbase");
