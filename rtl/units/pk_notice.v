@@ -12,9 +12,6 @@ module pk_notice (
     input  wire [   `PK_FRAME_W-1:0] tb_frame,
     input  wire [    `PK_FCYC_W-1:0] tb_fcyc,
     input  wire                      tb_cutoff,
-    input  wire [    `PK_WORD_W-1:0] tb_l0_word,
-    input  wire                      tb_l1_valid,
-    input  wire [    `PK_WORD_W-1:0] tb_l1_word,
     input  wire [    `PK_FCYC_W-1:0] cfg_cutoff,
     input  wire [            2047:0] cfg_pinned,
     input  wire [             159:0] cfg_pin_order,
@@ -35,7 +32,6 @@ module pk_notice (
 
   localparam [4:0] RO_LAST = 5'd31;
   localparam [`PK_NTC_DEMAND_W-1:0] DEMAND_MAX = {`PK_NTC_DEMAND_W{1'b1}};
-  localparam [`PK_WORD_W-1:0] FRAME_LAST = `PK_FRAME_WORDS - 1;
 
   // RAM SWEEP
   reg [`PK_NTC_CELL_AW-1:0] init_addr_reg;
@@ -86,21 +82,10 @@ module pk_notice (
   wire ro_step = ro_start || ro_active_reg;
   wire [4:0] ro_index = tb_cutoff ? 5'd0 : ro_count_reg;
 
-  // The cutoff cycle is predicted a cycle ahead from the frame cycle, so the
-  // ready output does not depend on the frame strobe input in the same cycle.
-  // Only a realign of the time base in the predicted cycle makes the
-  // prediction wrong, and then ready is low for that one cycle.
-  reg cutoff_next_reg;
-  wire [`PK_WORD_W-1:0] last_word = tb_l1_valid ? tb_l1_word : tb_l0_word;
-  wire frame_ends = (last_word == FRAME_LAST);
-
-  always @(posedge clk) begin
-    if (rst) cutoff_next_reg <= 1'b0;
-    else if (frame_ends) cutoff_next_reg <= (cfg_cutoff == {`PK_FCYC_W{1'b0}});
-    else cutoff_next_reg <= (tb_fcyc + 1'b1 == cfg_cutoff);
-  end
-
-  assign s_ntc_tready = sys_ready && init_done_reg && !cutoff_next_reg && !ro_active_reg;
+  // Ready follows the cutoff of this cycle, also one that a realign brings.
+  // The time base registers the frame strobe first, so no input port reaches
+  // ready in the same cycle.
+  assign s_ntc_tready = sys_ready && init_done_reg && !tb_cutoff && !ro_active_reg;
 
   // STAGE A: ACCEPT
   wire accept = s_ntc_tvalid && s_ntc_tready;
