@@ -62,6 +62,8 @@ module pk_sb #(
   bit          strobe_realigns;   // the strobe of this cycle is not in place
   longint      realign_cycle;
   longint      readout_end;       // first cycle after the notice readout
+  longint      cutoff_cycle0;     // frame_cycle0 of the frame whose cutoff was taken
+  int unsigned cutoff_block;      // CUTOFF at the block, which sees a swap one cycle later
   bit          trailer_at_slip;   // a trailer was on the map port when the slip came
 
   // MAP STREAM
@@ -330,27 +332,28 @@ module pk_sb #(
       strobe_realigns = 0;
       realign_cycle = -1;
       readout_end = 0;
+      cutoff_cycle0 = -1;
+      cutoff_block = model.ref_cutoff();
       trailer_at_slip = 0;
       beat_index = 0;
       discarded.delete();
       sent.delete();
       for (int k = 0; k < 3; k++) expected[k].delete();
     end else begin
-      bit stepped;
-
       // time of this cycle
-      stepped = strobe_held ? strobe_event(strobe_held_lane) : 1'b0;
+      if (strobe_held) void'(strobe_event(strobe_held_lane));
       if (cycle == next_cycle0) flywheel_start();
       strobe_held = frame_strobe;
       strobe_held_lane = frame_strobe_lane;
       strobe_realigns = frame_strobe && !in_place(cycle, frame_strobe_lane);
 
-      // cutoff
-      if (cycle - frame_cycle0 == longint'(model.ref_cutoff()) ||
-          (stepped && model.ref_cutoff() == 0)) begin
-        readout_end = cycle + 32;
+      // cutoff, in the first cycle of a frame at or past CUTOFF
+      if (cutoff_cycle0 != frame_cycle0 && cycle - frame_cycle0 >= longint'(cutoff_block)) begin
+        cutoff_cycle0 = frame_cycle0;
+        readout_end   = cycle + 32;
         if (aligned) void'(model.ref_run(frame));
       end
+      cutoff_block = model.ref_cutoff();
 
       // ports
       if (aligned) begin
@@ -412,6 +415,8 @@ module pk_sb #(
     strobe_realigns = 0;
     realign_cycle = -1;
     readout_end = 0;
+    cutoff_cycle0 = -1;
+    cutoff_block = 0;
     trailer_at_slip = 0;
   end
 
