@@ -207,10 +207,14 @@ with the frame number), and the words of the cycle: ``tb_l0_tag`` and
 ``tb_frame_start`` is high in the cycle where ``tb_frame`` steps, which is the
 cycle holding word 0 (``tb_fcyc`` is 0 there) or a realign cycle that steps the
 frame number (``tb_fcyc`` is 1 there). ``tb_sf_start`` is high with
-``tb_frame_start`` when the new frame number is a multiple of 8. ``tb_cutoff``
-and ``tb_deadline`` are high in the cycle whose frame cycle equals CUTOFF and
-DEADLINE, and a setting of 0 fires in a realign cycle that steps the frame
-number. ``tb_slip`` and ``tb_missing`` are one-cycle pulses. ``snap_req``
+``tb_frame_start`` when the new frame number is a multiple of 8.
+``tb_deadline`` is high in the cycle whose frame cycle equals DEADLINE, and a
+setting of 0 fires in a realign cycle that steps the frame number. ``tb_cutoff``
+compares the frame cycle with CUTOFF by magnitude and is gated by a flag that
+is set at the cutoff and cleared at the frame start, so a swap that moves
+CUTOFF in frame cycle 1 or a realign that skips frame cycle 0 still gives one
+cutoff per frame. pk_notice takes ``s_ntc_tready`` low from ``tb_cutoff`` of
+the same cycle. ``tb_slip`` and ``tb_missing`` are one-cycle pulses. ``snap_req``
 from pk_csr stores ``tb_l0_word`` and ``tb_fcyc`` of that cycle into
 ``tb_snap_word`` and ``tb_snap_fcyc``.
 

@@ -240,6 +240,14 @@ During frame N the block plans frame N+2.
      - The map for N+2 must have been fully accepted by the framer. If it has
        not, the DEADLINE flag is set and DEADLINE_MISS counts once.
 
+Every frame has exactly one cutoff, in the first cycle of the frame whose
+frame cycle is at or past the CUTOFF in force in that cycle. Normally this is
+frame cycle CUTOFF. A swap changes CUTOFF from frame cycle 1 of the swap frame
+on, so a commit that lowers CUTOFF to 0 gives the swap frame its cutoff in frame
+cycle 1 with the new value, and a commit that raises CUTOFF from 0 leaves the
+swap frame with the cutoff it took in frame cycle 0. A frame entered by a
+realign has no frame cycle 0, so a CUTOFF of 0 fires there in frame cycle 1.
+
 A report counts in the map for N+2 exactly when its transfer was accepted on the
 report port in a cycle whose frame cycle is below CUTOFF in frame N (or in an
 earlier frame). Accepted means TVALID and TREADY high at a rising edge of
@@ -335,10 +343,9 @@ Acceptance
 
 A beat is **accepted** when ``s_ntc_tvalid`` and ``s_ntc_tready`` are both high
 at a rising edge of ``clk``. ``s_ntc_tready`` is 0 until READY, and after READY
-it is 1 in every cycle except the 32 cycles of frame cycles CUTOFF to
-CUTOFF + 31 of every frame, during which the cells are read out. A frame
-strobe that realigns the time base can also hold it low for the cycle after
-the strobe, in which the realign takes effect.
+it is 1 in every cycle except the cutoff cycle of each frame and the 31
+cycles after it, during which the cells are read out. These are normally frame
+cycles CUTOFF to CUTOFF + 31.
 Every accepted beat counts once in NTC_ACCEPTED.
 
 Let N be the frame number and c the frame cycle of the acceptance cycle. The

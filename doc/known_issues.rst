@@ -73,6 +73,14 @@ Weaknesses
 - The unit test of pk_range never exercises the forwarding of an EqD value
   into its two fetch stages, which matters only when a second swap of a queued
   ONU lands within two cycles of that ONU's fetch.
+- When a commit raises CUTOFF from 0, the swap frame takes its cutoff in frame
+  cycle 0, but the open frame of pk_notice and the report hold of the
+  reference model still compare the frame cycle with the new CUTOFF. Up to
+  that value both treat the frame as before its cutoff. No test raises CUTOFF
+  from 0.
+- ``s_ntc_tready`` follows ``tb_cutoff`` of the same cycle, so the port sees
+  the 17-bit magnitude compare of pk_tbase ahead of its 600 ps output delay.
+  That path has not been timed.
 - A request of the AXI crossing can be taken a second time after a reset of
   the ``clk`` side alone. The second take is answered SLVERR while the sweep
   runs and is not applied.
@@ -102,10 +110,6 @@ Weaknesses
   the frame end that should count as unmatched, and the checker assertion
   ``a_load_lock_window`` fires on the second entry. The reset profile values
   (CLOSE_LAG 40, DELIM 32) never give such a window, and no test sets them so.
-- A realign takes effect in the cycle after its strobe. With CUTOFF 0 or 1 it
-  can bring the cutoff into that cycle, which the ready prediction of
-  pk_notice does not foresee, so ``s_ntc_tready`` is high in that cutoff
-  cycle. No test sets CUTOFF that low together with a realign.
 - With CUTOFF 0 or 1 in the frame of a commit swap, pk_notice reads the slot
   number of rank 0 from the old order in the cutoff cycle while the slot
   fields already come from the new table. No test covers it.
