@@ -76,21 +76,30 @@ module pk_plan #(
   // FRAME AND SLIP
   reg [`PK_FRAME_W-1:0] cut_frame_reg;
   reg [`PK_FRAME_W-1:0] map_frame_reg;
-  reg slip_seen_reg;
+  reg slip_seen_reg;  // slip since the last cutoff
+  reg run_slip_reg;  // slip since the cutoff of the run in progress
   reg discard_reg;
 
+  // A cutoff in the realign cycle belongs to the new time, so the slip of that
+  // cycle discards only a run started from an earlier cutoff.
   always @(posedge clk) begin
     if (rst) begin
       cut_frame_reg <= {`PK_FRAME_W{1'b0}};
       slip_seen_reg <= 1'b0;
+      run_slip_reg  <= 1'b0;
     end else begin
       if (tb_cutoff) begin
         cut_frame_reg <= tb_frame;
       end
-      if (tb_slip) begin
-        slip_seen_reg <= 1'b1;
-      end else if (tb_cutoff) begin
+      if (tb_cutoff) begin
         slip_seen_reg <= 1'b0;
+      end else if (tb_slip) begin
+        slip_seen_reg <= 1'b1;
+      end
+      if (state_reg == S_IDLE) begin
+        run_slip_reg <= slip_seen_reg || tb_slip;
+      end else if (tb_slip) begin
+        run_slip_reg <= 1'b1;
       end
     end
   end
@@ -433,8 +442,8 @@ module pk_plan #(
         // A run whose cutoff came before a slip produces no map.
         S_OBS: begin
           if (obs_done) begin
-            discard_reg <= slip_seen_reg || tb_slip;
-            map_open_reg <= !(slip_seen_reg || tb_slip);
+            discard_reg <= run_slip_reg || tb_slip;
+            map_open_reg <= !(run_slip_reg || tb_slip);
             eqd_wait_reg <= 5'd0;
             eqd_count_reg <= 4'd0;
             state_reg <= S_EQD;
