@@ -45,15 +45,6 @@ Verification gaps
 - The eqy proofs of M11, M12 and M16 took 11, 12 and 5 minutes on the shared
   machine and run again in every mutant run.
 
-- strobe_realign fails (long list, listed in ``dv/known_failures.list``).
-  After a commit that sets CUTOFF to 0 the block takes no cutoff in the swap
-  frame, so no map is planned for two frames later, while the model runs that
-  cutoff in frame cycle 0 with the new value. The specification does not say
-  which CUTOFF the swap frame uses. In a frame entered by a realign with
-  CUTOFF 0 the cutoff comes in frame cycle 1, but ``s_ntc_tready`` is still high
-  there and ``a_ready_low_readout`` of ``pk_notice_chk`` fires. In the min
-  build the run goes on, and three frames after that realign the list overflow
-  assertion of pk_mon (``a_no_overflow``) fires. Its cause is not known.
 - Energy of an honest ONU that arrives a few bits late spills into the guard
   after its burst, which lies outside every extent, so range_drift counts 546
   rogue words with no rogue transmitter. The block and the model agree, and
