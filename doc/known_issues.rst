@@ -120,3 +120,7 @@ Weaknesses
   depth of 15 cycles. An unbounded run did not finish in 10 minutes.
 - Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
   finds it by its line number alone, and a moved line will need a new draw.
+- pk_plan now lets a cutoff in the realign cycle start a clean run after the
+  slip has closed the run in progress. strobe_realign covers it at the top
+  level, but unit_plan has no case with a slip and a cutoff in one cycle, nor
+  one where a realign lands before a run reaches its observation step.
