@@ -18,26 +18,10 @@ run_mutant() {
   rm -rf "$builddir/$id"
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
-  # The line number is the one at draw time. A line that has moved since is
-  # found by its text when that text occurs once in the file.
-  local current
-  current=$(sed -n "${line}p" "$copy/$file")
-  if [ "$current" != "$old" ]; then
-    local hits
-    hits=$(grep -nFx -- "$old" "$copy/$file" | cut -d: -f1)
-    if [ "$(printf '%s\n' "$hits" | grep -c .)" -ne 1 ]; then
-      echo "$id GONE (line $line of $file changed)"
-      return 0
-    fi
-    line=$hits
+  if ! python3 "$root/scripts/mutant_apply.py" "$copy/$file" "$line" "$old" "$new" >/dev/null; then
+    echo "$id GONE (line $line of $file changed)"
+    return 0
   fi
-  python3 - "$copy/$file" "$line" "$new" <<'PY'
-import sys
-path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-lines = open(path).read().split("\n")
-lines[line - 1] = new
-open(path, "w").write("\n".join(lines))
-PY
   local log="$builddir/$id/test.log"
   (cd "$copy" && PK_BUILD_JOBS=1 timeout 1800 make test TEST="$test" SEED=1 BUILDDIR="$builddir/$id/build") >"$log" 2>&1
   local rc=$?

@@ -21,23 +21,10 @@ cp "$root/$file" "$work/gold/"
 cp "$root/$file" "$work/gate/"
 target="$work/gate/$(basename "$file")"
 
-# A line that has moved since the draw is found by its text, as
-# scripts/mutant_run.sh does, when that text occurs once in the file.
-if [ "$(sed -n "${line}p" "$target")" != "$old" ]; then
-  hits=$(grep -nFx -- "$old" "$target" | cut -d: -f1)
-  if [ "$(printf '%s\n' "$hits" | grep -c .)" -ne 1 ]; then
-    echo "FAIL $id: the old text of line $line of $file is gone or not unique"
-    exit 1
-  fi
-  line=$hits
+if ! python3 "$root/scripts/mutant_apply.py" "$target" "$line" "$old" "$new" >/dev/null; then
+  echo "FAIL $id: the old text of line $line of $file is gone or not unique"
+  exit 1
 fi
-python3 - "$target" "$line" "$new" <<'PY'
-import sys
-path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-lines = open(path).read().split("\n")
-lines[line - 1] = new
-open(path, "w").write("\n".join(lines))
-PY
 if cmp -s "$work/gold/$(basename "$file")" "$target"; then
   echo "FAIL $id: the mutant text left the file unchanged"
   exit 1
