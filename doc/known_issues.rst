@@ -9,12 +9,12 @@ reported without failing it.
 Targets and checks not yet run
 ------------------------------
 
-- ``make pnr`` is not set up. The synthesized design has 251,729 cells and
+- ``make pnr`` is not set up. The synthesized design has 250,639 cells and
   162 macros (``make synth``), well over the 40,000 cells that route in
   reasonable time, so the layout will have to run at reduced size or unit by
   unit.
 - Coverage and formal targets are not in CI yet.
-- The timing figures (``make synth``, +121.5 ps for ``clk`` at the slow
+- The timing figures (``make synth``, +106.9 ps for ``clk`` at the slow
   corner) come from synthesis without placement or wires. The worst path
   drives the read address of all 32 tiles of the map record RAM, and its
   buffer tree will only be known after placement.
@@ -71,7 +71,8 @@ Weaknesses
   from 0.
 - ``s_ntc_tready`` follows ``tb_cutoff`` of the same cycle, so the port sees
   the 17-bit magnitude compare of pk_tbase ahead of its 600 ps output delay.
-  That path has not been timed.
+  ``make synth`` gives that path +202.7 ps before placement, the second worst
+  of the block.
 - A request of the AXI crossing can be taken a second time after a reset of
   the ``clk`` side alone. The second take is answered SLVERR while the sweep
   runs and is not applied.

@@ -90,9 +90,9 @@ the statistics were connected, and have not been measured again since.
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | `make test TEST=unit_dba SEED=1` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112 | `make test TEST=range_drift SEED=1` |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | `make test TEST=notice_load SEED=1` |
-| Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +121.5 ps | `make synth` |
+| Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +106.9 ps | `make synth` |
 | Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,774.7 ps | `make synth` |
-| Standard cells and macros | | 251,729 cells, 162 macros | `make synth` |
+| Standard cells and macros | | 250,639 cells, 162 macros | `make synth` |
 
 The saturate_64 figures come from a passing run of `make test
 TEST=saturate_64 SEED=7` with every unit connected (200 frames, 35,040 strobes
@@ -100,16 +100,16 @@ all on their words, 197 maps compared record by record with the reference
 model, 0 errors). The run before the new units gave the same figures.
 
 The timing figures come from synthesis only, without placement or wires, and
-`make pnr` is not set up yet. Both synthesis runs below were made on the
-revision that holds the registered frame strobe, the smaller commit check and
-the FIFO forms, with every unit connected.
+`make pnr` is not set up yet. The flat run was made on the final revision of
+the RTL.
 
 ### Cells per unit
 
 From `make synth SYNTH_HIERARCHICAL=1`, which keeps the units apart (table
-written by `scripts/synth_units.py`). That run gives 261,377 cells and a worst
-`clk` slack of +211.6 ps, because the units are not optimized across their
-boundaries. The flat run of `make synth` gives the figures in the table above.
+written by `scripts/synth_units.py`). That run was made one revision earlier,
+before the cutoff rule of pk_tbase and the notice ready output changed. It
+gives 261,377 cells and a worst `clk` slack of +211.6 ps, because the units
+are not optimized across their boundaries.
 
 | Unit | Standard cells | Flops | Cell area (um2) | Macros | Macro area (um2) |
 |---|---|---|---|---|---|
@@ -138,15 +138,15 @@ files, and pk_notice stopped carrying the slot fields through two stages.
 From `make synth` (flat), slow corner, before placement. The worst path
 reaches the read address of every tile of the map record RAM, so it fills the
 whole list of ten worst endpoints. The table gives the worst path into each
-of the five units with the least slack.
+of the five units (or ports) with the least slack.
 
 | Slack | Cells | From | To |
 |---|---|---|---|
-| +121.5 ps | 15 | `_419710_`, a renamed flop that the hierarchical run places in the statistics event FIFO | read address of the map record RAM |
-| +281.6 ps | 32 | `u_range.walk_idx_reg` | count of the range update queue |
-| +360.7 ps | 28 | `_419696_`, a renamed flop that the hierarchical run places in the plan grant FIFO | `u_plan.desc_last_reg` |
-| +364.8 ps | 30 | `u_dba.u_pass.cap_left` | `u_dba.u_pass.polls_reg` |
-| +373.0 ps | 28 | `g_notice.u_notice.x_tag_reg` | write data of the notice store |
+| +106.9 ps | 16 | `_417528_`, a renamed flop (the hierarchical run places this path's start in the statistics event FIFO) | read address of the map record RAM |
+| +202.7 ps | 23 | `u_tbase.fcyc_reg[0]` | `s_ntc_tready` |
+| +271.7 ps | 29 | `u_range.u_upd.buf_count_reg[4]` | `u_range.queued_reg[232]` |
+| +340.8 ps | 29 | `g_notice.u_notice.x_addr[5]` | write data of the notice store |
+| +368.9 ps | 30 | `_417514_`, a renamed flop (the plan grant FIFO in the hierarchical run) | `u_plan.desc_last_reg[15]` |
 
 ### CI time
 
@@ -164,6 +164,8 @@ the process named.
 | Both simulator builds beside the unit tests, 4 jobs, empty ccache | `make test-both JOBS=4` | 29.5 min to the end of both builds |
 | commit_traffic, full build, 4 jobs | `make test-both JOBS=4` | 614 s wall |
 | CI list of both builds (28 tests) after the testbench's AXI driver moved to one process per direction, 8 jobs, beside a synthesis run | `make test-both JOBS=8` | 658 s wall |
+| CI list of both builds (28 tests) in `bash .ci/run` on a clean clone, beside a synthesis run and a long-list run | `make test-both JOBS=8` | 988 s wall |
+| Mutant table (42 rows) in the same run | `make mutants JOBS=8` | 889 s wall |
 
 ## Known issues
 
