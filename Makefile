@@ -11,7 +11,7 @@ endif
 
 FLIST := rtl/pk_$(BUILD).f
 
-.PHONY: all lint elab test test-both test-long mutants synth clean
+.PHONY: all lint elab test test-both test-long test-long-both mutants synth clean
 
 all: lint test elab
 
@@ -33,6 +33,9 @@ test-both:
 
 test-long:
 	JOBS=$(JOBS) scripts/test.sh $(BUILD) $(BUILDDIR) "$(TEST)" $(SEED) long
+
+test-long-both:
+	JOBS=$(JOBS) scripts/test.sh full,min $(BUILDDIR) "" $(SEED) long
 
 # IMPLEMENTATION
 synth:

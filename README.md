@@ -64,6 +64,7 @@ make elab BUILD=full            # Yosys: no latch, loop, undriven or multiply dr
 make test BUILD=full            # the CI list, ends with "N passed, N failed"
 make test TEST=saturate_64 SEED=7
 make test BUILD=min             # without the optional units
+make test-long-both             # the long list, both builds
 ```
 
 `bash .ci/run` runs lint, elab, the CI test list for both builds (`make
@@ -74,18 +75,17 @@ software.
 
 ## Measured results
 
-Each figure names the make target that measured it. The rows marked * were
-measured before the notice queue, the ranging windows, the arrival monitor and
-the statistics were connected, and have not been measured again since.
+Each figure names the make target that measured it. Every figure in the table
+was measured on the final revision.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=7` |
 | Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
 | Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% * | `make test TEST=share_1024 SEED=1` |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,633 * | `make test TEST=map_deadline SEED=1` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 * | `make test TEST=map_deadline SEED=1` |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test TEST=share_1024 SEED=1` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | `make test TEST=map_deadline SEED=1` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test TEST=map_deadline SEED=1` |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | `make test TEST=strobe_cross SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | `make test TEST=unit_dba SEED=1` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112 | `make test TEST=range_drift SEED=1` |
@@ -97,7 +97,7 @@ the statistics were connected, and have not been measured again since.
 The saturate_64 figures come from a passing run of `make test
 TEST=saturate_64 SEED=7` with every unit connected (200 frames, 35,040 strobes
 all on their words, 197 maps compared record by record with the reference
-model, 0 errors). The run before the new units gave the same figures.
+model, 0 errors).
 
 The timing figures come from synthesis only, without placement or wires, and
 `make pnr` is not set up yet. The flat run was made on the final revision of
@@ -166,6 +166,7 @@ the process named.
 | CI list of both builds (28 tests) after the testbench's AXI driver moved to one process per direction, 8 jobs, beside a synthesis run | `make test-both JOBS=8` | 658 s wall |
 | CI list of both builds (28 tests) in `bash .ci/run` on a clean clone, beside a synthesis run and a long-list run | `make test-both JOBS=8` | 988 s wall |
 | Mutant table (42 rows) in the same run | `make mutants JOBS=8` | 889 s wall |
+| Long list of both builds (28 tests, all passed), 3 jobs, beside the CI run and a synthesis run | `make test-long-both JOBS=3` (run as the script call it makes) | 2,924 s wall |
 
 ## Known issues
 
