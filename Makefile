@@ -11,7 +11,7 @@ endif
 
 FLIST := rtl/pk_$(BUILD).f
 
-.PHONY: all lint elab test test-both test-long test-long-both mutants synth clean
+.PHONY: all lint elab test test-both test-long test-long-both coverage coverage-report mutants synth clean
 
 all: lint test elab
 
@@ -36,6 +36,15 @@ test-long:
 
 test-long-both:
 	JOBS=$(JOBS) scripts/test.sh full,min $(BUILDDIR) "" $(SEED) long
+
+# COVERAGE
+# One instrumented run of the CI list of both builds decides the tests and
+# feeds the report. coverage-report prints the report of the last run again.
+coverage:
+	JOBS=$(JOBS) scripts/coverage.sh $(BUILDDIR)/cov
+
+coverage-report:
+	scripts/coverage.sh $(BUILDDIR)/cov report
 
 # IMPLEMENTATION
 synth:

@@ -239,6 +239,182 @@ read. Submodules are black boxes, so their inputs are compared and their
 outputs are taken as equal. A survivor without a finished proof stays in
 ``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``.
 
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and both top-level builds with
+Verilator line and branch coverage and the cover properties of the checkers
+(``--coverage-line --coverage-user``), runs the CI list of both builds, merges
+the data files with ``verilator_coverage`` and prints the figures of each RTL
+file (``rtl/pk_top.v`` and every file in ``rtl/units`` and ``rtl/common``). A
+point is merged over every instance and parameter set of its module, so a
+file's figure is that of the module wherever it runs. A source line is hit when
+a hit point spans it, and a branch is one arm of an ``if``, a ``case`` item or
+a ``?:``. Testbench files, checkers and the macro models in
+``rtl/common/macros`` are not counted. ``verilator_coverage`` also writes
+annotated sources, with every missed point marked, to
+``build/cov/annotated``.
+
+The target is 90 % of lines and of branches, in every file and in total. Code
+that no test can reach is left out by a line of
+``dv/coverage_exclusions.txt`` with its reason. A figure under the target
+stays in ``dv/known_failures.list`` as a line ``coverage <file> lines <percent>
+branches <percent>`` followed by the reason, and it passes only while both
+figures are at least the listed ones. A cover point that is not hit is listed
+as ``coverage <cover point> missed`` and its reason. The report prints UNMET or
+MISSED beside every such figure, listed or not.
+
+The report fails when a test of the list leaves no data file, when an RTL file
+has no data, on a line of the data, exclusion or known-failure files that it
+cannot parse, on an exclusion that matches no point, on a figure under the
+target or a missed cover point that is not listed, and when the cover points
+in the data and in the table below differ.
+
+Cover points
+------------
+
+Each cover point is a labelled ``cover property`` in the checker named, bound
+into every instance. The report adds up its count over every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Hit when
+   * - ``c_fifo_full``
+     - pk_fifo_chk
+     - a push is offered to a full FIFO (any instance)
+   * - ``c_rpt_stall``
+     - pk_rpt_chk
+     - a report waits on ``s_rpt_tready`` after initialization
+   * - ``c_rpt_drop_range``
+     - pk_rpt_chk
+     - a report is dropped for an allocation out of range
+   * - ``c_rpt_drop_disabled``
+     - pk_rpt_chk
+     - a report is dropped for a disabled allocation
+   * - ``c_rpt_drop_onu``
+     - pk_rpt_chk
+     - a report is dropped for an ONU out of service
+   * - ``c_rpt_drop_inactive``
+     - pk_rpt_chk
+     - a report is dropped for an inactive allocation
+   * - ``c_rpt_drop_rsvd``
+     - pk_rpt_chk
+     - a report is dropped for a reserved bit
+   * - ``c_rpt_drop_tag``
+     - pk_rpt_chk
+     - a report is dropped for a wrong tag
+   * - ``c_ctx_dbg_in_run``
+     - pk_ctx_chk
+     - a debug read is answered while a DBA run is active
+   * - ``c_ctx_rpt_held``
+     - pk_ctx_chk
+     - a report op waits for the context port
+   * - ``c_dba_cut``
+     - pk_dba_chk
+     - the DBA reports a cut run (``ev_cut``)
+   * - ``c_dba_stale``
+     - pk_dba_chk
+     - a stale estimate is set to 0 (``ev_stale``)
+   * - ``c_dba_gap``
+     - pk_dba_chk
+     - the DBA leaves a gap between passes on the context port
+   * - ``c_dba_cap_in_run``
+     - pk_dba_chk
+     - the capacity is loaded while a run is busy
+   * - ``c_dba_rec_limit``
+     - pk_dba_chk
+     - a run uses all 512 records
+   * - ``c_plan_window``
+     - pk_plan_chk
+     - a ranging or discovery record is placed
+   * - ``c_plan_eqd_full``
+     - pk_plan_chk
+     - a map carries the largest number of EqD updates
+   * - ``c_map_stall``
+     - pk_map_chk
+     - the framer holds ``m_map_tready`` low on a valid beat
+   * - ``c_map_abort``
+     - pk_map_chk
+     - an aborted map ends with its trailer (bit 59 set)
+   * - ``c_tb_slip``
+     - pk_tbase_chk
+     - a strobe away from the flywheel slips the time base
+   * - ``c_tb_missing``
+     - pk_tbase_chk
+     - a frame strobe is missing
+   * - ``c_tb_realign_lane1``
+     - pk_tbase_chk
+     - the time base realigns on a strobe in lane 1
+   * - ``c_brx_late``
+     - pk_brx_queue_chk
+     - a burst read arrives after its first strobe word
+   * - ``c_range_ok``
+     - pk_range_chk
+     - a ranging window gives an EqD
+   * - ``c_range_fail``
+     - pk_range_chk
+     - a ranging attempt fails
+   * - ``c_range_qw_tail``
+     - pk_range_chk
+     - the second part of a two-part window is placed
+   * - ``c_mon_miss_limit``
+     - pk_mon_chk
+     - an ONU reaches the missing-burst limit
+   * - ``c_mon_window_suspend``
+     - pk_mon_chk
+     - an arrival outside the drift window suspends an ONU
+   * - ``c_mon_eqd_update``
+     - pk_mon_chk
+     - a drift correction is handed to the plan
+   * - ``c_mon_rogue``
+     - pk_mon_chk
+     - rogue energy is counted
+   * - ``c_ntc_forward``
+     - pk_notice_chk
+     - a notice meets the one before it on the same cell
+   * - ``c_ntc_held``
+     - pk_notice_chk
+     - a notice waits on ``s_ntc_tready`` after initialization
+   * - ``c_ntc_miss_late``
+     - pk_notice_chk
+     - a notice misses as late
+   * - ``c_ntc_miss_horizon``
+     - pk_notice_chk
+     - a notice misses beyond the horizon
+   * - ``c_ntc_miss_no_slot``
+     - pk_notice_chk
+     - a notice misses without a pinned slot
+   * - ``c_ntc_miss_reassigned``
+     - pk_notice_chk
+     - stored demand meets a slot with another owner
+   * - ``c_ntc_miss_disabled``
+     - pk_notice_chk
+     - stored demand is read out for an ONU out of service
+   * - ``c_ntc_miss_expired``
+     - pk_notice_chk
+     - stored demand of an older frame is found in its cell
+   * - ``c_ntc_miss_truncated``
+     - pk_notice_chk
+     - a pinned grant is cut to the slot's SIZE
+   * - ``c_stat_sweep``
+     - pk_stat_chk
+     - a clear-all sweep runs after initialization
+   * - ``c_csr_swap``
+     - pk_csr_chk
+     - a commit swaps the tables
+   * - ``c_csr_slverr``
+     - pk_csr_chk
+     - an AXI access gets SLVERR
+   * - ``c_check_done``
+     - pk_csr_check_chk
+     - the commit check finishes
+   * - ``c_irq``
+     - pk_csr_event_chk
+     - an enabled flag raises ``irq``
+
 Register and statistics tests
 -----------------------------
 

@@ -42,6 +42,9 @@ run_sim() {
     esac
   done
   printf '%s\n' "${opts[@]}" | grep -q '^-W' && warn=()
+  if [ "${COVERAGE:-0}" = 1 ]; then
+    opts+=(--coverage-line --coverage-user)
+  fi
 
   # Lines with the same sources and options share one build.
   local key obj
@@ -61,12 +64,17 @@ run_sim() {
     touch "$obj/built"
   fi
 
-  local name log rc label
+  local name log rc label coverage
   for name in ${results//,/ }; do
     label="$test $name${plus[*]:+ ${plus[*]}}"
     log="$out/$index-$name.log"
+    coverage=()
+    if [ "${COVERAGE:-0}" = 1 ]; then
+      mkdir -p "$out/coverage"
+      coverage=(+verilator+coverage+file+"$out/coverage/$index-$name.dat")
+    fi
     "$obj/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +SEED="$seed" \
-      +TEST="$name" "${plus[@]}" >"$log" 2>&1
+      +TEST="$name" "${plus[@]}" "${coverage[@]}" >"$log" 2>&1
     rc=$?
     cat "$log"
     if [ $rc -eq 0 ] && grep -qE "^PASS $name( |$)" "$log" &&

@@ -31,6 +31,11 @@ module pk_brx_queue_chk (
   a_hit_not_late :
   assert property (@(posedge clk) disable iff (rst) !(hit && late));
 
+
+  // COVERAGE
+  c_brx_late :
+  cover property (@(posedge clk) disable iff (rst) late);
+
 endmodule
 
 module pk_brx_chk (

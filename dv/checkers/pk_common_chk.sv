@@ -83,6 +83,10 @@ module pk_fifo_chk #(
     a_known: assert property (@(posedge clk) disable iff (rst)
         !$isunknown({in_valid, out_ready, in_ready, out_valid}))
         else `PK_CHK_FAIL("handshake unknown")
+
+    // COVERAGE
+    c_fifo_full: cover property (@(posedge clk) disable iff (rst) in_valid && !in_ready);
+
 endmodule
 
 // Handshake, source side (clock of pk_hs_src). ack_s is the synchronized ack.

@@ -163,6 +163,14 @@ module pk_csr_chk (
   a_ready_before_access :
   assert property (@(posedge clk) disable iff (rst) cfg_swap |-> sys_ready);
 
+
+  // COVERAGE
+  c_csr_swap :
+  cover property (@(posedge clk) disable iff (rst) cfg_swap);
+  c_csr_slverr :
+  cover property (@(posedge aclk) disable iff (!aresetn)
+                  (bvalid && bresp == 2'b10) || (rvalid && rresp == 2'b10));
+
 endmodule
 
 bind pk_csr pk_csr_chk u_pk_csr_chk (

@@ -27,6 +27,11 @@ module pk_csr_event_chk #(
   a_irq_level :
   assert property (@(posedge clk) disable iff (rst) ##1 irq_level == $past(|(flags & irq_en)));
 
+
+  // COVERAGE
+  c_irq :
+  cover property (@(posedge clk) disable iff (rst) irq_level);
+
 endmodule
 
 bind pk_csr_event pk_csr_event_chk #(

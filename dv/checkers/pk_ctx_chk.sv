@@ -48,6 +48,13 @@ module pk_ctx_chk (
   a_read_port_alone :
   assert property (@(posedge clk) disable iff (rst) !(dba_rd_reg && acx_take));
 
+
+  // COVERAGE
+  c_ctx_dbg_in_run :
+  cover property (@(posedge clk) disable iff (rst) dbg_ack && dba_active);
+  c_ctx_rpt_held :
+  cover property (@(posedge clk) disable iff (rst) rpt_op_valid && !rpt_op_ready && ctx_init_done);
+
 endmodule
 
 bind pk_ctx pk_ctx_chk u_pk_ctx_chk (

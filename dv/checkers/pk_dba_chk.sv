@@ -103,14 +103,17 @@ module pk_dba_chk (
   assert property (ctx_gap |-> sweep_done && pass_idle);
 
   // COVERAGE
-  c_cut :
+  c_dba_cut :
   cover property (ev_cut);
-  c_stale :
+  c_dba_stale :
   cover property (ev_stale);
-  c_gap :
+  c_dba_gap :
   cover property (ctx_gap);
-  c_cap_valid_in_run :
+  c_dba_cap_in_run :
   cover property (cap_valid && dba_busy);
+
+  c_dba_rec_limit :
+  cover property (dba_busy && recs_left == 10'd0);
 
 endmodule
 

@@ -62,6 +62,12 @@ module pk_map_chk (
       stat_ring_rd_en && !rd_issue |-> stat_ring_rd_gnt);
   a_rd_body: assert property (@(posedge clk) disable iff (rst) rd_issue |-> ser_state == T_BODY);
 
+
+  // COVERAGE
+  c_map_stall: cover property (@(posedge clk) disable iff (rst) m_map_tvalid && !m_map_tready);
+  c_map_abort: cover property (@(posedge clk) disable iff (rst)
+      m_map_tvalid && m_map_tready && m_map_tlast && m_map_tdata[59]);
+
 endmodule
 
 bind pk_map pk_map_chk u_pk_map_chk (

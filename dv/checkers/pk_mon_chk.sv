@@ -138,6 +138,17 @@ module pk_mon_chk (
   a_rogue_bound :
   assert property (@(posedge clk) disable iff (rst) ev_rogue <= 2'd2);
 
+
+  // COVERAGE
+  c_mon_miss_limit :
+  cover property (@(posedge clk) disable iff (rst) miss_limit);
+  c_mon_window_suspend :
+  cover property (@(posedge clk) disable iff (rst) window_suspend);
+  c_mon_eqd_update :
+  cover property (@(posedge clk) disable iff (rst) mon_eqd_valid && mon_eqd_ready);
+  c_mon_rogue :
+  cover property (@(posedge clk) disable iff (rst) ev_rogue != 2'd0);
+
 endmodule
 
 module pk_ctx_arb_chk (

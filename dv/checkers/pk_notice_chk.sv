@@ -1,4 +1,5 @@
 // Assertions on the notice port, the store pipeline and the pinned grant list of pk_notice.
+`include "pk_defs.vh"
 module pk_notice_chk (
     input logic        clk,
     input logic        rst,
@@ -109,11 +110,32 @@ module pk_notice_chk (
       ev_miss[5:3]
   ));
 
-  c_truncated :
+  c_ntc_miss_truncated :
   cover property (@(posedge clk) disable iff (rst) ev_miss[6]);
 
-  c_forward :
+  c_ntc_forward :
   cover property (@(posedge clk) disable iff (rst) x_valid && f1_valid && (f1_addr == x_addr));
+
+  c_ntc_miss_late :
+  cover property (@(posedge clk) disable iff (rst) ev_miss[`PK_NTC_LATE]);
+
+  c_ntc_miss_horizon :
+  cover property (@(posedge clk) disable iff (rst) ev_miss[`PK_NTC_HORIZON]);
+
+  c_ntc_miss_no_slot :
+  cover property (@(posedge clk) disable iff (rst) ev_miss[`PK_NTC_NO_SLOT]);
+
+  c_ntc_miss_reassigned :
+  cover property (@(posedge clk) disable iff (rst) ev_miss[`PK_NTC_REASSIGNED]);
+
+  c_ntc_miss_disabled :
+  cover property (@(posedge clk) disable iff (rst) ev_miss[`PK_NTC_DISABLED]);
+
+  c_ntc_miss_expired :
+  cover property (@(posedge clk) disable iff (rst) ev_miss[`PK_NTC_EXPIRED]);
+
+  c_ntc_held :
+  cover property (@(posedge clk) disable iff (rst) init_done && s_ntc_tvalid && !s_ntc_tready);
 
 endmodule
 

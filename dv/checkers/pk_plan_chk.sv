@@ -101,6 +101,12 @@ module pk_plan_chk (
   a_grp_fifo: assert property (@(posedge clk) disable iff (rst) grp_push |-> grp_in_ready);
   a_gnt_fifo: assert property (@(posedge clk) disable iff (rst) gf_push |-> gf_in_ready);
 
+
+  // COVERAGE
+  c_plan_window: cover property (@(posedge clk) disable iff (rst) is_window);
+  c_plan_eqd_full: cover property (@(posedge clk) disable iff (rst)
+      in_map && eqd_taken == 4'(`PK_MAX_EQD_UPD));
+
 endmodule
 
 bind pk_plan pk_plan_chk u_pk_plan_chk (

@@ -105,6 +105,15 @@ module pk_range_chk (
   a_grant_at_cutoff :
   assert property (@(posedge clk) disable iff (rst) !tb_cutoff |=> $stable(grant_en));
 
+
+  // COVERAGE
+  c_range_ok :
+  cover property (@(posedge clk) disable iff (rst) res_valid && res_ready && res_data[29]);
+  c_range_fail :
+  cover property (@(posedge clk) disable iff (rst) res_valid && res_ready && !res_data[29]);
+  c_range_qw_tail :
+  cover property (@(posedge clk) disable iff (rst) qw_valid && qw_ready && !qw_head);
+
 endmodule
 
 bind pk_range pk_range_chk u_pk_range_chk (

@@ -1,4 +1,5 @@
 // Assertions on the report stream, the SLA lookup and the op port of pk_rpt.
+`include "pk_defs.vh"
 module pk_rpt_chk (
     input logic        clk,
     input logic        rst,
@@ -62,6 +63,23 @@ module pk_rpt_chk (
 
   a_drained_pulse :
   assert property (@(posedge clk) disable iff (rst) rpt_drained |=> !rpt_drained);
+
+
+  // COVERAGE
+  c_rpt_stall :
+  cover property (@(posedge clk) disable iff (rst) sys_ready && s_rpt_tvalid && !s_rpt_tready);
+  c_rpt_drop_range :
+  cover property (@(posedge clk) disable iff (rst) ev_drop[`PK_DROP_RANGE]);
+  c_rpt_drop_disabled :
+  cover property (@(posedge clk) disable iff (rst) ev_drop[`PK_DROP_DISABLED]);
+  c_rpt_drop_onu :
+  cover property (@(posedge clk) disable iff (rst) ev_drop[`PK_DROP_ONU]);
+  c_rpt_drop_inactive :
+  cover property (@(posedge clk) disable iff (rst) ev_drop[`PK_DROP_INACTIVE]);
+  c_rpt_drop_rsvd :
+  cover property (@(posedge clk) disable iff (rst) ev_drop[`PK_DROP_RSVD]);
+  c_rpt_drop_tag :
+  cover property (@(posedge clk) disable iff (rst) ev_drop[`PK_DROP_TAG]);
 
 endmodule
 

@@ -45,6 +45,11 @@ module pk_stat_chk (
   a_init_stays :
   assert property (@(posedge clk) disable iff (rst) stat_init_done |=> stat_init_done);
 
+
+  // COVERAGE
+  c_stat_sweep :
+  cover property (@(posedge clk) disable iff (rst) stat_init_done && stat_busy);
+
 endmodule
 
 bind pk_stat pk_stat_chk u_pk_stat_chk (

@@ -128,6 +128,15 @@ module pk_tbase_chk (
       tb_slip
   ));
 
+
+  // COVERAGE
+  c_tb_slip :
+  cover property (@(posedge clk) disable iff (rst) tb_slip);
+  c_tb_missing :
+  cover property (@(posedge clk) disable iff (rst) tb_missing);
+  c_tb_realign_lane1 :
+  cover property (@(posedge clk) disable iff (rst) tb_realign && tb_realign_lane);
+
 endmodule
 
 bind pk_tbase pk_tbase_chk u_pk_tbase_chk (

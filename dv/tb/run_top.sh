@@ -43,6 +43,9 @@ binary="$obj/Vtb_top"
 options="--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps
   --top-module tb_top -Irtl/include -Idv/tests -Idv/tb $params
   --x-initial unique --x-assign unique --output-split-cfuncs 2000"
+if [ "${COVERAGE:-0}" = 1 ]; then
+  options="$options --coverage-line --coverage-user"
+fi
 mkdir -p "$obj"
 exec 9>"$obj/lock"
 flock 9
@@ -76,7 +79,12 @@ fi
 # RUN
 log="$build/${test}_${variant}_${seed}.log"
 start=$(date +%s)
-"$binary" +TEST="$test" +SEED="$seed" +WATCHDOG="$watchdog" \
+coverage=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  mkdir -p "$build/coverage"
+  coverage=(+verilator+coverage+file+"$build/coverage/${test}_${variant}_${seed}.dat")
+fi
+"$binary" +TEST="$test" +SEED="$seed" +WATCHDOG="$watchdog" "${coverage[@]}" \
   +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
 status=$?
 wall=$(($(date +%s) - start))
