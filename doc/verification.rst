@@ -252,8 +252,15 @@ file's figure is that of the module wherever it runs. A source line is hit when
 a hit point spans it, and a branch is one arm of an ``if``, a ``case`` item or
 a ``?:``. Testbench files, checkers and the macro models in
 ``rtl/common/macros`` are not counted. ``verilator_coverage`` also writes
-annotated sources, with every missed point marked, to
+annotated sources, with every point and its count, to
 ``build/cov/annotated``.
+
+The switch is ``COVERAGE=1`` in the environment of ``scripts/test.sh``,
+``scripts/unit.sh`` and ``dv/tb/run_top.sh``. It adds the two options to every
+simulator build, so instrumented binaries never mix with plain ones, and each
+simulation writes its own data file into a ``coverage`` folder of its build
+directory. ``make coverage`` deletes the data files of the last run before it
+starts. ``make coverage-report`` prints the report of the last run again.
 
 The target is 90 % of lines and of branches, in every file and in total. Code
 that no test can reach is left out by a line of

@@ -28,7 +28,7 @@ fi
 merged="$dir/coverage.dat"
 verilator_coverage --write "$merged" "${data[@]}" || { echo "FAIL coverage: merge failed"; exit 1; }
 rm -rf "$dir/annotated"
-verilator_coverage --annotate "$dir/annotated" --annotate-min 1 "$merged" >/dev/null ||
+verilator_coverage --annotate "$dir/annotated" --annotate-min 1 --annotate-points "$merged" >/dev/null ||
   { echo "FAIL coverage: annotation failed"; exit 1; }
 echo "merged ${#data[@]} data files, annotated sources in $dir/annotated"
 
