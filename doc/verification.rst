@@ -94,6 +94,11 @@ Unit tests
    * - unit_range
      - preset-mode entry, delivery and abort of the EqD map, an unchanged
        preset ONU across a later swap, grant enables sampled at the cutoff
+   * - unit_range (EqD updates)
+     - pk_range_upd alone against a model of the EqD values: writes to four
+       busy ONUs that meet their queued updates in the fetch pipeline and in
+       the output buffers, the map window and ``eqd_ready`` stalling the
+       output, and updates dropped when their ONU is no longer wanted
    * - unit_dba
      - many consecutive runs against an independent model of the DBA
        arithmetic, several pinned grants to one allocation (back to back and
