@@ -214,20 +214,25 @@ def main():
         verdict = "met"
         if min(line_pct, branch_pct) < TARGET:
             floor = known.get(path)
+            figures = f"lines {line_pct:.1f} branches {branch_pct:.1f}"
             if isinstance(floor, tuple) and line_pct >= floor[0] - 0.05 and branch_pct >= floor[1] - 0.05:
                 verdict = "UNMET, known"
+                unmet.append((path, f"{figures}, a known miss in {KNOWN}", False))
             elif isinstance(floor, tuple):
-                verdict = f"UNMET, below the known {floor[0]:.1f} / {floor[1]:.1f}"
-                unmet.append(path)
+                verdict = "UNMET, below the known figures"
+                unmet.append((path, f"{figures}, under the known {floor[0]:.1f} and {floor[1]:.1f}", True))
             else:
                 verdict = "UNMET"
-                unmet.append(path)
+                unmet.append((path, f"{figures}, not a known miss", True))
         elif path in known:
             verdict = "met, known miss can go"
         print(f"{path:34} {line_pct:5.1f}% {lhit:4}/{lfound:<4} {branch_pct:5.1f}% {bhit:4}/{bfound:<4} "
               f"{nexcl:8}  {verdict}")
-    for path in unmet:
-        fail(f"UNMET {path}: lines or branches under {TARGET:.0f}% and not a known miss")
+    for path, text, failing in unmet:
+        if failing:
+            fail(f"UNMET {path}: {text}")
+        else:
+            print(f"UNMET {path}: {text}")
 
     # COVER POINTS
     user = {}
@@ -237,6 +242,7 @@ def main():
             item["count"] += entry["count"]
             item["where"].add(f"{path}:{lnum}")
     names = plan_points()
+    missed = []
     if not names:
         fail(f"no cover points found in {PLAN}")
     print()
@@ -249,11 +255,15 @@ def main():
         verdict = "hit"
         if not count:
             verdict = "MISSED, known" if known.get(name) == "missed" else "MISSED"
-            if verdict == "MISSED":
-                fail(f"MISSED {name}: cover point not hit and not a known miss")
+            missed.append((name, verdict == "MISSED"))
         elif known.get(name) == "missed":
             verdict = "hit, known miss can go"
         print(f"{name:34} {count:10}  {verdict}")
+    for name, failing in missed:
+        if failing:
+            fail(f"MISSED {name}: not hit and not a known miss")
+        else:
+            print(f"MISSED {name}: a known miss in {KNOWN}")
     for name in sorted(set(user) - set(names)):
         where = ", ".join(sorted(user[name]["where"]))
         fail(f"cover point {name or '(no label)'} at {where} is not in the test plan")
