@@ -59,7 +59,7 @@ def read_exclusions():
             text = line.strip()
             if not text or text.startswith("#"):
                 continue
-            match = re.match(r'^(\S+)\s+("[^"]+"|function:\w+|\d+(?:-\d+)?)\s+(\S.*)$', text)
+            match = re.match(r'^(\S+)\s+("[^"]+"|function:\w+|all|\d+(?:-\d+)?)\s+(\S.*)$', text)
             if not match or not os.path.isfile(match.group(1)):
                 fail(f"{EXCLUSIONS}:{number}: unparsed line: {text}")
                 continue
@@ -68,6 +68,8 @@ def read_exclusions():
                 text_lines = source.read().splitlines()
             if selector.startswith('"'):
                 lines = {n for n, s in enumerate(text_lines, start=1) if selector[1:-1] in s}
+            elif selector == "all":
+                lines = set(range(1, len(text_lines) + 1))
             elif selector.startswith("function:"):
                 lines = set()
                 inside = False
@@ -82,7 +84,7 @@ def read_exclusions():
                 first, _, last = selector.partition("-")
                 lines = set(range(int(first), int(last or first) + 1))
             rules.append({"where": f"{EXCLUSIONS}:{number}", "path": path, "lines": lines,
-                          "reason": reason, "used": 0})
+                          "reason": reason, "used": 0, "whole": selector == "all"})
     return rules
 
 
@@ -187,7 +189,12 @@ def main():
     for path in RTL_FILES + sorted(p for p in files if p.startswith("rtl/") and p not in RTL_FILES
                                    and not p.startswith("rtl/common/macros/")):
         if path not in files:
-            fail(f"no coverage data for {path}")
+            whole = [rule for rule in rules if rule["path"] == path and rule["whole"]]
+            if whole:
+                whole[0]["used"] += 1
+                print(f"{path:34} no coverage points, excluded whole")
+            else:
+                fail(f"no coverage data for {path}")
             continue
         data = files[path]
         excluded = set()
