@@ -268,8 +268,10 @@ directory. ``make coverage`` deletes the data files of the last run before it
 starts. ``make coverage-report`` prints the report of the last run again.
 
 The target is 90 % of lines and of branches, in every file and in total. Code
-that no test can reach is left out by a line of
-``dv/coverage_exclusions.txt`` with its reason. A figure under the target
+that no test can reach, such as the constant functions that size the RAM
+tiles, is left out by a line of ``dv/coverage_exclusions.txt`` with its
+reason. So are the tile wrappers, which hold only a generate choice of macro
+instances and give Verilator nothing to count. A figure under the target
 stays in ``dv/known_failures.list`` as a line ``coverage <file> lines <percent>
 branches <percent>`` followed by the reason, and it passes only while both
 figures are at least the listed ones. A cover point that is not hit is listed
