@@ -1,10 +1,17 @@
 #!/usr/bin/env bash
-# Runs the CI list with coverage and reports lines, branches and cover points: coverage.sh BUILD_DIR [report]
+# Runs the CI list with coverage and reports it: coverage.sh BUILD_DIR [run|report]
 set -uo pipefail
 dir=${1:?build directory}
 mode=${2:-run}
 builds=full,min
 cd "$(dirname "$0")/.." || exit 1
+case "$mode" in
+  run | report) ;;
+  *)
+    echo "FAIL coverage: unknown mode $mode"
+    exit 1
+    ;;
+esac
 
 for tool in verilator_coverage python3; do
   command -v "$tool" >/dev/null || { echo "FAIL coverage: $tool not found"; exit 1; }
@@ -32,7 +39,7 @@ verilator_coverage --annotate "$dir/annotated" --annotate-min 1 --annotate-point
   { echo "FAIL coverage: annotation failed"; exit 1; }
 echo "merged ${#data[@]} data files, annotated sources in $dir/annotated"
 
-python3 scripts/coverage_report.py "$dir" "$builds" "$merged"
+python3 -B scripts/coverage_report.py "$dir" "$builds" "$merged"
 report_rc=$?
 [ $test_rc -eq 0 ] || echo "FAIL coverage: the instrumented test run failed"
 [ $test_rc -eq 0 ] && [ $report_rc -eq 0 ]
