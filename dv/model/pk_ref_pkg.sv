@@ -582,6 +582,23 @@ package pk_ref_pkg;
       end
     end
 
+    // MONITOR
+    begin
+      int shortest = min_delim + min_front + 1;
+      int reset_max = 0, open_min = 255, open_max = 0, close_max = 0;
+      for (int p = 0; p < 4; p++) begin
+        reset_max = (lead[0][p] > reset_max) ? lead[0][p] : reset_max;
+        open_min = (lead[1][p] < open_min) ? lead[1][p] : open_min;
+        open_max = (lead[1][p] > open_max) ? lead[1][p] : open_max;
+        close_max = (-lead[2][p] > close_max) ? -lead[2][p] : close_max;
+      end
+      if (reset_max - open_min + 32 > 16 * shortest || open_max + close_max + 400 > 40 * shortest ||
+          shadow_prof_field(0, 40) < shadow_prof_field(0, 16) + 8) begin
+        reason = 12;
+        return;
+      end
+    end
+
     // PIN_FRAME
     foreach (pins[i]) begin
       bit [31:0] b = reg_shadow[('h204 >> 2) + 2 * pins[i]];
@@ -1723,13 +1740,15 @@ package pk_ref_pkg;
   function void pk_ref_model::ref_energy(bit [1:0] energy, longint cycle);
     longint pos[2];
     bit two;
+    // an honest ONU may trail the extent end by its drift window
+    longint margin = (longint'(imm_drift_window) + 31) / 32;
     cycle_words(cycle, pos[0], pos[1], two);
     for (int l = 0; l < 2; l++) begin
       bit covered = 0;
       if (!energy[l] || (l == 1 && !two)) continue;
       foreach (mon_exp[i]) begin
         longint last = (mon_exp[i].c > mon_exp[i].l) ? mon_exp[i].c : mon_exp[i].l;
-        if (pos[l] >= mon_exp[i].r && pos[l] <= last) covered = 1;
+        if (pos[l] >= mon_exp[i].r && pos[l] <= last + margin) covered = 1;
       end
       if (!covered) begin
         int unsigned f = int'(pos[l] / 100000);
@@ -1762,7 +1781,8 @@ package pk_ref_pkg;
           if (imm_miss_limit != 0 && miss_run[o] == imm_miss_limit) suspend(o, 2);
         end
       end
-      if (mon_exp[i].decided && last < lane0 - 4) begin
+      // kept past the largest drift margin (2,048 words) for the energy rule
+      if (mon_exp[i].decided && last + 2048 < lane0 - 4) begin
         mon_exp.delete(i);
         i--;
       end

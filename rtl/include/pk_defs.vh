@@ -188,6 +188,7 @@
 `define PK_RSN_ADMISSION    4'd8
 `define PK_RSN_RECORDS      4'd9
 `define PK_RSN_MODE         4'd10
+`define PK_RSN_MONITOR      4'd12
 
 // REPORT DROP CAUSES
 `define PK_DROP_RANGE       0

@@ -182,6 +182,53 @@ module pk_csr_check (
     end
   end
 
+  // MONITOR RULE
+  // The arrival monitor learns a burst 17 bursts ahead of its lock open and
+  // keeps it until its decision, so both spans are bounded in bursts of the
+  // shortest length M + 1. A ranging window must close after its own answer.
+  reg [7:0] rl_max_reg;
+  reg [7:0] ol_max_reg;
+  reg [7:0] cl_max_reg;
+  reg mon_fail_reg;
+
+  reg [7:0] rl_max;
+  reg [7:0] ol_max;
+  reg [7:0] cl_max;
+
+  wire [10:0] mon_bursts = {1'b0, m_reg} + 11'd1;
+  wire [15:0] mon_ahead = {8'd0, rl_max_reg} + 16'd32;
+  wire [15:0] mon_ahead_limit = {1'b0, mon_bursts, 4'd0} + {8'd0, ol_min_reg};
+  wire [15:0] mon_held = {8'd0, ol_max_reg} + {8'd0, cl_max_reg} + 16'd400;
+  wire [15:0] mon_held_limit = {mon_bursts, 5'd0} + {2'b00, mon_bursts, 3'd0};
+  wire [8:0] window_close = {1'b0, close_lag[0]};
+  wire [8:0] window_answer = {1'b0, delim[0]} + 9'd8;
+  wire        mon_bad = (mon_ahead > mon_ahead_limit) | (mon_held > mon_held_limit) |
+      (window_close < window_answer);
+
+  always @(*) begin
+    rl_max = reset_lead[0];
+    ol_max = open_lead[0];
+    cl_max = close_lag[0];
+    for (i = 1; i < 4; i = i + 1) begin
+      if (reset_lead[i] > rl_max) rl_max = reset_lead[i];
+      if (open_lead[i] > ol_max) ol_max = open_lead[i];
+      if (close_lag[i] > cl_max) cl_max = close_lag[i];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == C_PRF1) begin
+      rl_max_reg <= rl_max;
+      ol_max_reg <= ol_max;
+      cl_max_reg <= cl_max;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || start) mon_fail_reg <= 1'b0;
+    else if (state_reg == C_PRF3) mon_fail_reg <= mon_bad;
+  end
+
   // READ ISSUE
   assign onu_rd_en   = (state_reg == C_ONU) && (issue_reg < 11'd256);
   assign onu_rd_addr = issue_reg[`PK_ONU_W-1:0];
@@ -882,6 +929,7 @@ module pk_csr_check (
     else if (aonu_fail_reg) verdict = `PK_RSN_ALLOC_ONU;
     else if (rate_fail_reg) verdict = `PK_RSN_RATE;
     else if (prf_fail_reg) verdict = `PK_RSN_PROFILE;
+    else if (mon_fail_reg) verdict = `PK_RSN_MONITOR;
     else if (pfr_fail_reg) verdict = `PK_RSN_PIN_FRAME;
     else if (ovl_fail_reg) verdict = `PK_RSN_PIN_OVERLAP;
     else if (tl_fail_reg) verdict = `PK_RSN_TIMELINE;
@@ -905,6 +953,7 @@ module pk_csr_check (
         else if (aonu_fail_reg) index_reg <= aonu_idx_reg;
         else if (rate_fail_reg) index_reg <= rate_idx_reg;
         else if (prf_fail_reg) index_reg <= {8'd0, prf_idx_reg};
+        else if (mon_fail_reg) index_reg <= 10'd0;
         else if (pfr_fail_reg) index_reg <= {5'd0, pfr_idx_reg};
         else if (ovl_fail_reg) index_reg <= {5'd0, ovl_idx_reg};
         else index_reg <= 10'd0;

@@ -3,7 +3,7 @@
 
 module pk_mon #(
     parameter ROGUE_EN = 1,
-    parameter DEPTH    = 32
+    parameter DEPTH    = 64
 ) (
     input  wire                   clk,
     input  wire                   rst,
@@ -216,7 +216,34 @@ module pk_mon #(
   reg  [          1:0] probe_energy_reg;
   reg  [   TIME_W-1:0] probe_lane0_reg;
   reg  [   TIME_W-1:0] probe_lane1_reg;
+  reg  [   TIME_W-1:0] probe_back0_reg;
+  reg  [   TIME_W-1:0] probe_back1_reg;
   reg                  probe_two_reg;
+
+  // DRIFT MARGIN
+  // An honest ONU may trail its extent by up to DRIFT_WINDOW bits, so energy
+  // is compared with the extent end from the lane time less that many whole
+  // words.
+  reg  [         11:0] margin_reg;
+  wire [         16:0] margin_sum = {1'b0, cfg_drift_window} + 17'd31;
+
+  always @(posedge clk) begin
+    margin_reg <= margin_sum[16:5];
+  end
+
+  function [TIME_W-1:0] back_time;
+    input [TIME_W-1:0] lane_time;
+    input [11:0] margin;
+    reg [`PK_WORD_W-1:0] word;
+    reg [`PK_WORD_W-1:0] less;
+    begin
+      word = lane_time[`PK_WORD_W-1:0];
+      less = word - {5'd0, margin};
+      if (word < {5'd0, margin})
+        back_time = {lane_time[TIME_W-1:`PK_WORD_W] - 3'd1, less + FRAME_WORDS[`PK_WORD_W-1:0]};
+      else back_time = {lane_time[TIME_W-1:`PK_WORD_W], less};
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
@@ -233,6 +260,8 @@ module pk_mon #(
     probe_bit_reg   <= in_bit_reg;
     probe_lane0_reg <= in_lane0_reg;
     probe_lane1_reg <= in_lane1_reg;
+    probe_back0_reg <= back_time(in_lane0_reg, margin_reg);
+    probe_back1_reg <= back_time(in_lane1_reg, margin_reg);
     probe_two_reg   <= in_two_reg;
   end
 
@@ -303,6 +332,8 @@ module pk_mon #(
       .probe_meas_time (probe_time_reg),
       .probe_lane0_time(probe_lane0_reg),
       .probe_lane1_time(probe_lane1_reg),
+      .probe_lane0_back(probe_back0_reg),
+      .probe_lane1_back(probe_back1_reg),
       .now_time        (check_lane0_reg),
       .match_valid     (match_valid),
       .match_window    (match_window),
@@ -664,7 +695,7 @@ module pk_mon #(
     end
   endgenerate
 
-  wire unused_ok = ^{load_full, op_room, op_level, reset_room, reset_level, track_level,
+  wire unused_ok = ^{load_full, margin_sum[4:0], op_room, op_level, reset_room, reset_level, track_level,
                      corr_level, susp_room, susp_level, check_time_reg[0],
                      load1_data_reg[`PK_BD_RESET], load1_data_reg[`PK_BD_OPEN],
                      load1_data_reg[`PK_BD_CLOSE], load1_data_reg[`PK_BD_PROF],

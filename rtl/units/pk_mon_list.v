@@ -2,7 +2,7 @@
 `include "pk_defs.vh"
 
 module pk_mon_list #(
-    parameter DEPTH  = 32,
+    parameter DEPTH  = 64,
     parameter ENERGY = 1
 ) (
     input  wire                 clk,
@@ -26,6 +26,8 @@ module pk_mon_list #(
     input  wire [         19:0] probe_meas_time,
     input  wire [         19:0] probe_lane0_time,
     input  wire [         19:0] probe_lane1_time,
+    input  wire [         19:0] probe_lane0_back,
+    input  wire [         19:0] probe_lane1_back,
     input  wire [         19:0] now_time,
     output wire                 match_valid,
     output wire                 match_window,
@@ -87,6 +89,8 @@ module pk_mon_list #(
   reg     [DEPTH-1:0] hit_reg;
   reg     [DEPTH-1:0] lane0_reg;
   reg     [DEPTH-1:0] lane1_reg;
+  reg                 last_lane0_reg;
+  reg                 last_lane1_reg;
   reg                 meas_reg;
   reg     [DEPTH-1:0] fresh_reg;  // loaded after the probe compared the slot
 
@@ -110,6 +114,26 @@ module pk_mon_list #(
 
   wire [DEPTH-1:0] live = valid_reg & ~fresh_reg;
 
+  // RETIRED EXTENT
+  // Energy may trail an extent by the drift margin after its entry retired,
+  // so the extent end of the last retired entry is kept. It is dropped two
+  // frames on, well past the largest margin, before its tag could wrap.
+  reg              last_valid_reg;
+  reg  [     19:0] last_extent_reg;
+
+  wire             retire;
+  wire [      2:0] last_age = now_time[19:17] - last_extent_reg[19:17];
+
+  always @(posedge clk) begin
+    if (rst || flush) last_valid_reg <= 1'b0;
+    else if (retire) last_valid_reg <= 1'b1;
+    else if (last_age == 3'd2) last_valid_reg <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (retire) last_extent_reg <= extent_reg[head_reg];
+  end
+
   generate
     if (ENERGY != 0) begin : g_energy
       always @(posedge clk) begin
@@ -117,26 +141,44 @@ module pk_mon_list #(
           lane0_reg[i] <= time_le(
               reset_reg[i], probe_lane0_time
           ) & time_le(
-              probe_lane0_time, extent_reg[i]
+              probe_lane0_back, extent_reg[i]
           );
           lane1_reg[i] <= time_le(
               reset_reg[i], probe_lane1_time
           ) & time_le(
-              probe_lane1_time, extent_reg[i]
+              probe_lane1_back, extent_reg[i]
           );
         end
       end
+
+      // The entry retiring in this cycle leaves the live mask before its
+      // extent is kept, so it is compared here as well.
+      always @(posedge clk) begin
+        last_lane0_reg <= (last_valid_reg & time_le(
+            probe_lane0_back, last_extent_reg
+        )) | (retire & time_le(
+            probe_lane0_back, extent_reg[head_reg]
+        ));
+        last_lane1_reg <= (last_valid_reg & time_le(
+            probe_lane1_back, last_extent_reg
+        )) | (retire & time_le(
+            probe_lane1_back, extent_reg[head_reg]
+        ));
+      end
     end else begin : g_no_energy
       always @(posedge clk) begin
-        lane0_reg <= {DEPTH{1'b0}};
-        lane1_reg <= {DEPTH{1'b0}};
+        lane0_reg      <= {DEPTH{1'b0}};
+        lane1_reg      <= {DEPTH{1'b0}};
+        last_lane0_reg <= 1'b0;
+        last_lane1_reg <= 1'b0;
       end
-      wire unused_ok = ^{probe_lane0_time, probe_lane1_time, reset_reg[0]};
+      wire unused_ok = ^{probe_lane0_time, probe_lane1_time, probe_lane0_back, probe_lane1_back,
+                         reset_reg[0], last_valid_reg, last_extent_reg};
     end
   endgenerate
 
-  assign inside_lane0 = |(lane0_reg & live);
-  assign inside_lane1 = |(lane1_reg & live);
+  assign inside_lane0 = (|(lane0_reg & live)) | last_lane0_reg;
+  assign inside_lane1 = (|(lane1_reg & live)) | last_lane1_reg;
 
   // MATCH
   // The earliest eligible entry wins, counting from the head. A burst takes
@@ -186,10 +228,10 @@ module pk_mon_list #(
   wire next_taken = taken_reg[next_reg] | (matched & (pick == next_reg));
 
   assign miss_valid = decide & ~kind_reg[next_reg][1] & ~next_taken;
-  assign miss_onu   = onu_reg[next_reg];
+  assign miss_onu = onu_reg[next_reg];
 
   // RETIRE
-  wire retire = (used_reg != open_count_reg) & ~time_le(now_time, extent_reg[head_reg]);
+  assign retire = (used_reg != open_count_reg) & ~time_le(now_time, extent_reg[head_reg]);
 
   always @(posedge clk) begin
     if (rst || flush) begin

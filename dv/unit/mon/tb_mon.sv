@@ -7,6 +7,7 @@ module tb_mon;
 
   localparam longint FW = 100000;
   localparam int WINDOW = 512;
+  localparam int MARGIN = (WINDOW + 31) / 32;  // words energy may trail an extent
   localparam int THRESH = 16;
   localparam int SHIFT = 2;
   localparam int MISS_LIMIT = 3;
@@ -231,6 +232,7 @@ module tb_mon;
   longint window_hits = 0, dropped_fed = 0, crossing_hits = 0;
   longint split_head_hits = 0, split_tail_hits = 0;
   longint carry_pos = 0;  // first word free after a window of two parts
+  longint margin_words = 0;  // energy words covered only by the drift margin
 
   function automatic int index_of(int onu);
     for (int i = 0; i < NONU; i++) if (onu_id[i] == onu) return i;
@@ -475,10 +477,15 @@ module tb_mon;
   endfunction
 
   function automatic bit rogue_word(longint w);
+    bit trailing = 0;
     while (rogue_from < bursts.size() && bursts[rogue_from].x < w - 5000) rogue_from++;
-    for (int k = rogue_from; k < bursts.size() && bursts[k].r <= w + 5000; k++)
-      if (!bursts[k].dropped && w >= bursts[k].r && w <= bursts[k].x) return 0;
-    return 1;
+    for (int k = rogue_from; k < bursts.size() && bursts[k].r <= w + 5000; k++) begin
+      if (bursts[k].dropped || w < bursts[k].r) continue;
+      if (w <= bursts[k].x) return 0;
+      if (w <= bursts[k].x + MARGIN) trailing = 1;
+    end
+    if (trailing) margin_words++;
+    return !trailing;
   endfunction
 
   // RELEASES
@@ -820,6 +827,8 @@ module tb_mon;
         split_head_hits == 0 || split_tail_hits == 0)
       fail("a monitor case never happened");
     if (ROGUE_EN != 0 && got_rogue == 0) fail("no rogue word seen");
+    $display("energy words within the drift margin after an extent %0d", margin_words);
+    if (margin_words == 0) fail("no energy word within the drift margin");
     if (fails == 0) $display("PASS unit_mon");
     else $display("FAIL unit_mon: %0d errors", fails);
     $finish;
