@@ -918,6 +918,8 @@ module tb_top;
 `include "drift_window.sv"
 `include "range_log.sv"
 `include "range_rst.sv"
+`include "mon_dense.sv"
+`include "range_short.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -928,7 +930,8 @@ module tb_top;
                            "regs_reset", "stat_counts", "min_options", "commit_records",
                            "notice_load", "notice_late", "notice_corner", "notice_reset",
                            "notice_qw", "range_drift", "range_max", "range_again",
-                           "drift_window", "range_log", "range_rst", "strobe_realign"};
+                           "drift_window", "range_log", "range_rst", "strobe_realign",
+                           "mon_dense", "range_short"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -971,6 +974,8 @@ module tb_top;
   `PK_TEST(range_log)
   `PK_TEST(range_rst)
   `PK_TEST(strobe_realign)
+  `PK_TEST(mon_dense)
+  `PK_TEST(range_short)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

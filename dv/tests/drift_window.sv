@@ -53,7 +53,10 @@
                      sb.model.rogue_frame_count[quiet_frame] : 0, "ROGUE_FRAME");
     flag_expect(FL_UNMATCHED, 1'b1, "UNMATCHED");
     flag_expect(FL_ROGUE, ROGUE_EN != 0, "ROGUE");
-    if (sb.model.n_rogue < 10) fail($sformatf("model counts %0d rogue words, 10 injected", sb.model.n_rogue));
+    if (!sb.model.rogue_frame_count.exists(quiet_frame) || sb.model.rogue_frame_count[quiet_frame] != 10)
+      fail($sformatf("model counts %0d rogue words in frame %0d, 10 injected",
+                     sb.model.rogue_frame_count.exists(quiet_frame) ? sb.model.rogue_frame_count[quiet_frame] : 0,
+                     quiet_frame));
 
     // a new preset brings the late ONU back, on time
     moved = sh_onu[JUMPER];

@@ -83,6 +83,8 @@
         fail($sformatf("ONU %0d left its drift window by %0d bits", o, sb.model.max_abs_err[o]));
     end
     if (sb.model.n_suspend != 0) fail($sformatf("%0d suspensions while drifting", sb.model.n_suspend));
+    note($sformatf("rogue words %0d", sb.model.n_rogue));
+    if (sb.model.n_rogue != 0) fail("rogue words counted with no rogue transmitter");
     brx.print_summary();
     for (int k = 0; k < 3; k++)
       if (brx.strobes_exact[k] != brx.strobes_seen[k] || brx.strobes_seen[k] == 0)
