@@ -6,7 +6,7 @@
     localparam int ONUS = 64;
     localparam int FRAMES = 4;
     profile_t dense;
-    profile_t packed;
+    profile_t crowded;
     profile_t early_close;
     int sf;
     int ready;
@@ -24,12 +24,12 @@
 
     // M = 10 is the least the rule takes with these leads, M = 6 is not
     dense = prof_make(2, 6, 2, 8, 2, 10);
-    packed = prof_make(2, 2, 2, 8, 2, 10);
+    crowded = prof_make(2, 2, 2, 8, 2, 10);
     early_close = prof_make(2, 6, 2, 8, 2, 9);
 
     // REFUSALS
-    for (int p = 0; p < 4; p++) profile_write(p, packed);
-    mon_refusal("the packed table");
+    for (int p = 0; p < 4; p++) profile_write(p, crowded);
+    mon_refusal("the crowded table");
     for (int p = 0; p < 4; p++) profile_write(p, dense);
     profile_write(0, early_close);
     mon_refusal("the early window close");
