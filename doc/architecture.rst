@@ -502,12 +502,39 @@ the feed needs no reader of its own and leaves the strobe timing alone. There
 is no backpressure.
 
 pk_mon converts the offsets into frame tag and word and keeps the bursts in a
-list of 32 entries in flops, in time order. Each entry holds the reset, lock
+list of 64 entries in flops, in time order. Each entry holds the reset, lock
 open, lock close, delimiter, decision (close plus 384 words) and extent end
 times with the ONU, frame tag, slot, grant list and kind. The list relies on
 the commit check for its order: the reset, close and extent end times of
 successive bursts never decrease, so entries are decided and retired only at
 the two ends.
+
+The list size and the feed come from the monitor rule of the commit check. We
+count in bursts, each at least M + 1 words long, so any n successive
+delimiters span at least n x (M + 1) words, whatever the profiles.
+
+- Look-ahead. The lock-open queue of pk_brx holds its head and 16 entries
+  read or in flight, so burst k is read within a few cycles after the lock
+  open of burst k - 17 fires. From that read to a live entry in the list is
+  about 11 cycles (arbiter, ring read, two load stages, the fresh mask), and
+  the energy path compares a word two cycles after its own cycle. The first
+  line of the rule leaves 32 words for this, with one burst of slack for the
+  second part of a window.
+- Size. At most 17 entries wait for their lock open, plus the second part of
+  a window. An entry whose lock has opened stays until its decision, at most
+  ``OPEN_LEAD + CLOSE_LAG + 384`` words and a few words of pipeline after its
+  lock open, or until its last word, after which the next burst starts. The
+  second line of the rule keeps these entries at 41 or fewer, so 64 entries hold
+  every table that the commit check accepts. mon_dense fills the list to the
+  figure it prints on the shortest profile the rule takes.
+
+Energy may trail an extent by the drift margin ``ceil(DRIFT_WINDOW / 32)``
+words. Each entry compares the energy word less the margin with its extent end,
+so the margin costs one subtract per lane and no extra list entries. Once an
+entry retires, its extent end is kept in one register, which covers the words
+after it because extents never decrease. The register is dropped two frames
+later, before its frame tag could wrap. In the cycle an entry retires it has
+left the live mask, so its own extent end is compared in that cycle as well.
 
 Measurement and energy pass one pipeline, one input a cycle:
 

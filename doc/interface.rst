@@ -736,7 +736,9 @@ reset ``RESET_LEAD(0)`` words before ``W + g0 + pre0``), and the lock window
 closes ``CLOSE_LAG(0)`` words after ``W + L - B + g0 + pre0``, as for a burst of
 length B that ends at the window end. A window of two parts gives no close at
 the end of frame T and no reset or open in frame T + 1, so the lock window stays
-open across the frame boundary.
+open across the frame boundary. Because the commit check requires CLOSE_LAG(0)
+to be at least DELIM(0) + 8, the close lies at or after the window end, and for
+a window of two parts always in frame T + 1, however short its second part.
 
 **Measurements.** The PHY reports each delimiter on ``phy_meas_valid`` with its
 word of the frame (``phy_meas_word``), its bit offset within that word
@@ -962,6 +964,9 @@ entry in REFUSE.INDEX:
      - PROFILE
      - every profile's overhead is at least 4, and for each strobe kind the
        lead spread rule of Burst layout holds
+   * - 12
+     - MONITOR
+     - the arrival monitor rule below holds (REFUSE.INDEX 0)
    * - 5
      - PIN_FRAME
      - every enabled pinned slot's burst (overhead of its allocation's ONU
@@ -989,6 +994,20 @@ one quiet window, OVH_MAX the largest profile overhead), plus QW_ALLOW, plus
 
 The **record count** is the number of enabled SLA entries with FIXED or ASSURED
 above 0, plus P, plus P + 1, plus POLL_LIMIT.
+
+The **arrival monitor rule** bounds how many expected bursts the monitor must
+know at once. With M as in the lead spread rule, no burst is shorter than
+M + 1 words. Over the four profiles let RL_max be the largest RESET_LEAD,
+OL_min and OL_max the smallest and largest OPEN_LEAD and CL_max the largest
+CLOSE_LAG. The rule holds when
+
+- ``RL_max - OL_min + 32 <= 16 x (M + 1)``;
+- ``OL_max + CL_max + 400 <= 40 x (M + 1)``;
+- ``CLOSE_LAG(0) >= DELIM(0) + 8``.
+
+The reset values give 104 against 2,064, 448 against 5,160 and 40 against 40.
+The last line keeps the lock close of a ranging or discovery window at or after
+the window end (see Discovery and ranging).
 
 A check that passes waits for the next superframe start and swaps the banks one
 cycle after it (SWAPPED flag). The check ends at most 2,000 cycles after the
@@ -1195,6 +1214,13 @@ with their frames, so a window may cross a frame boundary. A slip drops every
 expected burst known at that time, and only frames planned after the slip are
 monitored again.
 
+For every table that the commit check accepts, each expected burst is known to
+the monitor before its word R and before its word O, and no expected burst is
+lost for want of room. The monitor holds 64 expected bursts. It learns each
+one soon after the lock open of the burst 17 places earlier and keeps it until
+the later of its decision (below) and its last extent word. The arrival monitor
+rule of the commit check bounds both spans in bursts of at least M + 1 words.
+
 Measurements
 ~~~~~~~~~~~~
 
@@ -1284,14 +1310,23 @@ Rogue energy
 ~~~~~~~~~~~~
 
 ``phy_energy[l]`` high reports energy in the word of lane l of the same
-cycle, lane 0 first. In a one-word cycle ``phy_energy[1]`` is not used. A
-word with energy is **rogue** when it lies outside the extent of every
-expected burst. Each rogue word counts in ROGUE_TOTAL (so it may step by 2 in
+cycle, lane 0 first. In a one-word cycle ``phy_energy[1]`` is not used. An
+honest ONU that answers up to DRIFT_WINDOW bits late sends its last words
+after the extent, so the extent is widened at its end by the **drift margin**
+``m = ceil(DRIFT_WINDOW / 32)`` words, with DRIFT_WINDOW as it is in the cycle
+of the word. A word with energy is **rogue** when it lies outside the words R
+to the later of C and L plus m of every expected burst. A burst dropped by a
+slip is dropped with its margin. Each rogue word counts in ROGUE_TOTAL (so it may step by 2 in
 one cycle) and sets the ROGUE flag. ROGUE_FRAME holds the rogue words of the
 last complete frame. It is loaded when word 0 of the next frame passes, with
 the words 0 to 99,999 of that frame, and is 0 until the first frame has
 completed. With ``ROGUE_EN = 0`` none of this is built: ROGUE_TOTAL and
 ROGUE_FRAME read 0 and the ROGUE flag is never set.
+
+The start of the extent is not widened. An ONU early by up to DRIFT_WINDOW
+bits starts its preamble inside the extent when RESET_LEAD(p) is at least
+PREAMBLE(p) + m, which firmware must ensure for a profile in use (the reset
+values give 80 against 64 + 16).
 
 Monitor registers
 ~~~~~~~~~~~~~~~~~

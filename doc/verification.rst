@@ -123,9 +123,10 @@ Unit tests
        and frame-crossing lock windows, windows of two parts answered on both
        sides of the frame end, second and stray delimiters, drift
        blocks, corrections and their release, window and missing-run
-       suspensions, received-burst events, rogue words in total and per frame,
-       a slip that drops bursts already fed, ranging ops sharing the context
-       port, and the same run with ``ROGUE_EN = 0``
+       suspensions, received-burst events, rogue words in total and per frame
+       with energy inside the drift margin after an extent (counted and
+       required), a slip that drops bursts already fed, ranging ops sharing
+       the context port, and the same run with ``ROGUE_EN = 0``
    * - unit_stat
      - granted and received words against a model of the map stream and the
        frame ring, aborted maps, reads bounded during traffic and exact after
@@ -160,7 +161,8 @@ from what the block saw.
      - discovery of 32 ONUs and the discovery log, ranging of all 32 at delays
        spread from 0 to EQD_MAX, then 64 frames of slow drift of eight ONUs in
        both directions with their corrections; prints every strobe error and
-       the worst arrival error of each drifting ONU (long list)
+       the worst arrival error of each drifting ONU, and fails on any rogue
+       word, since no ONU transmits out of turn (long list)
    * - range_max
      - two-part windows at EQD_MAX = 1,600,000 bits: EqD exactly EQD_MAX is
        ranged, one bit more fails on both attempts with RANGE_FAIL and
@@ -172,7 +174,8 @@ from what the block saw.
    * - drift_window
      - an arrival 600 bits late while bursts are planned (suspension, strobes
        of the planned bursts, no overlap), three missing bursts, an unmatched
-       delimiter, rogue energy, and a new preset that brings the ONU back
+       delimiter, rogue energy (exactly the 10 injected words in their frame),
+       and a new preset that brings the ONU back
    * - range_log
      - a discovery window answered by 40 ONUs fills the log of 32 entries,
        and the 8 answers beyond it count in DISC_OVF and set the DISC_OVF flag
@@ -187,6 +190,18 @@ from what the block saw.
        and flags read their reset values, ``irq`` is low, no strobe, window
        record or EqD update follows before the next commit, and the
        interrupted ONU is then ranged to the same EqD as a first ranging
+   * - mon_dense
+     - 64 ONUs with one word each on profile (2, 6, 2, 8, 2, 10), the shortest
+       burst the monitor rule takes, back to back over four frames: every
+       delimiter matched, no missing burst, no rogue word, every strobe exact
+       and no checker assertion; prints the peak list occupancy. Two tables
+       just past the rule (M of 6, and CLOSE_LAG(0) one word short) are
+       refused first with the model's reason
+   * - range_short
+     - two ranging windows of two parts whose second part is one word long,
+       with CLOSE_LAG(0) at DELIM(0) + 8, answered at EqD 0 and EQD_MAX: both
+       ranged, no unmatched delimiter and no rogue word. The same table with
+       CLOSE_LAG(0) two words shorter is refused first
 
 Directed cases of the second review
 -----------------------------------

@@ -1150,6 +1150,35 @@ module tb_csr;
     wr(R_PROF + 12'h18, {8'd80, 8'd32, 8'd64, 8'd32});
     wr(R_PROF + 12'h1C, {16'd0, 8'd40, 8'd8});
 
+    phase = "refusal MONITOR window close";
+    wr(R_PROF + 12'h4, {16'd0, 8'd39, 8'd8});
+    commit_refused(12, 0);
+    wr(R_PROF + 12'h4, {16'd0, 8'd40, 8'd8});
+    phase = "refusal MONITOR list";
+    // Leads alike in all four profiles, M = 2 + 8 = 10 from profile 2 (G 2, P 6, D 2),
+    // and 8 + 40 + 400 = 448 words held against 40 x 11.
+    wr(R_PROF + 12'hC, {16'd0, 8'd40, 8'd8});
+    wr(R_PROF + 12'h8, {8'd80, 8'd16, 8'd48, 8'd24});
+    wr(R_PROF + 12'h10, {8'd80, 8'd2, 8'd6, 8'd2});
+    commit_refused(12, 0);
+    phase = "MONITOR list bound passes";
+    wr(R_PROF + 12'h10, {8'd80, 8'd3, 8'd6, 8'd2});
+    commit_pass();
+    phase = "refusal MONITOR look-ahead";
+    // M = 11, so 169 - 8 + 32 = 193 words against 16 x 12
+    for (int p = 0; p < 4; p++) wr(R_PROF + 12'(8 * p), {8'd169, 8'd32, 8'd64, 8'd32});
+    wr(R_PROF + 12'h8, {8'd169, 8'd16, 8'd48, 8'd24});
+    wr(R_PROF + 12'h10, {8'd169, 8'd3, 8'd6, 8'd2});
+    commit_refused(12, 0);
+    phase = "MONITOR look-ahead bound passes";
+    for (int p = 0; p < 4; p++) wr(R_PROF + 12'(8 * p), {8'd168, 8'd32, 8'd64, 8'd32});
+    wr(R_PROF + 12'h8, {8'd168, 8'd16, 8'd48, 8'd24});
+    wr(R_PROF + 12'h10, {8'd168, 8'd3, 8'd6, 8'd2});
+    commit_pass();
+    for (int p = 0; p < 4; p++) wr(R_PROF + 12'(8 * p), {8'd80, 8'd32, 8'd64, 8'd32});
+    wr(R_PROF + 12'h8, {8'd70, 8'd16, 8'd48, 8'd24});
+    wr(R_PROF + 12'hC, {16'd0, 8'd30, 8'd6});
+
     phase = "refusal PIN_FRAME";
     wr(R_PIN + 12'(8 * 3), {1'b1, 14'd0, 17'd99900});
     wr(R_PIN + 12'(8 * 3 + 4), {2'd0, 10'd1, 3'd0, 17'd100});
