@@ -549,7 +549,11 @@ Measurement and energy pass one pipeline, one input a cycle:
 - stages 4 and 5 form the error in bits and compare it with the drift window.
 
 A missing burst and a received burst decided in the same cycle are queued as
-ONU context ops in that order (the missing one is the earlier burst). The
+ONU context ops in that order (the missing one is the earlier burst). The op,
+reset and suspension queues (``pk_mon_queue``, two pushes a cycle, in flops)
+hold 64, 32 and 64 entries, sized from the bound under Event queues in the
+specification. They cost about 2,200 flops more than the 16, 8 and 4 entries
+they had before the monitor rule bounded the burst rate. The
 monitor keeps its per-ONU state in the ONU context through ``pk_ctx_arb``,
 which merges its ops with those of pk_range onto the one op port of pk_ctx in
 round robin and routes each answer back in order.

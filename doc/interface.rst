@@ -1306,6 +1306,34 @@ cutoff on grant it nothing. Frames already planned keep its bursts, which
 still get their strobes and are still monitored. An ONU leaves the suspended
 state only through a new swap of its ONU table entry.
 
+Event queues
+~~~~~~~~~~~~
+
+The monitor never stalls the PHY, so its events wait in queues for the
+ONU-context port: context ops (64 entries), accumulator resets (32) and
+suspensions (64). None of them loses an event for any table that the commit
+check accepts and any PHY timing allowed above. The bound, over any X cycles:
+
+- Each expected burst gives exactly one op, received or missing, and it is
+  queued between the cycle of O and a few cycles after C + 384 words, at most
+  ``OPEN_LEAD + CLOSE_LAG + 400`` words apart. With bursts at least M + 1
+  words apart, the monitor rule of the commit check limits the ops queued in X
+  cycles to ``41 + 1.5 x X / (M + 1)``, and M + 1 is at least 10.
+- The ONU-context port takes an op in every cycle except a debug read of table
+  5, at most one in 8 cycles because each crosses from ``s_axil_aclk``. When
+  pk_range waits too (a swap, ranging results and EqD updates) the monitor is
+  served in every second op. Resets go first, and each answer adds at most
+  one reset, so the monitor issues at least ``0.2 x X - 4`` ops, the 4 being
+  half of the done notices of one frame start (at most 8).
+- The op queue therefore holds at most 45 entries, plus 2 for the pair that
+  can arrive in one cycle, below its room limit of 62. The reset queue holds
+  at most the 8 answers in flight and the 8 done notices, below 30. A
+  suspension comes from at most one op of each burst and the queue is emptied
+  one entry a cycle, so it holds at most 42.
+
+mon_dense runs at the highest delimiter rate the rule allows with PHY delays
+up to 200 cycles, and a checker assertion fails on any push without room.
+
 Rogue energy
 ~~~~~~~~~~~~
 

@@ -64,6 +64,9 @@ module pk_mon #(
   localparam integer SUSP_W = `PK_ONU_W + 2;
   localparam integer CORR_W = `PK_ONU_W + `PK_EQD_W;
   localparam [22:0] EQD_TOP = (1 << `PK_EQD_W) - 1;
+  localparam integer OP_DEPTH = 64;  // sized by the queue bound of the specification
+  localparam integer RESET_DEPTH = 32;
+  localparam integer SUSP_DEPTH = 64;
 
   // Offset from word 0 of frame tag to a time, borrowing or carrying a frame.
   function [TIME_W-1:0] to_time;
@@ -447,10 +450,10 @@ module pk_mon #(
   wire op_out_valid;
   wire [OP_W-1:0] op_out;
   wire op_out_ready;
-  wire [$clog2(16+1)-1:0] op_level;
+  wire [$clog2(OP_DEPTH+1)-1:0] op_level;
 
   pk_mon_queue #(
-      .DEPTH(16),
+      .DEPTH(OP_DEPTH),
       .WIDTH(OP_W)
   ) u_ops (
       .clk        (clk),
@@ -467,16 +470,16 @@ module pk_mon #(
   );
 
   // RESETS OF THE ACCUMULATOR
-  wire                   block_reset;
-  wire [  `PK_ONU_W-1:0] block_onu;
-  wire                   reset_room;
-  wire                   reset_out_valid;
-  wire [  `PK_ONU_W-1:0] reset_out;
-  wire                   reset_out_ready;
-  wire [$clog2(8+1)-1:0] reset_level;
+  wire                             block_reset;
+  wire [            `PK_ONU_W-1:0] block_onu;
+  wire                             reset_room;
+  wire                             reset_out_valid;
+  wire [            `PK_ONU_W-1:0] reset_out;
+  wire                             reset_out_ready;
+  wire [$clog2(RESET_DEPTH+1)-1:0] reset_level;
 
   pk_mon_queue #(
-      .DEPTH(8),
+      .DEPTH(RESET_DEPTH),
       .WIDTH(`PK_ONU_W)
   ) u_resets (
       .clk        (clk),
@@ -611,10 +614,10 @@ module pk_mon #(
   wire susp_room;
   wire susp_valid;
   wire [SUSP_W-1:0] susp_out;
-  wire [$clog2(4+1)-1:0] susp_level;
+  wire [$clog2(SUSP_DEPTH+1)-1:0] susp_level;
 
   pk_mon_queue #(
-      .DEPTH(4),
+      .DEPTH(SUSP_DEPTH),
       .WIDTH(SUSP_W)
   ) u_susp (
       .clk        (clk),
