@@ -1331,8 +1331,9 @@ check accepts and any PHY timing allowed above. The bound, over any X cycles:
   suspension comes from at most one op of each burst and the queue is emptied
   one entry a cycle, so it holds at most 42.
 
-mon_dense runs at the highest delimiter rate the rule allows with PHY delays
-up to 200 cycles, and a checker assertion fails on any push without room.
+mon_dense runs a delimiter every 11 words, against the least spacing of 10
+words that the rule allows, with PHY delays up to 200 cycles, and a checker
+assertion fails on any push without room.
 
 Rogue energy
 ~~~~~~~~~~~~
