@@ -202,7 +202,7 @@ from what the block saw.
        and no checker assertion; prints the peak list occupancy. Two tables
        just past the rule (M of 6, and CLOSE_LAG(0) one word short) are
        refused first with the model's reason
-   * - range_short
+   * - range_split
      - two ranging windows of two parts whose second part is one word long,
        with CLOSE_LAG(0) at DELIM(0) + 8, answered at EqD 0 and EQD_MAX: both
        ranged, no unmatched delimiter and no rogue word. The same table with

@@ -919,7 +919,7 @@ module tb_top;
 `include "range_log.sv"
 `include "range_rst.sv"
 `include "mon_dense.sv"
-`include "range_short.sv"
+`include "range_split.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -931,7 +931,7 @@ module tb_top;
                            "notice_load", "notice_late", "notice_corner", "notice_reset",
                            "notice_qw", "range_drift", "range_max", "range_again",
                            "drift_window", "range_log", "range_rst", "strobe_realign",
-                           "mon_dense", "range_short"};
+                           "mon_dense", "range_split"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -975,7 +975,7 @@ module tb_top;
   `PK_TEST(range_rst)
   `PK_TEST(strobe_realign)
   `PK_TEST(mon_dense)
-  `PK_TEST(range_short)
+  `PK_TEST(range_split)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -2,7 +2,7 @@
   // CLOSE_LAG(0) at the least the monitor rule takes (DELIM(0) + 8), so the lock close falls
   // on the word after the window. The same table with CLOSE_LAG(0) two words shorter would
   // close the lock before the frame end and is refused first.
-  task automatic test_range_short();
+  task automatic test_range_split();
     localparam int EQD_MAX = 32000;
     localparam int RESP = 24;
     localparam int ONUS = 2;
