@@ -4,6 +4,10 @@ SEED     ?= 1
 JOBS     ?= $(shell nproc)
 BUILDDIR ?= build
 SYNTH_HIERARCHICAL ?= 0
+NETLIST  ?= $(BUILDDIR)/synth/flow/results/asap7/pk_top/base/1_2_yosys.v
+GATE_TEST ?= strobe_cross
+XCHECK_CYCLES ?= 20000
+XCHECK_GATE_CYCLES ?= 4000
 
 ifeq ($(filter $(BUILD),full min),)
 $(error BUILD must be full or min)
@@ -11,7 +15,7 @@ endif
 
 FLIST := rtl/pk_$(BUILD).f
 
-.PHONY: all lint elab test test-both test-long test-long-both mutants synth clean
+.PHONY: all lint elab test test-both test-long test-long-both mutants synth gate xcheck xcheck-gate clean
 
 all: lint test elab
 
@@ -40,6 +44,18 @@ test-long-both:
 # IMPLEMENTATION
 synth:
 	SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) scripts/synth.sh $(BUILDDIR)/synth
+
+# GATE LEVEL
+# The netlist of make synth under one top-level test, and the start-from-X check
+# on the RTL and on the netlist.
+gate:
+	NETLIST=$(NETLIST) dv/tb/run_top.sh $(BUILDDIR) gate $(or $(TEST),$(GATE_TEST)) $(SEED)
+
+xcheck:
+	scripts/xcheck.sh rtl $(BUILDDIR)/xcheck-rtl $(XCHECK_CYCLES)
+
+xcheck-gate:
+	NETLIST=$(NETLIST) scripts/xcheck.sh gate $(BUILDDIR)/xcheck-gate $(XCHECK_GATE_CYCLES)
 
 # MUTANTS
 mutants:

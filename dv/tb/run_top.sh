@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Usage: run_top.sh <build dir> <full|min> <test> <seed>
+# Usage: run_top.sh <build dir> <full|min|gate> <test> <seed>
 set -u
 
 build=${1:?build directory}
@@ -19,21 +19,42 @@ if [ -z "$watchdog" ] && [ "$test" != build ]; then
 fi
 
 # SOURCES
+checkers="dv/checkers/*.sv"
+netlist=""
 case "$variant" in
   full) params="" ;;
   min) params="-GNOTICE_EN=0 -GSTAT_EN=0 -GROGUE_EN=0" ;;
+  gate)
+    # The synthesized full build replaces the RTL. Only the checker bound to the
+    # ports of pk_top applies, because the others bind to units that the flat
+    # netlist no longer has.
+    netlist=${NETLIST:-$build/synth/flow/results/asap7/pk_top/base/1_2_yosys.v}
+    if [ ! -s "$netlist" ]; then
+      echo "FAIL $test: no netlist at $netlist (run make synth)"
+      exit 1
+    fi
+    cells=$(scripts/gate_cells.sh verilator "$netlist") || {
+      echo "$cells"
+      echo "FAIL $test: cell models"
+      exit 1
+    }
+    params="-DPK_GATE -Wno-SPECIFYIGN $cells"
+    checkers="dv/checkers/pk_inv_chk.sv"
+    ;;
   *)
     echo "FAIL $test: unknown build $variant"
     exit 1
     ;;
 esac
-if [ -f "rtl/pk_$variant.f" ]; then
+if [ -n "$netlist" ]; then
+  rtl_files="$netlist rtl/common/macros/*.v"
+elif [ -f "rtl/pk_$variant.f" ]; then
   rtl_files="-f rtl/pk_$variant.f"
 else
   rtl_files="rtl/pk_top.v rtl/units/*.v rtl/common/*.v rtl/common/macros/*.v"
 fi
 tb_files="dv/model/pk_ref_pkg.sv dv/model/pk_sb.sv dv/tb/pk_tb_pkg.sv dv/tb/pk_axil_bfm.sv dv/tb/pk_stream_src.sv dv/tb/pk_framer_sink.sv
-  dv/tb/pk_onu_pop.sv dv/tb/pk_brx_model.sv dv/checkers/*.sv dv/tb/tb_top.sv"
+  dv/tb/pk_onu_pop.sv dv/tb/pk_brx_model.sv $checkers dv/tb/tb_top.sv"
 
 # BUILD, ONLY WHEN A SOURCE OR AN OPTION HAS CHANGED
 # Tests of one build share the binary. The first to arrive builds it under the
@@ -46,9 +67,10 @@ options="--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 
 mkdir -p "$obj"
 exec 9>"$obj/lock"
 flock 9
-newer=$(find rtl dv/model dv/tb dv/checkers dv/tests -newer "$binary" -type f \
+newer=$(find rtl dv/model dv/tb dv/checkers dv/tests $netlist -newer "$binary" -type f \
   \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null | head -1)
-if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)" != "$options" ]; then
+stamp="$options${netlist:+ $netlist}"
+if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)" != "$stamp" ]; then
   rm -f "$binary"
   # The binary takes the time the build started, so a source edited during
   # the build is newer than it and is built next time.
@@ -65,7 +87,7 @@ if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)
     exit 1
   fi
   touch -r "$obj/started" "$binary"
-  echo "$options" >"$obj/options"
+  echo "$stamp" >"$obj/options"
 fi
 flock -u 9
 if [ "$test" = build ]; then

@@ -67,11 +67,16 @@ module tb_top;
   logic brx_lock_close;
   logic brx_lock_close_lane;
 
+  // The netlist is the full build and has no parameters.
+`ifdef PK_GATE
+  pk_top dut (
+`else
   pk_top #(
       .NOTICE_EN(NOTICE_EN),
       .STAT_EN  (STAT_EN),
       .ROGUE_EN (ROGUE_EN)
   ) dut (
+`endif
       .clk(clk),
       .rst(rst),
       .s_axil_aclk(aclk),
