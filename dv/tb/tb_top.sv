@@ -893,6 +893,7 @@ module tb_top;
   // TESTS
 `include "saturate_64.sv"
 `include "strobe_cross.sv"
+`include "strobe_short.sv"
 `include "strobe_realign.sv"
 `include "map_deadline.sv"
 `include "commit_traffic.sv"
@@ -933,7 +934,8 @@ module tb_top;
                            "regs_reset", "stat_counts", "min_options", "commit_records",
                            "notice_load", "notice_late", "notice_corner", "notice_reset",
                            "notice_qw", "range_drift", "range_max", "range_again",
-                           "drift_window", "range_log", "range_rst", "strobe_realign"};
+                           "drift_window", "range_log", "range_rst", "strobe_realign",
+                           "strobe_short"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -976,6 +978,7 @@ module tb_top;
   `PK_TEST(range_log)
   `PK_TEST(range_rst)
   `PK_TEST(strobe_realign)
+  `PK_TEST(strobe_short)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

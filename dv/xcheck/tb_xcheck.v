@@ -146,6 +146,7 @@ module tb_xcheck;
   integer clk_checked = 0;
   integer aclk_checked = 0;
   integer rst_end_cycle = -1;
+  integer aresetn_end_cycle = -1;
   integer axi_writes = 0;
   integer axi_reads = 0;
   integer reports_sent = 0;
@@ -172,6 +173,7 @@ module tb_xcheck;
     repeat (RESET_CYCLES) @(posedge clk);
     @(posedge aclk);
     aresetn <= #(DRIVE) 1'b1;
+    aresetn_end_cycle = aclk_cycle;
     @(posedge clk);
     rst <= #(DRIVE) 1'b0;
     rst_end_cycle = clk_cycle;
@@ -191,7 +193,7 @@ module tb_xcheck;
       if (!failed) begin
         failed = 1'b1;
         $display("FAIL xcheck: %0s is unknown at %0s cycle %0d (%0d cycles after reset)", name,
-                 clock_name, at_cycle, clock_name == "clk" ? at_cycle - rst_end_cycle : aclk_checked);
+                 clock_name, at_cycle, at_cycle - (clock_name == "clk" ? rst_end_cycle : aresetn_end_cycle));
         $finish;
       end
     end
