@@ -34,9 +34,9 @@ comb="$models/asap7sc7p5t_AO_RVT_TT_201020.v $models/asap7sc7p5t_INVBUF_RVT_TT_2
   $models/asap7sc7p5t_OA_RVT_TT_201020.v $models/asap7sc7p5t_SIMPLE_RVT_TT_201020.v"
 case "$sim" in
   # Verilator takes no UDP tables. Their guard macros keep them out of the
-  # combinational files, and the flow's own flop models replace the sequential file.
+  # combinational files, and plain flop models replace the sequential file.
   verilator)
-    files="$comb $models/dff.v"
+    files="$comb $models/dff.v $repo/dv/tb/gate_flops.v"
     defines=""
     for udp in dff_ dff_err_ dff_r_ dff_r_err_ dff_s_ dff_s_err_ dff_sr_0 dff_sr_1 dff_sr_err_ \
       latch_ latch_r_ latch_s_ latch_sr_0 latch_sr_1; do

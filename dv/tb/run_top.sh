@@ -38,7 +38,9 @@ case "$variant" in
       echo "FAIL $test: cell models"
       exit 1
     }
-    params="-DPK_GATE -Wno-SPECIFYIGN $cells"
+    # gcc takes most of the build time of a flat netlist, and optimizing it
+    # gains less than it costs for one short test.
+    params="-DPK_GATE -Wno-SPECIFYIGN -MAKEFLAGS OPT_FAST=-O0 $cells"
     checkers="dv/checkers/pk_inv_chk.sv"
     ;;
   *)
