@@ -215,6 +215,7 @@ module tb_xcheck;
       if (brx_lock_close === 1'b1 && ^brx_lock_close_lane === 1'bx)
         fail_x("brx_lock_close_lane", clk_cycle, "clk");
       clk_checked = clk_checked + 1;
+      if (clk_checked % 500 == 0) $display("xcheck: %0d clk cycles checked at %0t", clk_checked, $realtime);
       if (m_map_tvalid && m_map_tready) map_beats = map_beats + 1;
       if (brx_reset || brx_lock_open || brx_lock_close) brx_strobes = brx_strobes + 1;
     end
