@@ -5,7 +5,7 @@ JOBS     ?= $(shell nproc)
 BUILDDIR ?= build
 SYNTH_HIERARCHICAL ?= 0
 NETLIST  ?= $(BUILDDIR)/synth/flow/results/asap7/pk_top/base/1_2_yosys.v
-GATE_TEST ?= strobe_cross
+GATE_TEST ?= strobe_short
 XCHECK_CYCLES ?= 20000
 XCHECK_GATE_CYCLES ?= 4000
 

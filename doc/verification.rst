@@ -313,3 +313,45 @@ their counts and grants against values worked out from the specification.
      - a discovery window over a pinned slot: the pinned burst is dropped and
        counted in NTC_QW_DROP, the other pinned grant of the frame stays, and
        no burst overlaps the window
+
+Gate-level checks
+-----------------
+
+``make gate`` runs one top-level test on the netlist that ``make synth`` writes
+(``NETLIST=<file>`` picks another). The netlist replaces the RTL of ``pk_top``,
+and the testbench, reference model and scoreboard stay as they are, so every
+map record and every strobe is still compared with the model. The default test
+is ``strobe_short``, a short form of ``strobe_cross``: eight ONUs on four
+profiles with strobe leads past guard and preamble, and six frames of grants
+checked after the commit. ``make gate TEST=<name>`` runs another one.
+
+The gate build runs in Verilator with the ASAP7 RVT cell models of the flow
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models of
+``rtl/common/macros``. Verilator takes no UDP tables, so the guard macros of the
+cell files keep the tables out, and ``dv/tb/gate_flops.v`` stands in for the
+only flop the netlist uses (``DFFHQx4``, Q is D at the rising edge).
+``scripts/gate_cells.sh`` lists the cell types of the netlist and fails when
+one of them, or a macro, has no model, or when a cell is of another threshold
+variant. Of the bound checkers only ``pk_inv_chk`` is kept, because it binds to
+the ports of ``pk_top``. The others bind to units that the flat netlist no
+longer has. The run fails when the netlist or a cell model is missing or when
+the log has no pass line.
+
+The start-from-X check runs in Icarus Verilog 13, because it needs four-state
+values and the UDP flops of the cell library. ``dv/xcheck/tb_xcheck.v`` starts
+with every flop and RAM word at X, holds ``rst`` and ``s_axil_aresetn``, and
+then drives the ports with traffic: register writes and reads (a small
+configuration, table writes and read-back, a commit request, then accesses at
+random addresses), report and notice beats, well formed and random, frame
+strobes at the frame period, a toggling ``m_map_tready`` and random PHY
+measurements and energy. At every falling edge after the reset it checks each
+valid, ready and strobe output, ``irq``, and BRESP, RRESP and RDATA, TLAST and
+TDATA, and the strobe lanes and profile while their valid or strobe is high. The
+first unknown bit fails the run with the output's name and cycle, and the pass
+line gives the number of cycles checked.
+
+``make xcheck`` runs it on the RTL for ``XCHECK_CYCLES`` (20,000) cycles in CI,
+and ``make xcheck-gate`` on the netlist for ``XCHECK_GATE_CYCLES`` (4,000)
+cycles. ``scripts/xcheck.sh`` also fails when the RTL, a macro model or the
+netlist sets an initial value. The cells run with zero delay, since Icarus
+cannot take the specify paths of the library.
