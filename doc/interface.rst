@@ -133,6 +133,53 @@ cycles after the stream ports open (at most 24 ``clk`` cycles later). After the 
 reads as zero, so every ONU and allocation is disabled and the block sends empty
 maps (header and trailer only) for each frame it plans.
 
+No flop or RAM needs a power-up value. After ``rst`` has been high and
+``s_axil_aresetn`` low for a few cycles of their clocks, every valid, ready and
+strobe output and ``irq`` is 0 or 1 in every cycle, whatever state the flops and
+RAMs started in. So are BRESP while BVALID is high, RRESP and RDATA while RVALID
+is high, TLAST and TDATA while ``m_map_tvalid`` is high, and the lane and profile
+outputs of a strobe while it is high. Other outputs can be unknown until the
+block first drives them.
+
+We checked this from an all-X start in Icarus Verilog with ``rst`` held for 34
+``clk`` cycles and ``s_axil_aresetn`` for 13 ``s_axil_aclk`` cycles, on the full
+build only. The runs below are the ones we made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Design
+     - Cycles checked
+     - Result
+   * - ``make xcheck`` (in CI)
+     - RTL
+     - 20,000 ``clk``, 7,499 ``s_axil_aclk``
+     - pass
+   * - ``scripts/xcheck.sh rtl <dir> 70000``
+     - RTL
+     - 70,000 ``clk``, 26,249 ``s_axil_aclk``
+     - pass
+   * - ``scripts/xcheck.sh gate <dir> 300``
+     - netlist of ``make synth``
+     - 300 ``clk``, 112 ``s_axil_aclk``
+     - pass
+
+The traffic covered register access, table writes and reads, a commit request,
+reports and notices (well formed and random) and the first frame strobes. It
+did not cover grants or receiver strobes, because the first commit cannot take
+effect before frame 8, some 530,000 cycles after reset. The 70,000-cycle RTL
+run reached the first cutoff and sent one empty map. The netlist run ended
+inside the RAM sweep, so it checked the outputs through reset and the sweep
+with the strobe and PHY inputs moving, but no access, report or notice was
+accepted in it. Icarus runs the netlist at a few cycles a second, and
+``make xcheck-gate`` (4,000 cycles) did not finish in the time we had. The RTL in Icarus is optimistic about X (an ``if`` on
+an unknown condition takes the ``else`` branch), so the netlist run, with the
+UDP flops of the cell library, is the stricter one. The macro models return
+random data, not X, after a cycle without a read. The min build, timing and
+the behaviour of the netlist from an all-X start in a longer run were not
+checked.
+
 Time base
 ---------
 
