@@ -171,7 +171,7 @@ did not cover grants or receiver strobes, because the first commit cannot take
 effect before frame 8, some 530,000 cycles after reset. The 70,000-cycle RTL
 run reached the first cutoff and sent one empty map. The netlist run ended
 inside the RAM sweep, so it checked the outputs through reset and the sweep
-with the strobe and PHY inputs moving, but no access, report or notice was
+with the stream, strobe and PHY inputs moving, but no access, report or notice was
 accepted in it. Icarus runs the netlist at a few cycles a second, and
 ``make xcheck-gate`` (4,000 cycles) did not finish in the time we had. The RTL in Icarus is optimistic about X (an ``if`` on
 an unknown condition takes the ``else`` branch), so the netlist run, with the
