@@ -169,16 +169,19 @@ The traffic covered register access, table writes and reads, a commit request,
 reports and notices (well formed and random) and the first frame strobes. It
 did not cover grants or receiver strobes, because the first commit cannot take
 effect before frame 8, some 530,000 cycles after reset. The 70,000-cycle RTL
-run reached the first cutoff and sent one empty map. The netlist run ended
-inside the RAM sweep, so it checked the outputs through reset and the sweep
-with the stream, strobe and PHY inputs moving, but no access, report or notice was
-accepted in it. Icarus runs the netlist at a few cycles a second, and
-``make xcheck-gate`` (4,000 cycles) did not finish in the time we had. The RTL in Icarus is optimistic about X (an ``if`` on
-an unknown condition takes the ``else`` branch), so the netlist run, with the
-UDP flops of the cell library, is the stricter one. The macro models return
-random data, not X, after a cycle without a read. The min build, timing and
-the behaviour of the netlist from an all-X start in a longer run were not
-checked.
+run reached the first cutoff and sent one empty map.
+
+The netlist run ended inside the RAM sweep. It checked the outputs through
+reset and the sweep with the stream, strobe and PHY inputs moving, but no
+access, report or notice was accepted in it. Icarus ran the netlist at about two
+cycles a second on a loaded machine, and ``make xcheck-gate`` (4,000 cycles)
+had not finished after 45 minutes.
+
+The RTL in Icarus is optimistic about X (an ``if`` on an unknown condition
+takes the ``else`` branch), so the netlist run, with the UDP flops of the cell
+library, is the stricter one. The macro models return random data, not X, after
+a cycle without a read. The min build, timing, and a netlist run past the RAM
+sweep were not checked.
 
 Time base
 ---------
