@@ -160,9 +160,9 @@ build only. The runs below are the ones we made.
      - RTL
      - 70,000 ``clk``, 26,249 ``s_axil_aclk``
      - pass
-   * - ``scripts/xcheck.sh gate <dir> 300``
+   * - ``make xcheck-gate``
      - netlist of ``make synth``
-     - 300 ``clk``, 112 ``s_axil_aclk``
+     - 4,000 ``clk``, 1,499 ``s_axil_aclk``
      - pass
 
 The traffic covered register access, table writes and reads, a commit request,
@@ -171,17 +171,17 @@ did not cover grants or receiver strobes, because the first commit cannot take
 effect before frame 8, some 530,000 cycles after reset. The 70,000-cycle RTL
 run reached the first cutoff and sent one empty map.
 
-The netlist run ended inside the RAM sweep. It checked the outputs through
-reset and the sweep with the stream, strobe and PHY inputs moving, but no
-access, report or notice was accepted in it. Icarus ran the netlist at about two
-cycles a second on a loaded machine, and ``make xcheck-gate`` (4,000 cycles)
-had not finished after 45 minutes.
+The netlist run covered the RAM sweep and about 2,900 cycles after it, in
+which 121 register accesses, 734 reports and 357 notices were accepted and
+``irq`` was raised by the flags. The RTL run of the same length accepted
+exactly the same traffic. Icarus runs the netlist at about 7 cycles for each
+second of processor time, so the netlist run is kept short.
 
 The RTL in Icarus is optimistic about X (an ``if`` on an unknown condition
 takes the ``else`` branch), so the netlist run, with the UDP flops of the cell
 library, is the stricter one. The macro models return random data, not X, after
-a cycle without a read. The min build, timing, and a netlist run past the RAM
-sweep were not checked.
+a cycle without a read. The min build, timing, and the netlist from X beyond
+4,000 cycles were not checked.
 
 Time base
 ---------
