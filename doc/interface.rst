@@ -174,7 +174,7 @@ run reached the first cutoff and sent one empty map.
 The netlist run covered the RAM sweep and about 2,900 cycles after it, in
 which 121 register accesses, 734 reports and 357 notices were accepted and
 ``irq`` was raised by the flags. The RTL run of the same length accepted
-exactly the same traffic. Icarus runs the netlist at about 7 cycles for each
+exactly the same traffic. Icarus runs the netlist at under 10 cycles for each
 second of processor time, so the netlist run is kept short.
 
 The RTL in Icarus is optimistic about X (an ``if`` on an unknown condition
