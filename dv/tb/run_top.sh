@@ -38,8 +38,7 @@ case "$variant" in
       echo "FAIL $test: cell models"
       exit 1
     }
-    # gcc takes most of the build time of a flat netlist, and optimizing it
-    # gains less than it costs for one short test.
+    # The flat model is compiled without optimization to keep the gcc time down.
     params="-DPK_GATE -Wno-SPECIFYIGN -MAKEFLAGS OPT_FAST=-O0 $cells"
     checkers="dv/checkers/pk_inv_chk.sv"
     ;;
