@@ -60,7 +60,7 @@ built=$(date +%s)
 timeout "${XCHECK_TIMEOUT:-7200}" vvp -n "$out/xcheck.vvp" +CYCLES="$cycles" >"$out/run.log" 2>&1
 status=$?
 done_at=$(date +%s)
-grep -v -E '^(PASS|FAIL) ' "$out/run.log" | tail -20
+grep -v -E '^(PASS|FAIL) |cycles checked at' "$out/run.log" | tail -20
 run_time=$((done_at - built))
 echo "build ${kind}: $((built - start)) s, run: ${run_time} s for ${cycles} clk cycles"
 result=$(grep -E '^(PASS|FAIL) xcheck' "$out/run.log" | head -1)
