@@ -169,7 +169,8 @@ The traffic covered register access, table writes and reads, a commit request,
 reports and notices (well formed and random) and the first frame strobes. It
 did not cover grants or receiver strobes, because the first commit cannot take
 effect before frame 8, some 530,000 cycles after reset. The 70,000-cycle RTL
-run reached the first cutoff and sent one empty map.
+run reached the first cutoff and sent one empty map. No run found an unknown
+output, so no reset was added to the RTL for them.
 
 The netlist run covered the RAM sweep and about 2,900 cycles after it, in
 which 121 register accesses, 734 reports and 357 notices were accepted and
