@@ -67,11 +67,16 @@ module tb_top;
   logic brx_lock_close;
   logic brx_lock_close_lane;
 
+  // The netlist is the full build and has no parameters.
+`ifdef PK_GATE
+  pk_top dut (
+`else
   pk_top #(
       .NOTICE_EN(NOTICE_EN),
       .STAT_EN  (STAT_EN),
       .ROGUE_EN (ROGUE_EN)
   ) dut (
+`endif
       .clk(clk),
       .rst(rst),
       .s_axil_aclk(aclk),
@@ -888,6 +893,7 @@ module tb_top;
   // TESTS
 `include "saturate_64.sv"
 `include "strobe_cross.sv"
+`include "strobe_short.sv"
 `include "strobe_realign.sv"
 `include "map_deadline.sv"
 `include "commit_traffic.sv"
@@ -931,7 +937,7 @@ module tb_top;
                            "notice_load", "notice_late", "notice_corner", "notice_reset",
                            "notice_qw", "range_drift", "range_max", "range_again",
                            "drift_window", "range_log", "range_rst", "strobe_realign",
-                           "mon_dense", "range_split"};
+                           "mon_dense", "range_split", "strobe_short"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -976,6 +982,7 @@ module tb_top;
   `PK_TEST(strobe_realign)
   `PK_TEST(mon_dense)
   `PK_TEST(range_split)
+  `PK_TEST(strobe_short)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
