@@ -289,10 +289,7 @@
   endtask
 
   task automatic reg_write_any(bit [11:0] addr, bit [31:0] data);
-    bit [1:0] resp;
-    bit ok;
-    axil.write(addr, data, 4'hF, resp, ok);
-    if (!ok) abort_test($sformatf("AXI write 0x%03h got no response", addr));
+    reg_write(addr, data, RESP_OKAY, 1'b0);
   endtask
 
   task automatic flag_clear_check(int bit_index);

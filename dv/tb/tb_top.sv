@@ -265,10 +265,20 @@ module tb_top;
   endtask
 
   // Ends the test at once when the register port is dead, since nothing after can be checked.
+  // The caller stops here and one process ends the test. Verilator inlines every task into
+  // its callers, and a copy of finish_test at each register access took a third of the build.
+  bit abort_req = 1'b0;
+
   task automatic abort_test(string msg);
     fail(msg);
-    finish_test();
+    abort_req = 1'b1;
+    forever @(posedge clk);
   endtask
+
+  initial begin
+    wait (abort_req);
+    finish_test();
+  end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -534,22 +544,69 @@ module tb_top;
   endfunction
 
   // REGISTER ACCESS
-  task automatic reg_write(bit [11:0] addr, bit [31:0] data, bit [1:0] expect_resp = RESP_OKAY);
-    bit [1:0] resp;
-    bit ok;
-    axil.write(addr, data, 4'hF, resp, ok);
-    if (!ok) abort_test($sformatf("AXI write 0x%03h got no response", addr));
-    else if (resp != expect_resp)
-      fail($sformatf("AXI write 0x%03h = 0x%08h answered %0d, expected %0d", addr, data, resp, expect_resp));
+  // A write and a read each run in a process of their own, which also checks the response,
+  // so a call site holds only the handshake with it. Verilator inlines a task at every call,
+  // and the whole access at each of over a thousand call sites made much of the build.
+  bit reg_wr_busy = 1'b0;
+  bit reg_wr_go = 1'b0;
+  bit reg_wr_check;
+  bit [11:0] reg_wr_addr;
+  bit [31:0] reg_wr_data;
+  bit [1:0] reg_wr_expect;
+  bit reg_rd_busy = 1'b0;
+  bit reg_rd_go = 1'b0;
+  bit [11:0] reg_rd_addr;
+  bit [31:0] reg_rd_data;
+  bit [1:0] reg_rd_expect;
+
+  initial
+    forever begin
+      bit [1:0] resp;
+      bit ok;
+      wait (reg_wr_go);
+      axil.write(reg_wr_addr, reg_wr_data, 4'hF, resp, ok);
+      if (!ok) abort_test($sformatf("AXI write 0x%03h got no response", reg_wr_addr));
+      else if (reg_wr_check && resp != reg_wr_expect)
+        fail($sformatf("AXI write 0x%03h = 0x%08h answered %0d, expected %0d", reg_wr_addr, reg_wr_data,
+                       resp, reg_wr_expect));
+      reg_wr_go = 1'b0;
+    end
+
+  initial
+    forever begin
+      bit [1:0] resp;
+      bit ok;
+      wait (reg_rd_go);
+      axil.read(reg_rd_addr, reg_rd_data, resp, ok);
+      if (!ok) abort_test($sformatf("AXI read 0x%03h got no response", reg_rd_addr));
+      else if (resp != reg_rd_expect)
+        fail($sformatf("AXI read 0x%03h answered %0d, expected %0d", reg_rd_addr, resp, reg_rd_expect));
+      reg_rd_go = 1'b0;
+    end
+
+  // Without the check, any response is taken.
+  task automatic reg_write(bit [11:0] addr, bit [31:0] data, bit [1:0] expect_resp = RESP_OKAY,
+                           bit check = 1'b1);
+    while (reg_wr_busy) @(posedge aclk);
+    reg_wr_busy = 1'b1;
+    reg_wr_addr = addr;
+    reg_wr_data = data;
+    reg_wr_expect = expect_resp;
+    reg_wr_check = check;
+    reg_wr_go = 1'b1;
+    wait (!reg_wr_go);
+    reg_wr_busy = 1'b0;
   endtask
 
   task automatic reg_read(bit [11:0] addr, output bit [31:0] data, input bit [1:0] expect_resp = RESP_OKAY);
-    bit [1:0] resp;
-    bit ok;
-    axil.read(addr, data, resp, ok);
-    if (!ok) abort_test($sformatf("AXI read 0x%03h got no response", addr));
-    else if (resp != expect_resp)
-      fail($sformatf("AXI read 0x%03h answered %0d, expected %0d", addr, resp, expect_resp));
+    while (reg_rd_busy) @(posedge aclk);
+    reg_rd_busy = 1'b1;
+    reg_rd_addr = addr;
+    reg_rd_expect = expect_resp;
+    reg_rd_go = 1'b1;
+    wait (!reg_rd_go);
+    data = reg_rd_data;
+    reg_rd_busy = 1'b0;
   endtask
 
   task automatic reg_expect(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask = 32'hFFFF_FFFF,
