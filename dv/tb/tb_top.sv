@@ -975,6 +975,8 @@ module tb_top;
 `include "drift_window.sv"
 `include "range_log.sv"
 `include "range_rst.sv"
+`include "range_short.sv"
+`include "notice_short.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -985,7 +987,8 @@ module tb_top;
                            "regs_reset", "stat_counts", "min_options", "commit_records",
                            "notice_load", "notice_late", "notice_corner", "notice_reset",
                            "notice_qw", "range_drift", "range_max", "range_again",
-                           "drift_window", "range_log", "range_rst", "strobe_realign"};
+                           "drift_window", "range_log", "range_rst", "strobe_realign",
+                           "range_short", "notice_short"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1028,6 +1031,8 @@ module tb_top;
   `PK_TEST(range_log)
   `PK_TEST(range_rst)
   `PK_TEST(strobe_realign)
+  `PK_TEST(range_short)
+  `PK_TEST(notice_short)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -2,10 +2,9 @@
   // targets spread over the horizon and a few beats that miss at acceptance. Pinned bursts on
   // two profiles sit among saturated DBA traffic, so DBA bursts split around them. Without
   // the notice queue the same stimulus checks the discard behaviour.
-  task automatic test_notice_load();
+  task automatic notice_load_run(int load_frames);
     localparam int SLOTS = 32;
     localparam int SIZE = 1500;
-    localparam int LOAD_FRAMES = 12;
     int sf;
     int ready;
     int first;
@@ -45,7 +44,7 @@
 
     // full load
     first = tb_frame;
-    last = first + LOAD_FRAMES;
+    last = first + load_frames;
     ntc_gen_last = last + 1;
     ntc_tally_on = 1'b1;
     stalled = ntc.stalled;
@@ -74,6 +73,10 @@
       if (stalled != 0) fail($sformatf("the discarding port held s_ntc_tready low for %0d cycles", stalled));
       if (ntc_pinned_grants != 0) fail($sformatf("%0d pinned grants in a build without the notice queue", ntc_pinned_grants));
     end
-    if (ntc.accepted < longint'(LOAD_FRAMES - 1) * 66000) fail($sformatf("only %0d notices accepted", ntc.accepted));
+    if (ntc.accepted < longint'(load_frames - 1) * 66000) fail($sformatf("only %0d notices accepted", ntc.accepted));
     brx.print_summary();
+  endtask
+
+  task automatic test_notice_load();
+    notice_load_run(12);
   endtask

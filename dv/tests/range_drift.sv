@@ -1,13 +1,10 @@
-  // Discovery of 32 ONUs, ranging at delays spread from 0 to EQD_MAX, then slow drift of
-  // eight of them while the arrival monitor corrects their EqD.
-  task automatic test_range_drift();
-    localparam int ONUS = 32;
-    localparam int DRIFTERS = 8;
-    localparam int DRIFT_FRAMES = 64;
+  // Discovery of a population, ranging at delays spread from 0 to EQD_MAX, then slow drift
+  // of every fourth ONU while the arrival monitor corrects their EqD.
+  task automatic range_drift_run(int onus, int drifters, int drift_frames);
     localparam int SPREAD = 1000;
     int eqd_max;
-    int drifter[DRIFTERS];
-    longint rate[DRIFTERS];
+    int drifter[] = new[drifters];
+    longint rate[] = new[drifters];
     int ranged_frame;
     int limit;
     bit [31:0] value;
@@ -15,8 +12,8 @@
     start_up();
     eqd_max = 32 * sh_teq;
     window_config(eqd_max, 40, 12000, SPREAD, 3);
-    for (int o = 0; o < ONUS; o++) begin
-      onu_delay(o, int'((longint'(o) * eqd_max) / (ONUS - 1)));
+    for (int o = 0; o < onus; o++) begin
+      onu_delay(o, int'((longint'(o) * eqd_max) / (onus - 1)));
       pop.disc_answer[o] = 1'b1;
     end
     pop.meas_on = 1'b1;
@@ -31,8 +28,8 @@
     if (sb.model.n_windows != 1) fail($sformatf("%0d windows after DISC_NOW, expected 1", sb.model.n_windows));
     note($sformatf("discovery: %0d answers, %0d logged by the model", pop.disc_answers_sent,
                    sb.model.disc_log_word.size()));
-    if (sb.model.disc_log_word.size() != ONUS)
-      fail($sformatf("%0d delimiters in the discovery window, expected %0d", sb.model.disc_log_word.size(), ONUS));
+    if (sb.model.disc_log_word.size() != onus)
+      fail($sformatf("%0d delimiters in the discovery window, expected %0d", sb.model.disc_log_word.size(), onus));
     reg_expect(REG_DISC_LOG_LEVEL, sb.model.disc_log_word.size(), 32'h3F, "DISC_LOG_LEVEL");
     while (sb.model.disc_log_word.size() != 0) begin
       bit [31:0] want = {1'b1, 9'd0, 5'(sb.model.disc_log_bit[0]), 17'(sb.model.disc_log_word[0])};
@@ -43,37 +40,37 @@
     end
     reg_expect(REG_DISC_LOG, 32'h0, 32'hFFFF_FFFF, "DISC_LOG when empty");
     reg_expect(REG_DISC_LOG_LEVEL, 0, 32'h3F, "DISC_LOG_LEVEL when empty");
-    for (int o = 0; o < ONUS; o++) pop.disc_answer[o] = 1'b0;
+    for (int o = 0; o < onus; o++) pop.disc_answer[o] = 1'b0;
 
-    // ranging of all 32, one window at a time
-    onus_ranging(0, ONUS, 1, 0);
-    for (int o = 0; o < ONUS; o++) begin
+    // ranging of all, one window at a time
+    onus_ranging(0, onus, 1, 0);
+    for (int o = 0; o < onus; o++) begin
       sla_set(o, 0, 64 * 300, 20000, 8, o);
       pop.load[o] = 64 * 250;
     end
     commit_ok();
-    for (int o = 0; o < ONUS; o++) wait_onu_state(o, OST_SERVICE, 3 * ONUS + 24, "in service");
+    for (int o = 0; o < onus; o++) wait_onu_state(o, OST_SERVICE, 3 * onus + 24, "in service");
     ranged_frame = tb_frame;
-    note($sformatf("all %0d ONUs ranged and in service by frame %0d, %0d windows", ONUS, ranged_frame,
+    note($sformatf("all %0d ONUs ranged and in service by frame %0d, %0d windows", onus, ranged_frame,
                    sb.model.n_windows));
-    for (int o = 0; o < ONUS; o += 5) onu_ctx_expect(o);
+    for (int o = 0; o < onus; o += 5) onu_ctx_expect(o);
     flag_expect(FL_RANGED, 1'b1, "RANGED");
     flag_expect(FL_RANGE_FAIL, 1'b0, "RANGE_FAIL");
 
-    // slow drift of eight ONUs, both ways, the one at EQD_MAX included; an early arrival must
+    // slow drift, both ways, the last ONU (at EQD_MAX) included; an early arrival must
     // stay within OPEN_LEAD (256 bits) to be matched at all, so the rates stay at a few bits
     // a frame against blocks of 16 samples
-    for (int i = 0; i < DRIFTERS; i++) begin
+    for (int i = 0; i < drifters; i++) begin
       drifter[i] = 3 + 4 * i;
-      rate[i] = ((i % 2 == 0 || i == DRIFTERS - 1) ? 1 : -1) * (1500 + 500 * i);
+      rate[i] = ((i % 2 == 0 || i == drifters - 1) ? 1 : -1) * (1500 + 500 * i);
       pop.eqd_check[drifter[i]] = 1'b0;
       pop.set_drift(drifter[i], rate[i]);
     end
     brx.clear_results();
-    wait_frame(ranged_frame + DRIFT_FRAMES);
+    wait_frame(ranged_frame + drift_frames);
 
     $display("ONU  required EqD  drift bits/frame  drifted bits  corrections  worst error bits  last error bits");
-    for (int i = 0; i < DRIFTERS; i++) begin
+    for (int i = 0; i < drifters; i++) begin
       int o = drifter[i];
       longint drifted = pop.drift_at(o, cycle_word(cycle, 1'b0));
       $display("%3d  %12d  %16.1f  %12d  %11d  %16d  %15d", o, pop.eqd_req[o], real'(rate[i]) / 1000.0,
@@ -88,7 +85,11 @@
       if (brx.strobes_exact[k] != brx.strobes_seen[k] || brx.strobes_seen[k] == 0)
         fail($sformatf("%s strobes: %0d seen, %0d exact", brx.kind_name[k], brx.strobes_seen[k],
                        brx.strobes_exact[k]));
-    for (int i = 0; i < DRIFTERS; i++) onu_ctx_expect(drifter[i]);
+    for (int i = 0; i < drifters; i++) onu_ctx_expect(drifter[i]);
     monitor_counters_expect();
     flag_expect(FL_SUSPEND, 1'b0, "SUSPEND");
+  endtask
+
+  task automatic test_range_drift();
+    range_drift_run(32, 8, 64);
   endtask
