@@ -26,7 +26,7 @@ run_one() {
   rc=$?
   last=$(grep -E '^(PASS|FAIL)' "$log" | tail -n 1)
   if [ $rc -eq 0 ] && [ -n "$last" ] && ! grep -q '^FAIL' "$log"; then
-    echo "PASS $name seed=$seed ($build)"
+    echo "PASS $name seed=$seed ($build) $(grep -m1 '^wall time' "$log")"
     return 0
   fi
   tail -n 30 "$log"
@@ -92,6 +92,7 @@ printf '%s\n' "${queue[@]}" |
       export PK_BUILD_JOBS=$jobs
       dv/tb/run_top.sh "$builddir/top-$0" "$0" build 0 >"$builddir/build-$0.log" 2>&1 ||
         { tail -n 30 "$builddir/build-$0.log"; echo "bad build-$0"; }
+      grep "^build of" "$builddir/build-$0.log"
       exit 0
     fi
     export PK_BUILD_JOBS=1

@@ -57,13 +57,16 @@ if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)
     export OBJCACHE=ccache
     export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
   fi
+  build_start=$(date +%s)
+  TIMEFORMAT="%U s user, %S s system"
   # shellcheck disable=SC2086
-  if ! verilator $options -Mdir "$obj" -j "${PK_BUILD_JOBS:-$(nproc)}" $rtl_files $tb_files \
-    >"$obj/build.log" 2>&1; then
+  if ! { time verilator $options -Mdir "$obj" -j "${PK_BUILD_JOBS:-$(nproc)}" $rtl_files $tb_files \
+    >"$obj/build.log" 2>&1; } 2>"$obj/build.cpu"; then
     tail -30 "$obj/build.log"
     echo "FAIL $test: build failed (see $obj/build.log)"
     exit 1
   fi
+  echo "build of $variant: wall time $(($(date +%s) - build_start)) s, cpu time $(cat "$obj/build.cpu")"
   touch -r "$obj/started" "$binary"
   echo "$options" >"$obj/options"
 fi
@@ -76,12 +79,13 @@ fi
 # RUN
 log="$build/${test}_${variant}_${seed}.log"
 start=$(date +%s)
-"$binary" +TEST="$test" +SEED="$seed" +WATCHDOG="$watchdog" \
-  +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1
+TIMEFORMAT="%U s user, %S s system"
+{ time "$binary" +TEST="$test" +SEED="$seed" +WATCHDOG="$watchdog" \
+  +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1; } 2>"$log.cpu"
 status=$?
 wall=$(($(date +%s) - start))
 grep -v -E '^(PASS|FAIL) ' "$log" | tail -60
-echo "wall time ${wall} s"
+echo "wall time ${wall} s, cpu time $(cat "$log.cpu")"
 result=$(grep -E "^(PASS|FAIL) $test" "$log" | tail -1)
 if [ -z "$result" ]; then
   echo "FAIL $test: simulation ended without a result (exit $status)"
