@@ -36,6 +36,49 @@ tests of that build share the binary. A binary is compiled again only when a
 source or a build option has changed. Compiled objects are cached by ccache
 when it is installed.
 
+The CI list runs at least one top-level test of every feature, and the long
+list (``make test-long``, ``make test-long-both``) runs the tests of many
+frames and allocations. Where a feature's top-level test is long, the CI list
+runs a short form of it: a test of its own name whose task runs the long
+test's body with fewer ONUs or frames. It runs the usual environment, so the
+scoreboard still compares every record and strobe with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - CI tests
+     - Long tests
+   * - Discovery, ranging and drift correction
+     - range_short
+     - range_drift, range_max, range_again, range_log, range_rst
+   * - Suspension, missing bursts, unmatched delimiters and rogue energy
+     - drift_window
+     - drift_window
+   * - Notices and pinned grants
+     - notice_short (both builds)
+     - notice_load, notice_late, notice_corner, notice_reset, notice_qw
+   * - Statistics
+     - stat_counts
+     - stat_counts
+   * - Register periphery and flags
+     - smoke, regs_reset (both builds)
+     - regs_reset
+   * - Build options of the min build
+     - min_options (min build), notice_short
+     - min_options
+
+The simulator build and each top-level test print their wall and CPU time,
+and the list run repeats them in its result lines. Most of the CI time is the
+two simulator builds, and their time follows the size of the generated C++.
+Verilator copies a task into every place it is called, so the top-level
+testbench keeps its most frequent calls small. The register accesses run in
+two processes of their own, one for writes and one for reads, which also check
+the response, and a test that cannot reach the register port any more is
+ended by one process. Before this the over a thousand register accesses of
+the tests carried a copy of the whole access and of the end-of-test checks
+each, which made up more than half of the generated code.
+
 Every unit test, and the self-test of the reference model (``model``), is
 described by lines of ``dv/unit/units.list`` and built and run by
 ``scripts/unit.sh``. A line names the test, its kind, the testbench top, the
@@ -161,6 +204,9 @@ from what the block saw.
        spread from 0 to EQD_MAX, then 64 frames of slow drift of eight ONUs in
        both directions with their corrections; prints every strobe error and
        the worst arrival error of each drifting ONU (long list)
+   * - range_short
+     - the body of range_drift with 12 ONUs, of which ONUs 3, 7 and 11 drift
+       (11 at EQD_MAX) for 40 frames, long enough for a correction of each
    * - range_max
      - two-part windows at EQD_MAX = 1,600,000 bits: EqD exactly EQD_MAX is
        ranged, one bit more fails on both attempts with RANGE_FAIL and
@@ -295,6 +341,8 @@ their counts and grants against values worked out from the specification.
        the misses by cause are printed. In the min build the same stimulus
        checks that every beat is accepted, nothing is pinned, CAPABILITY bit 0
        is 0 and every counter stays 0
+   * - notice_short
+     - the body of notice_load with three frames at full load, in both builds
    * - notice_late
      - notices in cycle CUTOFF - 1 (granted) and in the cutoff cycle (held
        through the read-out, then late), for a frame already cut, for the
