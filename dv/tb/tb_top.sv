@@ -266,7 +266,8 @@ module tb_top;
 
   // Ends the test at once when the register port is dead, since nothing after can be checked.
   // The caller stops here and one process ends the test. Verilator inlines every task into
-  // its callers, and a copy of finish_test at each register access took a third of the build.
+  // its callers, and a copy of finish_test behind each register access made 40% of the
+  // generated code.
   bit abort_req = 1'b0;
 
   task automatic abort_test(string msg);
