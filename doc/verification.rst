@@ -206,7 +206,8 @@ from what the block saw.
        the worst arrival error of each drifting ONU (long list)
    * - range_short
      - the body of range_drift with 12 ONUs, of which ONUs 3, 7 and 11 drift
-       (11 at EQD_MAX) for 40 frames, long enough for a correction of each
+       (11 at EQD_MAX) for 40 frames, and each of them must get a drift
+       correction
    * - range_max
      - two-part windows at EQD_MAX = 1,600,000 bits: EqD exactly EQD_MAX is
        ranged, one bit more fails on both attempts with RANGE_FAIL and
