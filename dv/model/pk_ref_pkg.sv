@@ -171,6 +171,7 @@ package pk_ref_pkg;
     bit [15:0] last_grant[1024];
     bit [16:0] hist_grant[1024][3];
     bit [2:0] hist_tag[1024][3];
+    int unsigned hist_frame[1024][3];  // whole frame number of each entry
     bit [5:0] fixed_credit[1024];
     bit [22:0] assured_credit[1024];
     bit [24:0] deficit[1024];
@@ -351,6 +352,7 @@ package pk_ref_pkg;
       for (int h = 0; h < 3; h++) begin
         hist_grant[i][h] = '0;
         hist_tag[i][h] = '0;
+        hist_frame[i][h] = 0;
       end
       fixed_credit[i] = '0;
       assured_credit[i] = '0;
@@ -770,6 +772,7 @@ package pk_ref_pkg;
     bit [2:0] tag = beat[26:24];
     int q = beat[55:32];
     int h = 0;
+    int unsigned sent;
     int drop = REF_RPT_OK;
     if ((beat & 64'hFF00_0000_F800_F000) != 0) drop = REF_DROP_RSVD;
     else if (a >= 1024) drop = REF_DROP_RANGE;
@@ -781,8 +784,10 @@ package pk_ref_pkg;
       count.rpt_drop[drop]++;
       return;
     end
+    // The report's frame is the latest one up to the current frame with this tag.
+    sent = cur_frame - 3'(cur_frame[2:0] - tag);
     for (int e = 0; e < 3; e++) begin
-      bit [2:0] d = hist_tag[a][e] - tag;
+      int unsigned d = hist_frame[a][e] - sent;
       if (d >= 1 && d <= 4) h += hist_grant[a][e];
     end
     est[a] = (q > h) ? 24'(q - h) : 24'd0;
@@ -984,6 +989,7 @@ package pk_ref_pkg;
         if (tot[a] + pin_words[a] > 0) last_grant[a] = t[15:0];
         hist_grant[a][t%3] = 17'(tot[a] + pin_words[a]);
         hist_tag[a][t%3] = t[2:0];
+        hist_frame[a][t%3] = t;
       end
     end
     share_prev = share;

@@ -918,6 +918,7 @@ module tb_top;
 `include "drift_window.sv"
 `include "range_log.sv"
 `include "range_rst.sv"
+`include "report_return.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -971,6 +972,7 @@ module tb_top;
   `PK_TEST(range_log)
   `PK_TEST(range_rst)
   `PK_TEST(strobe_realign)
+  `PK_TEST(report_return)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
