@@ -258,9 +258,23 @@ Allocation context
 pk_rpt issues ops with ``ctx_op_valid``, ``ctx_op_addr``, ``ctx_op_code`` and
 ``ctx_op_arg``; an op is taken when ``ctx_op_ready`` is high. The only op is
 ``PK_OP_REPORT`` with ``arg[23:0]`` the occupancy, ``arg[26:24]`` the report's
-frame tag and ``arg[47:32]`` the low 16 bits of the frame number. The modify
-function sets the estimate and the last report frame as the specification
-gives. Ops on one entry in consecutive cycles see each other through
+frame tag, ``arg[47:32]`` the low 16 bits of the frame number, ``arg[50:48]``
+the history entries to use and ``arg[59:51]`` the frame tag each of them must
+hold (entry h in bits 51 + 3h and up). The modify function subtracts the grant
+of every entry that is marked and holds its tag, and sets the estimate and the
+last report frame as the specification gives.
+
+pk_rpt works out the marks when it validates a report. At each run start
+(``rpt_drained``) it shifts the run's frame (the frame latched at the cutoff
+plus 2), its history slot and the grant-enable vector into a record of the
+last six runs. For each slot the newest recorded run whose vector holds the
+report's ONU is the run that wrote the entry, and the entry is marked when
+that run's frame lies 1 to 4 frames after the report's own frame. An entry
+whose run has left the record is older than every frame a report can reach,
+so the estimate stays exact after any time out of service. Six runs cover the
+frames N - 2 to N + 2 with one to spare. No run starts between the validation
+of a report and its op reaching the RAM, because a run starts only once pk_rpt
+has drained. Ops on one entry in consecutive cycles see each other through
 forwarding. An op taken in cycle t has reached the RAM by cycle t + 8.
 
 pk_dba raises ``ctx_active`` for the whole run. While it is high pk_ctx takes no

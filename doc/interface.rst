@@ -813,14 +813,20 @@ Backlog estimate
 ----------------
 
 Each allocation has an estimate ``est`` (24 bits, words) and a grant history of
-the three most recently planned frames (grant and frame tag per entry).
+three entries, one for each value of T mod 3. Entry ``T mod 3`` holds the total
+grant and the frame tag of the last run for a frame T that visited the
+allocation, that is a run whose grant-enable vector held the allocation's ONU.
 
 - A report for allocation a with frame tag F and occupancy Q, accepted in frame
-  N, sets ``est = max(0, Q - H)`` when it is applied, where H is the sum of the
-  history grants whose frame tag t satisfies ``(t - F) mod 8`` in 1 to 4 at that
-  time. It also records the low 16 bits of N as the allocation's last report
-  frame. Reports are applied in acceptance order, those accepted before a
-  cutoff before that cutoff's run, and the others after the run ends.
+  N, sets ``est = max(0, Q - H)`` when it is applied. The report's frame is
+  ``F' = N - ((N - F) mod 8)``, and H is the sum of the history entries whose
+  frame T satisfies ``T - F'`` in 1 to 4 at that time. An entry is known by its
+  whole frame however long its ONU was out of service, so a grant planned before
+  the ONU left service never counts for a report sent long after it. The
+  report also records the low
+  16 bits of N as the allocation's last report frame. Reports are applied in
+  acceptance order, those accepted before a cutoff before that cutoff's run,
+  and the others after the run ends.
 - Each DBA run subtracts the frame's grant from the estimate (see DBA run).
 - Two reports for one allocation are applied in acceptance order; the later one
   wins.
@@ -828,10 +834,6 @@ the three most recently planned frames (grant and frame tag per entry).
   satisfies ``(N - R) mod 65,536 > STALE_FRAMES`` and ``STALE_FRAMES != 0`` has
   its estimate set to 0. If the estimate was not already 0, the STALE counter
   counts and the STALE flag is set.
-
-History entries whose tag is older than 8 frames alias. An ONU that comes back
-to service after more than 8 frames can see its estimate reduced by old grants
-until its allocations have been planned three times. Polling recovers it.
 
 SLA, ONU, profile and pinned tables
 -----------------------------------

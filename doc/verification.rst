@@ -87,10 +87,13 @@ Unit tests
        order and overlap of 32 pinned slots
    * - unit_ctx
      - random report, ONU and debug ops against a reference array, forwarding
-       of back-to-back ops, DBA passes with debug reads in the gaps
+       of back-to-back ops, DBA passes with debug reads in the gaps, history
+       entries taken only when marked and holding the expected tag
    * - unit_rpt
      - every drop cause and its order, reports at the cutoff cycle, the drain
-       before the run, the hold until the run ends, a full FIFO with nothing lost
+       before the run, the hold until the run ends, a full FIFO with nothing
+       lost, and the history marks of each report against a record of the
+       last six runs and their grant-enable vectors
    * - unit_range
      - preset-mode entry, delivery and abort of the EqD map, an unchanged
        preset ONU across a later swap, grant enables sampled at the cutoff
@@ -173,6 +176,15 @@ from what the block saw.
      - an arrival 600 bits late while bursts are planned (suspension, strobes
        of the planned bursts, no overlap), three missing bursts, an unmatched
        delimiter, rogue energy, and a new preset that brings the ONU back
+   * - report_return
+     - an ONU out of service for 9 and 17 frames (MODE 0, then MODE 2) and for
+       100 frames (suspended for a missing burst, then MODE 0 and MODE 2),
+       each time with a backlog whose grants fill the history before it
+       leaves. Between its return and the first run that visits it, one
+       report of each of the four accepted tags, and after each the whole
+       allocation context read back and compared with the model. The model
+       keeps the whole frame of every history entry, and the maps that follow
+       are compared record by record
    * - range_log
      - a discovery window answered by 40 ONUs fills the log of 32 entries,
        and the 8 answers beyond it count in DISC_OVF and set the DISC_OVF flag

@@ -94,7 +94,7 @@ module pk_ctx (
   end
 
   // ALLOCATION CONTEXT ISSUE
-  localparam ACX_ARG_W = 43;  // frame 42:27, tag and occupancy 26:0
+  localparam ACX_ARG_W = 55;  // history use 54:43, frame 42:27, tag and occupancy 26:0
   localparam ACX_INFO_W = 1 + `PK_OP_W + ACX_ARG_W;
 
   wire rpt_take = rpt_op_valid && rpt_op_ready;
@@ -102,7 +102,7 @@ module pk_ctx (
   wire [`PK_ALLOC_W-1:0] acx_take_addr = acx_dbg_take ? dbg_addr : rpt_op_addr;
   wire [`PK_OP_W-1:0] acx_take_code = acx_dbg_take ? `PK_OP_READ : rpt_op_code;
   wire [ACX_INFO_W-1:0] acx_take_info = {
-    acx_dbg_take, acx_take_code, rpt_op_arg[47:32], rpt_op_arg[26:0]
+    acx_dbg_take, acx_take_code, rpt_op_arg[59:32], rpt_op_arg[26:0]
   };
 
   assign rpt_op_ready = init_done_reg && !dba_active && !dba_rd_reg && !acx_dbg_take;
@@ -166,16 +166,16 @@ module pk_ctx (
   // ALLOCATION CONTEXT EARLY STEP
   // A report never changes the history, so the early step may use the entry
   // of a report still ahead on the same entry.
-  wire [`PK_TAG_W-1:0] rpt_tag = acx_early_info[26:24];
+  // pk_rpt has found which entries belong to frames F + 1 to F + 4 and the tag
+  // each must then carry.
+  wire [2:0] hist_use = acx_early_info[45:43];
+  wire [8:0] hist_tag = acx_early_info[54:46];
   wire [`PK_HIST_W-1:0] hist0 = acx_early_data[`PK_ACX_H0];
   wire [`PK_HIST_W-1:0] hist1 = acx_early_data[`PK_ACX_H1];
   wire [`PK_HIST_W-1:0] hist2 = acx_early_data[`PK_ACX_H2];
-  wire [`PK_TAG_W-1:0] age0 = hist0[19:17] - rpt_tag;
-  wire [`PK_TAG_W-1:0] age1 = hist1[19:17] - rpt_tag;
-  wire [`PK_TAG_W-1:0] age2 = hist2[19:17] - rpt_tag;
-  wire use0 = (age0 != 3'd0) && (age0 <= 3'd4);
-  wire use1 = (age1 != 3'd0) && (age1 <= 3'd4);
-  wire use2 = (age2 != 3'd0) && (age2 <= 3'd4);
+  wire use0 = hist_use[0] && (hist0[19:17] == hist_tag[2:0]);
+  wire use1 = hist_use[1] && (hist1[19:17] == hist_tag[5:3]);
+  wire use2 = hist_use[2] && (hist2[19:17] == hist_tag[8:6]);
 
   wire [DIFF_W-1:0] grant0 = use0 ? {{(DIFF_W - 17) {1'b0}}, hist0[16:0]} : {DIFF_W{1'b0}};
   wire [DIFF_W-1:0] grant1 = use1 ? {{(DIFF_W - 17) {1'b0}}, hist1[16:0]} : {DIFF_W{1'b0}};

@@ -13,7 +13,9 @@ module pk_rpt (
     input  wire                    tb_cutoff,
     input  wire                    tb_slip,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [             1:0] tb_mod3,
     input  wire [ `PK_NUM_ONU-1:0] onu_active,
+    input  wire [ `PK_NUM_ONU-1:0] grant_en,
     output wire                    sla_rd_en,
     output wire [ `PK_ALLOC_W-1:0] sla_rd_addr,
     input  wire                    sla_rd_gnt,
@@ -36,9 +38,10 @@ module pk_rpt (
   localparam FIFO_DEPTH = 512;
   localparam CNT_W = 10;
   localparam OPQ_DEPTH = 8;
-  localparam OPQ_W = `PK_ALLOC_W + 43;  // allocation, frame, tag, occupancy
+  localparam OPQ_W = `PK_ALLOC_W + 55;  // allocation, history use, frame, tag, occupancy
   localparam REP_W = 45;  // allocation 44:35, ONU 34:27, tag 26:24, occupancy 23:0
   localparam SETTLE = 3'd7;  // an op is in the context RAM 8 cycles after it is taken
+  localparam RUNS = 6;  // runs kept, enough to cover frames N - 3 to N + 2
 
   localparam [1:0] ST_FREE = 2'd0;
   localparam [1:0] ST_DRAIN = 2'd1;
@@ -86,6 +89,7 @@ module pk_rpt (
   reg [2:0] settle_reg;
   reg drained_reg;
   reg init_done_reg;
+  wire drain_end;
 
   wire pop_allowed = (state_reg == ST_FREE) ||
       ((state_reg == ST_DRAIN) && (mark_left_reg != {CNT_W{1'b0}}));
@@ -179,6 +183,87 @@ module pk_rpt (
     d3_rep_reg    <= d2_rep_reg;
   end
 
+  // RECENT RUNS
+  // A history entry holds the grant of the last run that visited its
+  // allocation in its slot. The ONU's grant-enable bit of each recent run tells
+  // which run that was, so an entry left from before a time out of service is
+  // never taken for a recent frame, however long that time was.
+  reg [`PK_FR16_W-1:0] cut_frame_reg;
+  reg [1:0] cut_slot_reg;  // (N + 2) mod 3
+  reg [RUNS-1:0] run_valid_reg;
+  reg [`PK_FR16_W-1:0] run_frame_reg[0:RUNS-1];
+  reg [1:0] run_slot_reg[0:RUNS-1];
+  reg [`PK_NUM_ONU-1:0] run_onus_reg[0:RUNS-1];
+  reg [RUNS-1:0] d2_run_hit_reg;
+  reg [2:0] d3_hist_use_reg;
+  reg [8:0] d3_hist_tag_reg;
+
+  integer r;
+  integer h;
+  integer q;
+  integer s;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cut_frame_reg <= {`PK_FR16_W{1'b0}};
+      cut_slot_reg  <= 2'd2;
+      run_valid_reg <= {RUNS{1'b0}};
+    end else begin
+      if (tb_cutoff) begin
+        cut_frame_reg <= tb_frame[`PK_FR16_W-1:0];
+        cut_slot_reg  <= (tb_mod3 == 2'd0) ? 2'd2 : (tb_mod3 == 2'd1) ? 2'd0 : 2'd1;
+      end
+      if (drain_end) run_valid_reg <= {run_valid_reg[RUNS-2:0], 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (drain_end) begin
+      run_frame_reg[0] <= cut_frame_reg + 16'd2;
+      run_slot_reg[0]  <= cut_slot_reg;
+      run_onus_reg[0]  <= grant_en;
+      for (r = 1; r < RUNS; r = r + 1) begin
+        run_frame_reg[r] <= run_frame_reg[r-1];
+        run_slot_reg[r]  <= run_slot_reg[r-1];
+        run_onus_reg[r]  <= run_onus_reg[r-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (h = 0; h < RUNS; h = h + 1) begin
+      d2_run_hit_reg[h] <= run_valid_reg[h] && run_onus_reg[h][d1_rep_reg[34:27]];
+    end
+  end
+
+  // Entry s counts when the newest run of slot s that visited the ONU planned
+  // one of the frames F + 1 to F + 4.
+  wire [`PK_FR16_W-1:0] d2_report_frame = d2_frame_reg - {13'd0, d2_age};
+
+  reg [2:0] d2_hist_use;
+  reg [8:0] d2_hist_tag;
+  reg [`PK_FR16_W-1:0] d2_run_age;
+
+  always @(*) begin
+    d2_hist_use = 3'b000;
+    d2_hist_tag = 9'd0;
+    d2_run_age  = {`PK_FR16_W{1'b0}};
+    for (s = 0; s < 3; s = s + 1) begin
+      for (q = RUNS - 1; q >= 0; q = q - 1) begin
+        if (d2_run_hit_reg[q] && (run_slot_reg[q] == s[1:0])) begin
+          d2_run_age = run_frame_reg[q] - d2_report_frame;
+          d2_hist_use[s] = (d2_run_age != 16'd0) && (d2_run_age <= 16'd4);
+          d2_hist_tag[3*s+:3] = run_frame_reg[q][`PK_TAG_W-1:0];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    d3_hist_use_reg <= d2_hist_use;
+    d3_hist_tag_reg <= d2_hist_tag;
+  end
+
   // VALIDATION
   wire sla_enabled = sla_rd_data[`PK_SLA_EN];
   wire sla_onu_ok = sla_rd_data[`PK_SLA_ONU] == d3_rep_reg[34:27];
@@ -214,7 +299,9 @@ module pk_rpt (
   assign ev_drop     = ev_drop_reg;
 
   // CONTEXT OPS
-  wire [OPQ_W-1:0] opq_in = {d3_rep_reg[44:35], d3_frame_reg, d3_rep_reg[26:0]};
+  wire [OPQ_W-1:0] opq_in = {
+    d3_rep_reg[44:35], d3_hist_tag_reg, d3_hist_use_reg, d3_frame_reg, d3_rep_reg[26:0]
+  };
   wire [OPQ_W-1:0] opq_out;
 
   pk_fifo #(
@@ -232,16 +319,16 @@ module pk_rpt (
       .count    (opq_count)
   );
 
-  assign ctx_op_addr = opq_out[OPQ_W-1:43];
+  assign ctx_op_addr = opq_out[OPQ_W-1:55];
   assign ctx_op_code = `PK_OP_REPORT;
-  assign ctx_op_arg  = {16'd0, opq_out[42:27], 5'd0, opq_out[26:0]};
+  assign ctx_op_arg  = {4'd0, opq_out[54:43], opq_out[42:27], 5'd0, opq_out[26:0]};
 
   // DRAIN AND HOLD
   // A cutoff that comes before the previous run's dba_done is ignored, and
   // the mark of that run stays.
   wire pipe_empty = !req_valid_reg && !d1_valid_reg && !d2_valid_reg && !d3_valid_reg &&
       (opq_count == 4'd0);
-  wire drain_end = (state_reg == ST_DRAIN) && (mark_left_reg == {CNT_W{1'b0}}) && pipe_empty &&
+  assign drain_end = (state_reg == ST_DRAIN) && (mark_left_reg == {CNT_W{1'b0}}) && pipe_empty &&
       (settle_reg == 3'd0);
 
   always @(posedge clk) begin

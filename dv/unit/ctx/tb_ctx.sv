@@ -77,17 +77,18 @@ module tb_ctx;
   logic [127:0] acx_ref[`PK_NUM_ALLOC];
   logic [ 63:0] ocx_ref[  `PK_NUM_ONU];
 
+  int unsigned n_hist_held = 0;  // reports that took grants off their occupancy
+
   function automatic logic [127:0] report_apply(logic [127:0] entry, logic [63:0] arg);
     int unsigned held;
     int signed diff;
-    logic [2:0] tag;
     logic [19:0] hist;
-    tag  = arg[26:24];
     held = 0;
     for (int i = 0; i < 3; i++) begin
       hist = entry[56+20*i+:20];
-      if (((hist[19:17] - tag) & 3'h7) inside {3'd1, 3'd2, 3'd3, 3'd4}) held += hist[16:0];
+      if (arg[48+i] && hist[19:17] == arg[51+3*i+:3]) held += hist[16:0];
     end
+    if (held != 0) n_hist_held++;
     diff = int'(arg[23:0]) - int'(held);
     entry[23:0] = (diff < 0) ? 24'd0 : 24'(diff);
     entry[39:24] = arg[47:32];
@@ -280,6 +281,9 @@ module tb_ctx;
         if (!(dbg_out && !dbg_sel_q && dbg_addr_q == a)) begin
           arg = {$urandom, $urandom};
           if ($urandom_range(0, 1)) arg[23:0] = 24'($urandom_range(0, 900));
+          // mostly the tags the entries hold, so that used entries are common
+          for (int i = 0; i < 3; i++)
+            if ($urandom_range(0, 3) != 0) arg[51+3*i+:3] = acx_ref[a][56+20*i+17+:3];
           rpt_next_v = 1;
           rpt_next_a = a;
           rpt_op_valid <= 1'b1;
@@ -506,6 +510,7 @@ module tb_ctx;
            n_dba_rd,
            n_fwd
            ));
+    if (n_hist_held < 200) fail($sformatf("only %0d reports met a history entry in use", n_hist_held));
     $display(
         "ctx: reports %0d, ONU ops %0d, debug reads %0d, DBA reads %0d writes %0d, same-entry pairs %0d",
         n_rpt, n_onu, n_dbg, n_dba_rd, n_dba_wr, n_fwd);

@@ -18,7 +18,9 @@ module tb_rpt;
   logic [ `PK_FRAME_W-1:0] tb_frame = 32'd100;
   logic                    tb_cutoff = 1'b0;
   logic                    tb_slip = 1'b0;
+  logic [             1:0] tb_mod3;
   logic [ `PK_NUM_ONU-1:0] onu_active = '0;
+  logic [ `PK_NUM_ONU-1:0] grant_en = '0;
   logic                    sla_rd_en;
   logic [ `PK_ALLOC_W-1:0] sla_rd_addr;
   logic                    sla_rd_gnt;
@@ -45,7 +47,9 @@ module tb_rpt;
       .tb_frame     (tb_frame),
       .tb_cutoff    (tb_cutoff),
       .tb_slip      (tb_slip),
+      .tb_mod3      (tb_mod3),
       .onu_active   (onu_active),
+      .grant_en     (grant_en),
       .sla_rd_en    (sla_rd_en),
       .sla_rd_addr  (sla_rd_addr),
       .sla_rd_gnt   (sla_rd_gnt),
@@ -62,6 +66,36 @@ module tb_rpt;
       .ev_accepted  (ev_accepted),
       .ev_drop      (ev_drop)
   );
+
+  assign tb_mod3 = 2'(tb_frame % 3);
+
+  // RECENT RUNS MODEL
+  // Newest first: the frame each run plans and its grant-enable vector.
+  int unsigned cut_frame = 0;
+  int unsigned run_frame_q[$];
+  logic [`PK_NUM_ONU-1:0] run_onus_q[$];
+  int unsigned n_hist_used = 0;
+  int unsigned n_hist_aged = 0;
+
+  // Which history entries of the report's allocation belong to frames F + 1 to F + 4, with
+  // the tag each must carry: tags in 11:3, use in 2:0.
+  function automatic logic [11:0] hist_use(logic [63:0] beat);
+    logic [15:0] sent = tb_frame[15:0] - 16'(3'(tb_frame[2:0] - beat[26:24]));
+    logic [11:0] r = '0;
+    for (int s = 0; s < 3; s++) begin
+      foreach (run_frame_q[i]) begin
+        if (run_onus_q[i][beat[23:16]] && run_frame_q[i] % 3 == s) begin
+          logic [15:0] age = 16'(run_frame_q[i]) - sent;
+          r[s] = age >= 1 && age <= 4;
+          r[3+3*s+:3] = 3'(run_frame_q[i]);
+          if (r[s]) n_hist_used++;
+          else n_hist_aged++;
+          break;
+        end
+      end
+    end
+    return r;
+  endfunction
 
   // SLA TABLE AND PORT MODEL
   logic [127:0] sla[`PK_NUM_ALLOC];
@@ -190,7 +224,7 @@ module tb_rpt;
                ));
         if (cause < 0) begin
           op_addr_q.push_back(sent_q[0][9:0]);
-          op_q.push_back({16'd0, tb_frame[15:0], 5'd0, sent_q[0][26:24], sent_q[0][55:32]});
+          op_q.push_back({4'd0, hist_use(sent_q[0]), tb_frame[15:0], 5'd0, sent_q[0][26:24], sent_q[0][55:32]});
           n_acc++;
         end else n_cause[cause]++;
         void'(sent_q.pop_front());
@@ -229,6 +263,12 @@ module tb_rpt;
           fail("drained late after the last op and the last report outcome");
         n_drained++;
         drained_cyc = cyc;
+        run_frame_q.push_front(cut_frame + 2);
+        run_onus_q.push_front(grant_en);
+        if (run_frame_q.size() > 6) begin
+          void'(run_frame_q.pop_back());
+          void'(run_onus_q.pop_back());
+        end
       end
     end
 
@@ -248,6 +288,7 @@ module tb_rpt;
     if (cut_req) begin
       cut_req = 0;
       tb_cutoff <= 1'b1;
+      cut_frame = tb_frame;
       held = 1;
       cut_cyc = cyc;
       n_cut++;
@@ -268,6 +309,8 @@ module tb_rpt;
   task automatic new_frame(int step);
     tb_frame <= tb_frame + step;
     for (int i = 0; i < `PK_NUM_ONU; i++) onu_active[i] <= ($urandom_range(0, 5) != 0);
+    // blocking, because pk_rpt samples the vector only at a run start
+    for (int i = 0; i < `PK_NUM_ONU; i++) grant_en[i] = ($urandom_range(0, 3) != 0);
     @(posedge clk);
   endtask
 
@@ -304,6 +347,7 @@ module tb_rpt;
       sla[i][127] = (i < 64) ? ($urandom_range(0, 7) != 0) : 1'($urandom);
     end
     for (int i = 0; i < `PK_NUM_ONU; i++) onu_active[i] = ($urandom_range(0, 5) != 0);
+    for (int i = 0; i < `PK_NUM_ONU; i++) grant_en[i] = ($urandom_range(0, 3) != 0);
 
     // reset, no beat taken before sys_ready
     repeat (5) @(posedge clk);
@@ -388,11 +432,14 @@ module tb_rpt;
 
     if (n_at_cut < 3) fail($sformatf("only %0d beats taken in a cutoff cycle", n_at_cut));
     if (n_acc < 1000 || n_ops != n_acc) fail($sformatf("applied %0d ops %0d", n_acc, n_ops));
+    if (n_hist_used < 100 || n_hist_aged < 100)
+      fail($sformatf("history entries used %0d and aged %0d", n_hist_used, n_hist_aged));
     foreach (n_cause[i])
     if (n_cause[i] < 20) fail($sformatf("drop cause %0d seen %0d times", i, n_cause[i]));
     $display(
         "rpt: beats %0d, applied %0d, drops range %0d disabled %0d onu %0d inactive %0d rsvd %0d tag %0d",
         n_sent, n_acc, n_cause[0], n_cause[1], n_cause[2], n_cause[3], n_cause[4], n_cause[5]);
+    $display("rpt: history entries used %0d, aged %0d", n_hist_used, n_hist_aged);
     $display("PASS rpt");
     $finish;
   end
