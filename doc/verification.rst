@@ -292,6 +292,13 @@ their counts and grants against values worked out from the specification.
        words against the measured bursts, with one ONU silent, a clear of one
        allocation in mid-traffic, and a clear-all sweep during which a map is
        delivered, an allocation is cleared and a counter is read
+   * - stat_saturate
+     - granted and received counters of four allocations preloaded to
+       2^48 - 1 - 10,000 through the testbench's access to the RAM cells:
+       below saturation before traffic, then saturated and holding there for
+       four more frames, every read a saturating sum of the events that the
+       model allows, and a clear of one allocation counting again from 0
+       while the others stay saturated (full build only)
    * - min_options
      - in the min build, notices taken and dropped, a statistics window of
        zeros, no rogue count and CAPABILITY bits 2:0 at 0; in the full build

@@ -341,6 +341,14 @@ package pk_ref_pkg;
     return r;
   endfunction
 
+  // STATISTICS
+  // A counter adds the words of one grant and stays at its largest value once it gets there.
+  localparam longint unsigned REF_STAT_MAX = 64'hFFFF_FFFF_FFFF;
+
+  function automatic longint unsigned ref_stat_add(longint unsigned count, longint unsigned words);
+    return (count + words > REF_STAT_MAX) ? REF_STAT_MAX : count + words;
+  endfunction
+
   // RESET AND CONFIGURATION
   function void pk_ref_model::ref_reset();
     foreach (sla_shadow[i]) begin

@@ -801,6 +801,39 @@ module tb_top;
 
   // NOTICES
 `include "pk_ntc_tasks.svh"
+
+  // STATISTICS CELLS
+  // Writes one entry of the counter RAM behind the design's back, for counts that traffic
+  // would take years to reach. The 1,024 x 96 table sits in 128 x 64 register files, eight
+  // rows of two, with granted words in bits 47:0 and received words in bits 95:48. The min
+  // build has no table, and a call there fails the test.
+  int stat_cell_index = -1;
+  bit [127:0] stat_cell_entry;
+
+  generate
+    if (STAT_EN != 0) begin : g_stat_cells
+      for (genvar r = 0; r < 8; r++) begin : g_row
+        always @(negedge clk) begin
+          if (stat_cell_index >= 0 && stat_cell_index / 128 == r) begin
+            dut.g_stat.u_stat.u_rmw.u_ram.g_tile.g_row[r].g_col[0].u_tile.g_128x64.u_macro.mem_reg[stat_cell_index % 128] = stat_cell_entry[63:0];
+            dut.g_stat.u_stat.u_rmw.u_ram.g_tile.g_row[r].g_col[1].u_tile.g_128x64.u_macro.mem_reg[stat_cell_index % 128] = stat_cell_entry[127:64];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  task automatic stat_cell_write(int a, longint unsigned granted, longint unsigned received);
+    if (STAT_EN == 0) begin
+      fail($sformatf("no statistics table to preload allocation %0d in this build", a));
+      return;
+    end
+    stat_cell_entry = {32'd0, received[47:0], granted[47:0]};
+    stat_cell_index = a;
+    @(posedge clk);
+    @(posedge clk);
+    stat_cell_index = -1;
+  endtask
   // RANGING AND MONITOR
   // Globals of the window geometry, written to the shadow bank.
   task automatic window_config(int eqd_max, int resp, int qw, int spread, int retry);
@@ -919,6 +952,7 @@ module tb_top;
 `include "range_log.sv"
 `include "range_rst.sv"
 `include "report_return.sv"
+`include "stat_saturate.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -973,6 +1007,7 @@ module tb_top;
   `PK_TEST(range_rst)
   `PK_TEST(strobe_realign)
   `PK_TEST(report_return)
+  `PK_TEST(stat_saturate)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
