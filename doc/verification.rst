@@ -332,3 +332,8 @@ their counts and grants against values worked out from the specification.
      - a discovery window over a pinned slot: the pinned burst is dropped and
        counted in NTC_QW_DROP, the other pinned grant of the frame stays, and
        no burst overlaps the window
+   * - notice_expired
+     - a slip in mid-frame that takes away the cutoff of the frame, leaving
+       the cells of two notices unread. Sixteen frames on, a notice meets one
+       of them and the read-out finds the other, and each counts once in
+       NTC_EXPIRED; the replacing notice is granted and the unread one is not

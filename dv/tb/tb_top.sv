@@ -953,6 +953,7 @@ module tb_top;
 `include "range_rst.sv"
 `include "report_return.sv"
 `include "stat_saturate.sv"
+`include "notice_expired.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1008,6 +1009,7 @@ module tb_top;
   `PK_TEST(strobe_realign)
   `PK_TEST(report_return)
   `PK_TEST(stat_saturate)
+  `PK_TEST(notice_expired)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
