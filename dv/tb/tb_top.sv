@@ -964,7 +964,8 @@ module tb_top;
                            "regs_reset", "stat_counts", "min_options", "commit_records",
                            "notice_load", "notice_late", "notice_corner", "notice_reset",
                            "notice_qw", "range_drift", "range_max", "range_again",
-                           "drift_window", "range_log", "range_rst", "strobe_realign"};
+                           "drift_window", "range_log", "range_rst", "strobe_realign",
+                           "report_return", "stat_saturate", "notice_expired"};
 
 `define PK_TEST(name) \
   initial begin \
