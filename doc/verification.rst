@@ -130,10 +130,13 @@ Unit tests
        order and overlap of 32 pinned slots
    * - unit_ctx
      - random report, ONU and debug ops against a reference array, forwarding
-       of back-to-back ops, DBA passes with debug reads in the gaps
+       of back-to-back ops, DBA passes with debug reads in the gaps, history
+       entries taken only when marked and holding the expected tag
    * - unit_rpt
      - every drop cause and its order, reports at the cutoff cycle, the drain
-       before the run, the hold until the run ends, a full FIFO with nothing lost
+       before the run, the hold until the run ends, a full FIFO with nothing
+       lost, and the history marks of each report against a record of the
+       last six runs and their grant-enable vectors
    * - unit_range
      - preset-mode entry, delivery and abort of the EqD map, an unchanged
        preset ONU across a later swap, grant enables sampled at the cutoff
@@ -229,6 +232,16 @@ from what the block saw.
        of the planned bursts, no overlap), three missing bursts, an unmatched
        delimiter, rogue energy (exactly the 10 injected words in their frame),
        and a new preset that brings the ONU back
+       delimiter, rogue energy, and a new preset that brings the ONU back
+   * - report_return
+     - an ONU out of service for 9 and 17 frames (MODE 0, then MODE 2) and for
+       100 frames (suspended for a missing burst, then MODE 0 and MODE 2),
+       each time with a backlog whose grants fill the history before it
+       leaves. Between its return and the first run that visits it, one
+       report of each of the four accepted tags, and after each the whole
+       allocation context read back and compared with the model. The model
+       keeps the whole frame of every history entry, and the maps that follow
+       are compared record by record
    * - range_log
      - a discovery window answered by 40 ONUs fills the log of 32 entries,
        and the 8 answers beyond it count in DISC_OVF and set the DISC_OVF flag
@@ -533,6 +546,13 @@ their counts and grants against values worked out from the specification.
        words against the measured bursts, with one ONU silent, a clear of one
        allocation in mid-traffic, and a clear-all sweep during which a map is
        delivered, an allocation is cleared and a counter is read
+   * - stat_saturate
+     - granted and received counters of four allocations preloaded to
+       2^48 - 1 - 10,000 through the testbench's access to the RAM cells:
+       below saturation before traffic, then saturated and holding there for
+       four more frames, every read a saturating sum of the events that the
+       model allows, and a clear of one allocation counting again from 0
+       while the others stay saturated (full build only)
    * - min_options
      - in the min build, notices taken and dropped, a statistics window of
        zeros, no rogue count and CAPABILITY bits 2:0 at 0; in the full build
@@ -610,3 +630,8 @@ and ``make xcheck-gate`` on the netlist for ``XCHECK_GATE_CYCLES`` (4,000)
 cycles. ``scripts/xcheck.sh`` also fails when the RTL, a macro model or the
 netlist sets an initial value. The cells run with zero delay, since Icarus
 cannot take the specify paths of the library.
+   * - notice_expired
+     - a slip in mid-frame that takes away the cutoff of the frame, leaving
+       the cells of two notices unread. Sixteen frames on, a notice meets one
+       of them and the read-out finds the other, and each counts once in
+       NTC_EXPIRED; the replacing notice is granted and the unread one is not

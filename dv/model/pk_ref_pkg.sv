@@ -171,6 +171,7 @@ package pk_ref_pkg;
     bit [15:0] last_grant[1024];
     bit [16:0] hist_grant[1024][3];
     bit [2:0] hist_tag[1024][3];
+    int unsigned hist_frame[1024][3];  // whole frame number of each entry
     bit [5:0] fixed_credit[1024];
     bit [22:0] assured_credit[1024];
     bit [24:0] deficit[1024];
@@ -340,6 +341,14 @@ package pk_ref_pkg;
     return r;
   endfunction
 
+  // STATISTICS
+  // A counter adds the words of one grant and stays at its largest value once it gets there.
+  localparam longint unsigned REF_STAT_MAX = 64'hFFFF_FFFF_FFFF;
+
+  function automatic longint unsigned ref_stat_add(longint unsigned count, longint unsigned words);
+    return (count + words > REF_STAT_MAX) ? REF_STAT_MAX : count + words;
+  endfunction
+
   // RESET AND CONFIGURATION
   function void pk_ref_model::ref_reset();
     foreach (sla_shadow[i]) begin
@@ -351,6 +360,7 @@ package pk_ref_pkg;
       for (int h = 0; h < 3; h++) begin
         hist_grant[i][h] = '0;
         hist_tag[i][h] = '0;
+        hist_frame[i][h] = 0;
       end
       fixed_credit[i] = '0;
       assured_credit[i] = '0;
@@ -787,6 +797,7 @@ package pk_ref_pkg;
     bit [2:0] tag = beat[26:24];
     int q = beat[55:32];
     int h = 0;
+    int unsigned sent;
     int drop = REF_RPT_OK;
     if ((beat & 64'hFF00_0000_F800_F000) != 0) drop = REF_DROP_RSVD;
     else if (a >= 1024) drop = REF_DROP_RANGE;
@@ -798,8 +809,10 @@ package pk_ref_pkg;
       count.rpt_drop[drop]++;
       return;
     end
+    // The report's frame is the latest one up to the current frame with this tag.
+    sent = cur_frame - 3'(cur_frame[2:0] - tag);
     for (int e = 0; e < 3; e++) begin
-      bit [2:0] d = hist_tag[a][e] - tag;
+      int unsigned d = hist_frame[a][e] - sent;
       if (d >= 1 && d <= 4) h += hist_grant[a][e];
     end
     est[a] = (q > h) ? 24'(q - h) : 24'd0;
@@ -1001,6 +1014,7 @@ package pk_ref_pkg;
         if (tot[a] + pin_words[a] > 0) last_grant[a] = t[15:0];
         hist_grant[a][t%3] = 17'(tot[a] + pin_words[a]);
         hist_tag[a][t%3] = t[2:0];
+        hist_frame[a][t%3] = t;
       end
     end
     share_prev = share;
