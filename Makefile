@@ -4,6 +4,8 @@ SEED     ?= 1
 JOBS     ?= $(shell nproc)
 BUILDDIR ?= build
 SYNTH_HIERARCHICAL ?= 0
+PNR_UNITS ?= pk_tbase pk_rpt pk_ctx pk_stat pk_notice pk_map pk_plan pk_brx pk_dba
+UNIT     ?=
 
 ifeq ($(filter $(BUILD),full min),)
 $(error BUILD must be full or min)
@@ -11,7 +13,7 @@ endif
 
 FLIST := rtl/pk_$(BUILD).f
 
-.PHONY: all lint elab test test-both test-long test-long-both mutants synth clean
+.PHONY: all lint elab test test-both test-long test-long-both mutants synth pnr clean
 
 all: lint test elab
 
@@ -40,6 +42,10 @@ test-long-both:
 # IMPLEMENTATION
 synth:
 	SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) scripts/synth.sh $(BUILDDIR)/synth
+
+# One layout per unit, or only UNIT when given.
+pnr:
+	scripts/pnr.sh $(BUILDDIR)/pnr $(or $(UNIT),$(PNR_UNITS))
 
 # MUTANTS
 mutants:

@@ -1,26 +1,96 @@
-current_design pk_top
+# The same file constrains pk_top and every unit laid out alone. Liberty time
+# is in picoseconds.
 
 # CLOCKS
-# Liberty time unit is the picosecond.
-create_clock -name clk -period 1875 [get_ports clk]
-create_clock -name s_axil_aclk -period 5000 [get_ports s_axil_aclk]
+set clk_period 1875
+set axi_period 5000
 
-# The two domains meet only in synchronizers and in the handshake, whose
-# payload is held stable while the request is up.
-set_clock_groups -asynchronous -group {clk} -group {s_axil_aclk}
+create_clock -name clk -period $clk_period [get_ports clk]
+set axi_clock_port [get_ports -quiet s_axil_aclk]
+if {[llength $axi_clock_port] > 0} {
+  create_clock -name s_axil_aclk -period $axi_period $axi_clock_port
+}
+
+# PORT GROUPS
+# AXI4-Lite ports and the synchronized interrupt belong to s_axil_aclk, every
+# other port to clk.
+set clk_inputs {}
+set axi_inputs {}
+set clk_outputs {}
+set axi_outputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[string match "s_axil_*" [get_full_name $port]]} {
+    lappend axi_inputs $port
+  } else {
+    lappend clk_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  if {[string match "s_axil_*" $name] || $name eq "irq"} {
+    lappend axi_outputs $port
+  } else {
+    lappend clk_outputs $port
+  }
+}
+if {[llength $axi_clock_port] == 0 && ([llength $axi_inputs] + [llength $axi_outputs]) > 0} {
+  error "AXI4-Lite ports without s_axil_aclk"
+}
 
 # PORT DELAYS
-set clk_inputs [get_ports {rst s_rpt_tvalid s_rpt_tdata* s_ntc_tvalid s_ntc_tdata* m_map_tready frame_strobe* phy_*}]
-set axi_inputs [get_ports {s_axil_aresetn s_axil_awaddr* s_axil_awvalid s_axil_wdata* s_axil_wstrb* s_axil_wvalid s_axil_bready s_axil_araddr* s_axil_arvalid s_axil_rready}]
-set clk_outputs [get_ports {s_rpt_tready s_ntc_tready m_map_tvalid m_map_tdata* m_map_tlast brx_*}]
-set axi_outputs [get_ports {s_axil_awready s_axil_wready s_axil_bresp* s_axil_bvalid s_axil_arready s_axil_rdata* s_axil_rresp* s_axil_rvalid irq}]
+# Block ports get 600 ps (clk) and 1,500 ps (s_axil_aclk) of the period for
+# the logic outside. A unit laid out alone meets flops of its neighbours,
+# whose clock-to-output and wire across the block take about 500 ps, so its
+# ports get that on both sides. The minimum delays model the fastest
+# neighbour flop at the fast corner.
+if {[current_design] eq "pk_top"} {
+  set clk_port_max 600
+  set clk_port_min 50
+} else {
+  set clk_port_max 500
+  set clk_port_min 20
+}
+set axi_port_max 1500
+set axi_port_min 100
 
-set_input_delay -max 600 -clock clk $clk_inputs
-set_input_delay -min 50 -clock clk $clk_inputs
-set_output_delay -max 600 -clock clk $clk_outputs
-set_output_delay -min 50 -clock clk $clk_outputs
+if {[llength $clk_inputs] > 0} {
+  set_input_delay -max $clk_port_max -clock clk $clk_inputs
+  set_input_delay -min $clk_port_min -clock clk $clk_inputs
+}
+if {[llength $clk_outputs] > 0} {
+  set_output_delay -max $clk_port_max -clock clk $clk_outputs
+  set_output_delay -min $clk_port_min -clock clk $clk_outputs
+}
+if {[llength $axi_inputs] > 0} {
+  set_input_delay -max $axi_port_max -clock s_axil_aclk $axi_inputs
+  set_input_delay -min $axi_port_min -clock s_axil_aclk $axi_inputs
+}
+if {[llength $axi_outputs] > 0} {
+  set_output_delay -max $axi_port_max -clock s_axil_aclk $axi_outputs
+  set_output_delay -min $axi_port_min -clock s_axil_aclk $axi_outputs
+}
 
-set_input_delay -max 1500 -clock s_axil_aclk $axi_inputs
-set_input_delay -min 100 -clock s_axil_aclk $axi_inputs
-set_output_delay -max 1500 -clock s_axil_aclk $axi_outputs
-set_output_delay -min 100 -clock s_axil_aclk $axi_outputs
+# CLOCK CROSSINGS
+# The domains meet only at the first flop of each bit synchronizer and in the
+# handshake payload (address, write data and write flag one way, response the
+# other), which is held stable from before the request until the acknowledge.
+# These paths get one clk period without clock skew, so the payload settles
+# well before the synchronized request is seen. Their hold checks have no
+# fixed clock phase to refer to and are dropped. Any other path between the
+# domains stays timed as synchronous and fails, so a stray crossing shows up.
+if {[llength $axi_clock_port] > 0} {
+  set sync_first [get_cells -hierarchical -quiet {*u_sync_*sync_reg[0]*}]
+  set to_clk_payload [get_cells -hierarchical -quiet {*pl_addr_reg* *pl_wdata_reg* *pl_write_reg*}]
+  set to_axi_payload [get_cells -hierarchical -quiet {*rsp_err_reg* *rsp_rdata_reg*}]
+  if {[llength $sync_first] == 0 || [llength $to_clk_payload] == 0 || [llength $to_axi_payload] == 0} {
+    error "synchronizer or handshake payload flops not found"
+  }
+
+  set_max_delay -datapath_only $clk_period -to $sync_first
+  set_max_delay -datapath_only $clk_period -from $to_clk_payload -to [get_clocks clk]
+  set_max_delay -datapath_only $clk_period -from $to_axi_payload -to [get_clocks s_axil_aclk]
+
+  set_false_path -hold -to $sync_first
+  set_false_path -hold -from $to_clk_payload -to [get_clocks clk]
+  set_false_path -hold -from $to_axi_payload -to [get_clocks s_axil_aclk]
+}
