@@ -45,10 +45,12 @@ fi
 [ -s "$results/1_2_yosys.v" ] || fail "no netlist from synthesis"
 
 # STATIC TIMING
-libs=$("${flow[@]}" print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: //p')
-[ -n "$libs" ] || fail "no liberty files from the flow configuration"
+wc_libs=$("${flow[@]}" print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')
+bc_libs=$("${flow[@]}" print-BC_LIB_FILES 2>/dev/null | sed -n 's/^BC_LIB_FILES: //p')
+[ -n "$wc_libs" ] || fail "no WC liberty files from the flow configuration"
+[ -n "$bc_libs" ] || fail "no BC liberty files from the flow configuration"
 mkdir -p "$build/sta"
-if ! STA_LIBS="$libs" STA_NETLIST="$results/1_2_yosys.v" STA_TOP=pk_top \
+if ! STA_WC_LIBS="$wc_libs" STA_BC_LIBS="$bc_libs" STA_NETLIST="$results/1_2_yosys.v" STA_TOP=pk_top \
   STA_SDC="$repo/syn/constraint.sdc" STA_REPORT_DIR="$build/sta" \
   sta -no_init -no_splash -exit "$repo/syn/sta.tcl" >"$build/sta.log" 2>&1; then
   tail -n 40 "$build/sta.log"
@@ -73,11 +75,15 @@ if [ "${SYNTH_HIERARCHICAL:-0}" = 1 ]; then
 fi
 
 # SUMMARY
-wns=$(awk '$1 == "clk" && $2 ~ /^-?[0-9.]+$/ { print $2 }' "$build/sta.log")
-[ -n "$wns" ] || fail "no setup slack found for clk"
-negative=$(awk '($1 == "clk" || $1 == "s_axil_aclk") && $2 ~ /^-/ { n++ } END { print n + 0 }' "$build/sta.log")
+# One row per clock, corner and check, so both clocks at both corners, setup
+# and hold, must be present.
+rows=$(awk '($1 == "clk" || $1 == "s_axil_aclk") && ($2 == "WC" || $2 == "BC") && ($3 == "setup" || $3 == "hold") && $4 ~ /^-?[0-9.]+$/' "$build/sta.log" | wc -l)
+[ "$rows" -eq 8 ] || fail "expected 8 slack rows (2 clocks, 2 corners, setup and hold), found $rows"
+wns=$(awk '$1 == "clk" && $2 == "WC" && $3 == "setup" { print $4 }' "$build/sta.log")
+whs=$(awk '$1 == "clk" && $2 == "BC" && $3 == "hold" { print $4 }' "$build/sta.log")
+negative=$(awk '($1 == "clk" || $1 == "s_axil_aclk") && ($2 == "WC" || $2 == "BC") && $4 ~ /^-/ { n++ } END { print n + 0 }' "$build/sta.log")
 if [ "$negative" -gt 0 ]; then
-  echo "FAIL synth: negative setup slack (clk worst $wns ps)"
+  echo "FAIL synth: negative slack in $negative of the 8 rows (clk worst setup $wns ps at WC, worst hold $whs ps at BC)"
   exit 1
 fi
-echo "PASS synth: clk worst setup slack $wns ps"
+echo "PASS synth: clk worst setup slack $wns ps at WC, worst hold slack $whs ps at BC"
