@@ -2,7 +2,8 @@
 module pk_ram_1r1w #(
     parameter DEPTH = 1024,
     parameter WIDTH = 64,
-    parameter FLOP_BITS = 4096  // largest array kept in flops
+    parameter FLOP_BITS = 4096,  // largest array kept in flops
+    parameter REQ_REG = 0  // register the requests instead of the read data
 ) (
     input  wire                                         clk,
     input  wire                                         wr_en,
@@ -55,9 +56,50 @@ module pk_ram_1r1w #(
 
   `include "pk_ram_pick.vh"
 
-  reg [WIDTH-1:0] rd_data_reg;  // output register of either build
+  // REQUEST STAGE
+  // With REQ_REG the write and read requests are both registered, so their
+  // order is kept, and the stage after the array is dropped. The read latency
+  // stays at two cycles, but the read data is valid only in that cycle.
+  wire             wr_en_q;
+  wire [   AW-1:0] wr_addr_q;
+  wire [WIDTH-1:0] wr_data_q;
+  wire             rd_en_q;
+  wire [   AW-1:0] rd_addr_q;
 
-  assign rd_data = rd_data_reg;
+  generate
+    if (REQ_REG) begin : g_req_reg
+      reg             wr_en_reg;
+      reg [   AW-1:0] wr_addr_reg;
+      reg [WIDTH-1:0] wr_data_reg;
+      reg             rd_en_reg;
+      reg [   AW-1:0] rd_addr_reg;
+
+      always @(posedge clk) begin
+        wr_en_reg   <= wr_en;
+        wr_addr_reg <= wr_addr;
+        wr_data_reg <= wr_data;
+        rd_en_reg   <= rd_en;
+        rd_addr_reg <= rd_addr;
+      end
+
+      assign wr_en_q   = wr_en_reg;
+      assign wr_addr_q = wr_addr_reg;
+      assign wr_data_q = wr_data_reg;
+      assign rd_en_q   = rd_en_reg;
+      assign rd_addr_q = rd_addr_reg;
+    end else begin : g_req_wire
+      assign wr_en_q   = wr_en;
+      assign wr_addr_q = wr_addr;
+      assign wr_data_q = wr_data;
+      assign rd_en_q   = rd_en;
+      assign rd_addr_q = rd_addr;
+    end
+  endgenerate
+
+  reg  [WIDTH-1:0] rd_data_reg;  // output register of either build
+  wire [WIDTH-1:0] array_data;  // read data one cycle after the array read
+
+  assign rd_data = REQ_REG ? array_data : rd_data_reg;
 
   generate
     if (!USE_TILES) begin : g_flop
@@ -66,14 +108,16 @@ module pk_ram_1r1w #(
       reg             array_valid_reg;
 
       always @(posedge clk) begin
-        if (wr_en) mem_reg[wr_addr] <= wr_data;
-        array_valid_reg <= rd_en;
-        if (rd_en) array_data_reg <= mem_reg[rd_addr];
+        if (wr_en_q) mem_reg[wr_addr_q] <= wr_data_q;
+        array_valid_reg <= rd_en_q;
+        if (rd_en_q) array_data_reg <= mem_reg[rd_addr_q];
 `ifndef SYNTHESIS
         // Same-cycle read of the written address: undefined, as the macros.
-        if (rd_en && wr_en && (rd_addr == wr_addr)) array_data_reg <= sim_rand(1'b0);
+        if (rd_en_q && wr_en_q && (rd_addr_q == wr_addr_q)) array_data_reg <= sim_rand(1'b0);
 `endif
       end
+
+      assign array_data = array_data_reg;
 
       always @(posedge clk) begin
         if (array_valid_reg) rd_data_reg <= array_data_reg;
@@ -97,17 +141,17 @@ module pk_ram_1r1w #(
       reg              rd_valid_reg;
 
       if (PAW > AW) begin : g_apad
-        assign wa_p = {{(PAW - AW) {1'b0}}, wr_addr};
-        assign ra_p = {{(PAW - AW) {1'b0}}, rd_addr};
+        assign wa_p = {{(PAW - AW) {1'b0}}, wr_addr_q};
+        assign ra_p = {{(PAW - AW) {1'b0}}, rd_addr_q};
       end else begin : g_anopad
-        assign wa_p = wr_addr;
-        assign ra_p = rd_addr;
+        assign wa_p = wr_addr_q;
+        assign ra_p = rd_addr_q;
       end
 
       if (PW > WIDTH) begin : g_dpad
-        assign wd_p = {{(PW - WIDTH) {1'b0}}, wr_data};
+        assign wd_p = {{(PW - WIDTH) {1'b0}}, wr_data_q};
       end else begin : g_dnopad
-        assign wd_p = wr_data;
+        assign wd_p = wr_data_q;
       end
 
       wire [RW-1:0] wr_row = wa_p[PAW-1:TAW];
@@ -116,8 +160,8 @@ module pk_ram_1r1w #(
       genvar r, c;
       for (r = 0; r < ND; r = r + 1) begin : g_row
         localparam [RW-1:0] ROW = r;
-        wire wen = wr_en && (wr_row == ROW);
-        wire ren = rd_en && (rd_row == ROW);
+        wire wen = wr_en_q && (wr_row == ROW);
+        wire ren = rd_en_q && (rd_row == ROW);
         for (c = 0; c < NW; c = c + 1) begin : g_col
           pk_ram_tile_1r1w #(
               .KIND(KIND),
@@ -136,14 +180,16 @@ module pk_ram_1r1w #(
       end
 
       always @(posedge clk) begin
-        rd_valid_reg <= rd_en;
-        if (rd_en) rd_row_reg <= rd_row;
+        rd_valid_reg <= rd_en_q;
+        if (rd_en_q) rd_row_reg <= rd_row;
       end
 
       // Output mux on the registered row select, into the output register.
       /* verilator lint_off UNUSEDSIGNAL */  // padding bits above WIDTH are dropped
       wire [PW-1:0] row_data = rd_all[rd_row_reg*PW+:PW];
       /* verilator lint_on UNUSEDSIGNAL */
+
+      assign array_data = row_data[WIDTH-1:0];
 
       always @(posedge clk) begin
         if (rd_valid_reg) rd_data_reg <= row_data[WIDTH-1:0];

@@ -175,9 +175,12 @@ module pk_map (
   wire [63:0] rec_rd_data;
   wire stat_gnt = stat_ring_rd_en && !rd_issue;
 
+  // The read address fans out to every tile and comes late from the
+  // statistics reader, so the requests are registered at the tiles.
   pk_ram_1r1w #(
-      .DEPTH(4096),
-      .WIDTH(64)
+      .DEPTH  (4096),
+      .WIDTH  (64),
+      .REQ_REG(1)
   ) u_rec_ram (
       .clk(clk),
       .wr_en(rec_valid),
