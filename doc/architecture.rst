@@ -758,6 +758,14 @@ parameter ``FLOP_BITS``, which ``pk_fifo`` sets to 0 so that its RAM form is
 always tiled. The write mask of the register files is
 tied to all ones.
 
+``pk_ram_1r1w`` with ``REQ_REG`` set registers the write and read requests in
+front of the array instead of registering the read data behind it. The latency
+stays at 2 cycles and reads and writes keep their order, but ``rd_data`` is
+valid only in that cycle and comes from the row mux. pk_map sets it on the
+record RAM, whose read address comes late from the statistics reader and
+drives all 32 tiles. The address now leaves a flop, and pk_map and pk_stat
+take the read data straight from the row mux.
+
 .. list-table::
    :header-rows: 1
 
@@ -849,6 +857,16 @@ new request until it has seen the synchronized busy and acknowledge levels low
 after a full round trip. After a reset of the destination side alone, the
 destination takes no request for 16 cycles, so a source that still saw the old
 acknowledge can finish first.
+
+The SDC bounds the paths into the first flop of every synchronizer and from
+the payload registers (``pl_addr_reg``, ``pl_wdata_reg``, ``pl_write_reg``
+towards ``clk``, ``rsp_err_reg`` and ``rsp_rdata_reg`` towards
+``s_axil_aclk``) to one ``clk`` period without clock skew, and drops their
+hold checks. The payload then settles at least one ``clk`` cycle before the
+synchronized request or acknowledge is seen. Any other path between the two
+clocks stays timed as a synchronous path and fails, so renaming these
+registers or adding a crossing needs a matching change in the SDC, which stops
+with an error when it finds none of them.
 
 Design choices
 --------------

@@ -313,3 +313,41 @@ their counts and grants against values worked out from the specification.
      - a discovery window over a pinned slot: the pinned burst is dropped and
        counted in NTC_QW_DROP, the other pinned grant of the frame stays, and
        no burst overlaps the window
+
+Timing and layout
+-----------------
+
+``make synth`` synthesizes the whole block flat on ASAP7 and times the netlist
+with ``syn/sta.tcl`` before placement, at the slow (WC, SS libraries) and fast
+(BC, FF libraries) corners, setup and hold. The fake macros have one liberty
+view, which serves both corners. The run prints the worst path of each clock
+at each corner, the ten worst setup paths, the worst setup path into each
+unit, and the flops and macros per unit. It fails unless all eight rows of
+slack (two clocks, two corners, setup and hold) are present and none is
+negative. ``SYNTH_HIERARCHICAL=1`` keeps the units apart, so the gates are
+counted per unit too.
+
+``make pnr`` runs the stock OpenROAD flow on ASAP7 for each unit in
+``PNR_UNITS``, or for ``UNIT`` alone, from ``syn/config.mk`` and
+``syn/constraint.sdc``. The unit is the top of its run, and its ports are
+placed as pins. Every unit port gets the minimum and maximum delays of its
+port group in the SDC. A run passes when every net is routed, the router
+reports no DRC violation, and no setup or hold slack is negative at WC or BC.
+``scripts/pnr_report.py`` prints one row per run from the flow's reports and
+fails when a report, a value or a corner is missing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Maximum delay
+     - Minimum delay
+   * - ``clk`` ports of pk_top
+     - 600 ps
+     - 50 ps
+   * - ``clk`` ports of a unit run alone
+     - 500 ps
+     - 20 ps
+   * - ``s_axil_aclk`` ports (``s_axil_*`` and ``irq``)
+     - 1,500 ps
+     - 100 ps

@@ -1,15 +1,16 @@
 // tb_ram: pk_ram_1r1w and pk_ram_1p at several sizes (flop arrays and macro
 // tilings of each regfile kind and of two fakeram kinds) under random reads
 // and writes, compared with a behavioural array: read latency 2, read data
-// held until the next read completes, same-cycle read of the written address
-// not checked (undefined by contract).
+// held until the next read completes (not with REQ_REG), same-cycle read of the
+// written address not checked (undefined by contract).
 `timescale 1ns / 1ps
 
 // One 1R1W RAM with its own random traffic and reference model.
 module ram_1r1w_h #(
     parameter int DEPTH = 16,
     parameter int WIDTH = 8,
-    parameter int SEED  = 1
+    parameter int SEED  = 1,
+    parameter int REQ_REG = 0
 ) (
     input  logic clk,
     input  logic run,
@@ -24,7 +25,7 @@ module ram_1r1w_h #(
     logic [AW-1:0]    rd_addr = '0;
     logic [WIDTH-1:0] rd_data;
 
-    pk_ram_1r1w #(.DEPTH(DEPTH), .WIDTH(WIDTH)) dut (
+    pk_ram_1r1w #(.DEPTH(DEPTH), .WIDTH(WIDTH), .REQ_REG(REQ_REG)) dut (
         .clk(clk), .wr_en(wr_en), .wr_addr(wr_addr), .wr_data(wr_data),
         .rd_en(rd_en), .rd_addr(rd_addr), .rd_data(rd_data)
     );
@@ -76,7 +77,7 @@ module ram_1r1w_h #(
             end
             hold = rd_data;
             have_hold = 1'b1;
-        end else if (have_hold && (rd_data !== hold)) begin
+        end else if (REQ_REG == 0 && have_hold && (rd_data !== hold)) begin
             fail("rd_data not held between reads");
         end
         p2_v = p1_v;
@@ -212,7 +213,7 @@ module tb_ram;
     logic run = 1'b0;
     always #0.9375 clk = ~clk;  // 533.33 MHz
 
-    int c [12];
+    int c [14];
 
     // 1R1W: flops (small, exactly 4096 bits), fakeregfile_128x64 x8 (1024x64),
     // x32 (4096x64 frame ring), fakeregfile_32x46 x3 (96x46) and x20
@@ -224,6 +225,9 @@ module tb_ram;
     ram_1r1w_h #(.DEPTH(96),   .WIDTH(46),  .SEED(15)) h4 (.clk(clk), .run(run), .n_checked(c[4]));
     ram_1r1w_h #(.DEPTH(300),  .WIDTH(70),  .SEED(16)) h5 (.clk(clk), .run(run), .n_checked(c[5]));
     ram_1r1w_h #(.DEPTH(64),   .WIDTH(100), .SEED(17)) h6 (.clk(clk), .run(run), .n_checked(c[6]));
+    // Registered requests: frame ring tiles and flops.
+    ram_1r1w_h #(.DEPTH(4096), .WIDTH(64),  .SEED(18), .REQ_REG(1)) h7 (.clk(clk), .run(run), .n_checked(c[12]));
+    ram_1r1w_h #(.DEPTH(16),   .WIDTH(8),   .SEED(19), .REQ_REG(1)) h8 (.clk(clk), .run(run), .n_checked(c[13]));
     // 1-port: flops, fakeram_256x64 x1, fakeram7_256x32 x12 (1024x96),
     // fakeram_256x128 x4 (1024x128), 300x70 padded.
     ram_1p_h #(.DEPTH(8),    .WIDTH(8),   .SEED(21)) p0 (.clk(clk), .run(run), .n_checked(c[7]));
@@ -248,8 +252,8 @@ module tb_ram;
                 $fatal(1);
             end
         end
-        $display("ram: reads checked 1r1w %0d %0d %0d %0d %0d %0d %0d, 1p %0d %0d %0d %0d %0d",
-                 c[0], c[1], c[2], c[3], c[4], c[5], c[6], c[7], c[8], c[9], c[10], c[11]);
+        $display("ram: reads checked 1r1w %0d %0d %0d %0d %0d %0d %0d, 1p %0d %0d %0d %0d %0d, req_reg %0d %0d",
+                 c[0], c[1], c[2], c[3], c[4], c[5], c[6], c[7], c[8], c[9], c[10], c[11], c[12], c[13]);
         $display("PASS ram");
         $finish;
     end
