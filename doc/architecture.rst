@@ -858,15 +858,14 @@ after a full round trip. After a reset of the destination side alone, the
 destination takes no request for 16 cycles, so a source that still saw the old
 acknowledge can finish first.
 
-The SDC bounds the paths into the first flop of every synchronizer and from
-the payload registers (``pl_addr_reg``, ``pl_wdata_reg``, ``pl_write_reg``
-towards ``clk``, ``rsp_err_reg`` and ``rsp_rdata_reg`` towards
-``s_axil_aclk``) to one ``clk`` period without clock skew, and drops their
-hold checks. The payload then settles at least one ``clk`` cycle before the
-synchronized request or acknowledge is seen. Any other path between the two
-clocks stays timed as a synchronous path and fails, so renaming these
-registers or adding a crossing needs a matching change in the SDC, which stops
-with an error when it finds none of them.
+The SDC bounds every path between ``clk`` and ``s_axil_aclk`` to one ``clk``
+period without clock skew and drops the hold checks between them. Only the
+inputs of the synchronizers and the payload (address, write data and write
+flag towards ``clk``, the response towards ``s_axil_aclk``) cross, and the
+payload then settles at least one ``clk`` cycle before the synchronized
+request or acknowledge is seen. The exceptions are set between the clocks
+because synthesis names the payload flops after the ports they drive, so a
+new crossing must be reviewed in the RTL, as STA will not flag it.
 
 Design choices
 --------------
