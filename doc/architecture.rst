@@ -859,7 +859,7 @@ destination takes no request for 16 cycles, so a source that still saw the old
 acknowledge can finish first.
 
 The SDC bounds every path between ``clk`` and ``s_axil_aclk`` to one ``clk``
-period without clock skew and drops the hold checks between them. Only the
+period without clock latency and drops the hold checks between them. Only the
 inputs of the synchronizers and the payload (address, write data and write
 flag towards ``clk``, the response towards ``s_axil_aclk``) cross, and the
 payload then settles at least one ``clk`` cycle before the synchronized

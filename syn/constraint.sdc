@@ -74,14 +74,15 @@ if {[llength $axi_outputs] > 0} {
 # The domains meet only at the first flop of each bit synchronizer and in the
 # handshake payload (address, write data and write flag one way, response the
 # other), which is held stable from before the request until the acknowledge.
-# Every path between the clocks gets one clk period without clock skew, so the
-# payload settles well before the synchronized request is seen. The clocks
+# Every path between the clocks gets one clk period without clock latency (the
+# OpenSTA form of -datapath_only), so the payload settles well before the
+# synchronized request is seen. The clocks
 # have no fixed phase, so hold checks between them are dropped. Synthesis
 # names the payload flops after the module ports they drive, so the
 # exceptions are set between the clocks rather than on named flops.
 if {[llength $axi_clock_port] > 0} {
-  set_max_delay -datapath_only $clk_period -from [get_clocks s_axil_aclk] -to [get_clocks clk]
-  set_max_delay -datapath_only $clk_period -from [get_clocks clk] -to [get_clocks s_axil_aclk]
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks s_axil_aclk] -to [get_clocks clk]
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks clk] -to [get_clocks s_axil_aclk]
   set_false_path -hold -from [get_clocks s_axil_aclk] -to [get_clocks clk]
   set_false_path -hold -from [get_clocks clk] -to [get_clocks s_axil_aclk]
 }

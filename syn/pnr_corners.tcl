@@ -8,13 +8,18 @@ foreach corner $::env(CORNERS) {
     set delay [expr {$check eq "setup" ? "max" : "min"}]
     foreach clock [all_clocks] {
       set clock_name [get_full_name $clock]
-      set paths [find_timing_paths -path_delay $delay -scenes [get_scenes $corner] \
-        -to $clock -group_path_count 1 -endpoint_path_count 1]
-      if {[llength $paths] == 0} {
+      # One path per path group, so the worst is picked from the list.
+      set path ""
+      foreach path_end [find_timing_paths -path_delay $delay -scenes [get_scenes $corner] \
+        -to $clock -group_path_count 1 -endpoint_path_count 1] {
+        if {$path eq "" || [get_property $path_end slack] < [get_property $path slack]} {
+          set path $path_end
+        }
+      }
+      if {$path eq ""} {
         puts $report_file "slack $corner $check $clock_name none"
         continue
       }
-      set path [lindex $paths 0]
       puts $report_file [format "slack %s %s %s %.1f %s %s" $corner $check $clock_name \
         [get_property $path slack] [get_full_name [get_property $path startpoint]] \
         [get_full_name [get_property $path endpoint]]]

@@ -75,6 +75,17 @@ proc path_line {path_end} {
 
 set path_header [format "%9s %5s  %-12s %-9s %-9s %s" "slack/ps" "depth" "clock" "from" "to" "start -> end"]
 
+# Worst of the paths found, one per path group (clock, or a set_max_delay).
+proc worst_of {paths} {
+  set worst ""
+  foreach path_end $paths {
+    if {$worst eq "" || [get_property $path_end slack] < [get_property $worst slack]} {
+      set worst $path_end
+    }
+  }
+  return $worst
+}
+
 proc is_flop {ref} {
   return [expr {[string match "DFF*" $ref] || [string match "SDF*" $ref] ||
     [string match "DHL*" $ref] || [string match "DLL*" $ref] || [string match "ASYNC_DFF*" $ref]}]
@@ -158,12 +169,13 @@ foreach corner {WC BC} {
     foreach clock [get_clocks *] {
       set name [get_full_name $clock]
       set scene [get_scenes $corner]
-      set worst [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 -to $clock]
-      if {[llength $worst] == 0} {
+      set worst [worst_of [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1 \
+        -to $clock]]
+      if {$worst eq ""} {
         puts [format "%-12s %-6s %-6s %9s" $name $corner $check "none"]
         continue
       }
-      set wns [get_property [lindex $worst 0] slack]
+      set wns [get_property $worst slack]
 
       # A new search frees the paths of the previous one.
       set failing [find_timing_paths -path_delay $delay -scenes $scene -to $clock -slack_max 0 \
@@ -185,10 +197,10 @@ foreach corner {WC BC} {
     puts "Worst $check path per clock at $corner:"
     puts $path_header
     foreach clock [get_clocks *] {
-      set worst [find_timing_paths -path_delay $delay -scenes [get_scenes $corner] \
-        -group_path_count 1 -to $clock]
-      if {[llength $worst] > 0} {
-        puts [path_line [lindex $worst 0]]
+      set worst [worst_of [find_timing_paths -path_delay $delay -scenes [get_scenes $corner] \
+        -group_path_count 1 -to $clock]]
+      if {$worst ne ""} {
+        puts [path_line $worst]
       }
     }
   }
