@@ -323,9 +323,11 @@ with ``syn/sta.tcl`` before placement, at the slow (WC, SS libraries) and fast
 view, which serves both corners. The run prints the worst path of each clock
 at each corner, the ten worst setup paths, the worst setup path into each
 unit, and the flops and macros per unit. It fails unless all eight rows of
-slack (two clocks, two corners, setup and hold) are present and none is
-negative. ``SYNTH_HIERARCHICAL=1`` keeps the units apart, so the gates are
-counted per unit too.
+slack (two clocks, two corners, setup and hold) are present and no setup slack
+is negative. Hold slack is reported but does not fail the run, because with
+ideal clocks and no wires some flop to macro paths are a few picoseconds short
+at BC, and the layout inserts the hold buffers. ``SYNTH_HIERARCHICAL=1`` keeps
+the units apart, so the gates are counted per unit too.
 
 ``make pnr`` runs the stock OpenROAD flow on ASAP7 for each unit in
 ``PNR_UNITS``, or for ``UNIT`` alone, from ``syn/config.mk`` and

@@ -76,14 +76,17 @@ fi
 
 # SUMMARY
 # One row per clock, corner and check, so both clocks at both corners, setup
-# and hold, must be present.
+# and hold, must be present. Hold is only reported here, because the ideal
+# clocks and missing wires of an unplaced netlist leave flop to macro paths a
+# few picoseconds short, and the layout adds the hold buffers (make pnr fails
+# on any hold violation).
 rows=$(awk '($1 == "clk" || $1 == "s_axil_aclk") && ($2 == "WC" || $2 == "BC") && ($3 == "setup" || $3 == "hold") && $4 ~ /^-?[0-9.]+$/' "$build/sta.log" | wc -l)
 [ "$rows" -eq 8 ] || fail "expected 8 slack rows (2 clocks, 2 corners, setup and hold), found $rows"
 wns=$(awk '$1 == "clk" && $2 == "WC" && $3 == "setup" { print $4 }' "$build/sta.log")
 whs=$(awk '$1 == "clk" && $2 == "BC" && $3 == "hold" { print $4 }' "$build/sta.log")
-negative=$(awk '($1 == "clk" || $1 == "s_axil_aclk") && ($2 == "WC" || $2 == "BC") && $4 ~ /^-/ { n++ } END { print n + 0 }' "$build/sta.log")
+negative=$(awk '($1 == "clk" || $1 == "s_axil_aclk") && ($2 == "WC" || $2 == "BC") && $3 == "setup" && $4 ~ /^-/ { n++ } END { print n + 0 }' "$build/sta.log")
 if [ "$negative" -gt 0 ]; then
-  echo "FAIL synth: negative slack in $negative of the 8 rows (clk worst setup $wns ps at WC, worst hold $whs ps at BC)"
+  echo "FAIL synth: negative setup slack in $negative of the 4 setup rows (clk worst $wns ps at WC)"
   exit 1
 fi
-echo "PASS synth: clk worst setup slack $wns ps at WC, worst hold slack $whs ps at BC"
+echo "PASS synth: clk worst setup slack $wns ps at WC, worst hold slack before placement $whs ps at BC"

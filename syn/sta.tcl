@@ -181,10 +181,15 @@ foreach corner {WC BC} {
       set failing [find_timing_paths -path_delay $delay -scenes $scene -to $clock -slack_max 0 \
         -group_path_count 1000000 -endpoint_path_count 1]
       set tns 0.0
+      set count 0
       foreach path_end $failing {
-        set tns [expr {$tns + [get_property $path_end slack]}]
+        set slack [get_property $path_end slack]
+        if {$slack < 0} {
+          set tns [expr {$tns + $slack}]
+          incr count
+        }
       }
-      puts [format "%-12s %-6s %-6s %9.1f %11.1f %9d" $name $corner $check $wns $tns [llength $failing]]
+      puts [format "%-12s %-6s %-6s %9.1f %11.1f %9d" $name $corner $check $wns $tns $count]
     }
   }
 }
