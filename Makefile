@@ -8,6 +8,8 @@ NETLIST  ?= $(BUILDDIR)/synth/flow/results/asap7/pk_top/base/1_2_yosys.v
 GATE_TEST ?= strobe_short
 XCHECK_CYCLES ?= 20000
 XCHECK_GATE_CYCLES ?= 4000
+PNR_UNITS ?= pk_tbase pk_rpt pk_ctx pk_stat pk_notice pk_map pk_plan pk_brx pk_dba
+UNIT     ?=
 
 ifeq ($(filter $(BUILD),full min),)
 $(error BUILD must be full or min)
@@ -15,7 +17,7 @@ endif
 
 FLIST := rtl/pk_$(BUILD).f
 
-.PHONY: all lint elab test test-both test-long test-long-both coverage coverage-report mutants synth gate xcheck xcheck-gate clean
+.PHONY: all lint elab test test-both test-long test-long-both coverage coverage-report mutants synth pnr gate xcheck xcheck-gate clean
 
 all: lint test elab
 
@@ -65,6 +67,11 @@ xcheck:
 
 xcheck-gate:
 	NETLIST=$(NETLIST) scripts/xcheck.sh gate $(BUILDDIR)/xcheck-gate $(XCHECK_GATE_CYCLES)
+
+# LAYOUT
+# One layout per unit, or only UNIT when given.
+pnr:
+	scripts/pnr.sh $(BUILDDIR)/pnr $(or $(UNIT),$(PNR_UNITS))
 
 # MUTANTS
 mutants:

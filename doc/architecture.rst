@@ -803,6 +803,14 @@ parameter ``FLOP_BITS``, which ``pk_fifo`` sets to 0 so that its RAM form is
 always tiled. The write mask of the register files is
 tied to all ones.
 
+``pk_ram_1r1w`` with ``REQ_REG`` set registers the write and read requests in
+front of the array instead of registering the read data behind it. The latency
+stays at 2 cycles and reads and writes keep their order, but ``rd_data`` is
+valid only in that cycle and comes from the row mux. pk_map sets it on the
+record RAM, whose read address comes late from the statistics reader and
+drives all 32 tiles. The address now leaves a flop, and pk_map and pk_stat
+take the read data straight from the row mux.
+
 .. list-table::
    :header-rows: 1
 
@@ -894,6 +902,15 @@ new request until it has seen the synchronized busy and acknowledge levels low
 after a full round trip. After a reset of the destination side alone, the
 destination takes no request for 16 cycles, so a source that still saw the old
 acknowledge can finish first.
+
+The SDC bounds every path between ``clk`` and ``s_axil_aclk`` to one ``clk``
+period without clock latency and drops the hold checks between them. Only the
+inputs of the synchronizers and the payload (address, write data and write
+flag towards ``clk``, the response towards ``s_axil_aclk``) cross, and the
+payload then settles at least one ``clk`` cycle before the synchronized
+request or acknowledge is seen. The exceptions are set between the clocks
+because synthesis names the payload flops after the ports they drive, so a
+new crossing must be reviewed in the RTL, as STA will not flag it.
 
 Design choices
 --------------
