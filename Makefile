@@ -2,6 +2,7 @@ BUILD    ?= full
 TEST     ?=
 SEED     ?= 1
 JOBS     ?= $(shell nproc)
+FORMAL_JOBS ?= 2
 BUILDDIR ?= build
 SYNTH_HIERARCHICAL ?= 0
 
@@ -11,7 +12,7 @@ endif
 
 FLIST := rtl/pk_$(BUILD).f
 
-.PHONY: all lint elab test test-both test-long test-long-both mutants synth clean
+.PHONY: all lint elab test test-both test-long test-long-both formal mutants synth clean
 
 all: lint test elab
 
@@ -40,6 +41,10 @@ test-long-both:
 # IMPLEMENTATION
 synth:
 	SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) scripts/synth.sh $(BUILDDIR)/synth
+
+# PROOFS
+formal:
+	FORMAL_JOBS=$(FORMAL_JOBS) scripts/formal.sh $(BUILDDIR)/formal
 
 # MUTANTS
 mutants:

@@ -210,6 +210,68 @@ Directed cases of the second review
      - unit_map (abort at T_EQ + TX_LATENCY before the frame) and unit_csr
        (TIMELINE refusal of an abort lead before the deadline)
 
+Proofs
+------
+
+``make formal`` runs ``scripts/formal.sh``, which starts every task of every
+``.sby`` file under ``dv/formal`` (the ``eqy`` folder aside) with
+``FORMAL_JOBS`` proofs at a time and prints ``PASS`` or ``FAIL`` for each. A
+proof passes only when sby ends with PASS, so a failed, undecided, timed-out
+(``FORMAL_TIMEOUT``, 30 minutes) or broken proof fails the target. Every proof
+is unbounded (abc pdr or k-induction) at a small size. The harness in each
+folder drives the block with free inputs after a first reset and writes its
+properties as immediate assertions, and the bound checker of the block holds
+the same rule as concurrent SVA for the simulations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Properties
+   * - fifo (flop, flop_odd, ram)
+     - 4 x 4, 3 x 4, 32 x 17
+     - count, ``in_ready`` and ``out_valid`` of a plain FIFO, and one marked
+       word, pushed at any time, leaves exactly when the words ahead of it
+       have left (no word lost, duplicated or reordered)
+   * - mon_queue
+     - 8 x 4
+     - the same for two pushes a cycle, a pair taken whole while two words
+       fit and the first push ahead of the second
+   * - hs
+     - 2 stages
+     - every take belongs to a started request that is not done and has not
+       been taken since the last destination reset, every done follows a take
+       of its own request, and a start finds both sides idle, with resets of
+       either side at any time
+   * - rmw
+     - 4 x 4
+     - the modify step sees the last write to its entry at every distance,
+       the result of the op ahead of it included
+   * - brx_queue
+     - 4 entries
+     - reads in flight equal grants less pushes and skips, no push into a
+       full FIFO, reads within a frame go up by one from index 0, and entries
+       reach the head in push order
+   * - csr_event
+     - as built
+     - a flag write clears only the flags of its ones and an event of the
+       same cycle keeps its flag, and a counter write leaves the increment of
+       that cycle while a count stops at all ones (read back through
+       ``rd_value``)
+
+Data order is proved with a marked word. Bit 0 of every word pushed is low
+except in one push, chosen freely, and the harness counts the words ahead of
+it. Every bit lane of the data path is built alike, so the other bits need no
+tracking. The RAM form of the FIFO needs words in the RAM, so it is proved at
+its smallest RAM size with invariants on where each word of the FIFO order
+sits (slot, read in flight or RAM address), which make the property inductive.
+
+The two clocks of the handshake run off the global step of sby
+(``multiclock on``). The destination clock rises two or three times in every
+source period, as 533.33 MHz against 200 MHz does, at any phase. Resets of
+either side come at any source or destination edge.
+
 Mutants
 -------
 

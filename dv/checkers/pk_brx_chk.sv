@@ -12,7 +12,15 @@ module pk_brx_queue_chk (
     input logic [9:0] index_reg,
     input logic [9:0] count_reg,
     input logic       hit,
-    input logic       late
+    input logic       late,
+    input logic       push_skip,
+    input logic [8:0] rd_index,
+    input logic [2:0] rd_tag,
+    input logic [61:0] push_entry,
+    input logic [4:0] queued,
+    input logic       head_valid,
+    input logic [61:0] head,
+    input logic       pop
 );
 
   // READS
@@ -30,6 +38,65 @@ module pk_brx_queue_chk (
   assert property (@(posedge clk) disable iff (rst) push_valid |-> fifo_in_ready);
   a_hit_not_late :
   assert property (@(posedge clk) disable iff (rst) !(hit && late));
+
+  // RETIREMENT
+  // Every grant comes back as one push or one skip.
+  logic [2:0] outstanding_reg;
+  wire        retire = push_valid || push_skip;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) outstanding_reg <= 3'd0;
+    else outstanding_reg <= outstanding_reg + 3'(rd_gnt) - 3'(retire);
+  end
+
+  a_inflight_count :
+  assert property (@(posedge clk) disable iff (rst) inflight_reg == outstanding_reg);
+
+  // READ ORDER
+  // Within a frame the reads go up from index 0 by one.
+  logic       last_valid_reg;
+  logic [2:0] last_tag_reg;
+  logic [8:0] last_index_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) last_valid_reg <= 1'b0;
+    else if (rd_gnt) last_valid_reg <= 1'b1;
+    if (rd_gnt) begin
+      last_tag_reg   <= rd_tag;
+      last_index_reg <= rd_index;
+    end
+  end
+
+  a_read_step :
+  assert property (@(posedge clk) disable iff (rst) rd_gnt && (rd_index != 9'd0) |->
+      last_valid_reg && (rd_tag == last_tag_reg) && (rd_index == last_index_reg + 9'd1));
+
+  // TIME ORDER
+  // The next entry pushed while none is followed must reach the head when the
+  // entries ahead of it have left.
+  logic        track_reg;
+  logic [4:0]  ahead_reg;
+  logic [61:0] track_entry_reg;
+  wire         leave = head_valid && pop;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      track_reg <= 1'b0;
+    end else if (!track_reg && push_valid) begin
+      track_reg       <= 1'b1;
+      ahead_reg       <= queued - 5'(leave);
+      track_entry_reg <= push_entry;
+    end else if (track_reg && leave) begin
+      if (ahead_reg == 5'd0) track_reg <= 1'b0;
+      else ahead_reg <= ahead_reg - 5'd1;
+    end
+  end
+
+  a_track_inside :
+  assert property (@(posedge clk) disable iff (rst || flush) track_reg |-> ahead_reg < queued);
+  a_head_order :
+  assert property (@(posedge clk) disable iff (rst || flush) track_reg && (ahead_reg == 5'd0) &&
+      head_valid |-> head == track_entry_reg);
 
 endmodule
 
@@ -123,7 +190,15 @@ bind pk_brx_queue pk_brx_queue_chk u_pk_brx_queue_chk (
     .index_reg    (index_reg),
     .count_reg    (count_reg),
     .hit          (hit),
-    .late         (late)
+    .late         (late),
+    .push_skip    (push_skip),
+    .rd_index     (rd_index),
+    .rd_tag       (rd_tag),
+    .push_entry   (push_entry),
+    .queued       (5'(fifo_count) + 5'(head_valid_reg)),
+    .head_valid   (head_valid_reg),
+    .head         (head_reg),
+    .pop          (pop)
 );
 
 bind pk_brx pk_brx_chk u_pk_brx_chk (

@@ -28,6 +28,7 @@ bind pk_fifo pk_fifo_chk #(
     .clk       (clk),
     .rst       (rst),
     .in_valid  (in_valid),
+    .in_data   (in_data),
     .in_ready  (in_ready),
     .out_valid (out_valid),
     .out_data  (out_data),

@@ -44,8 +44,8 @@ module pk_ram_1p_chk #(
 endmodule
 
 // FIFO: no push when full, no pop when empty, count bounds and bookkeeping,
-// in_ready low only when full, show-ahead output stable until popped.
-// Data order is checked by the scoreboard of the unit test.
+// in_ready low only when full, show-ahead output stable until popped, and
+// each word followed in turn to its pop.
 module pk_fifo_chk #(
     parameter DEPTH = 512,
     parameter WIDTH = 64,
@@ -54,6 +54,7 @@ module pk_fifo_chk #(
     input logic             clk,
     input logic             rst,
     input logic             in_valid,
+    input logic [WIDTH-1:0] in_data,
     input logic             in_ready,
     input logic             out_valid,
     input logic [WIDTH-1:0] out_data,
@@ -83,6 +84,33 @@ module pk_fifo_chk #(
     a_known: assert property (@(posedge clk) disable iff (rst)
         !$isunknown({in_valid, out_ready, in_ready, out_valid}))
         else `PK_CHK_FAIL("handshake unknown")
+
+    // ORDER
+    // The next word pushed while none is followed must leave when the words
+    // ahead of it have left.
+    logic             track_reg;
+    logic [CW-1:0]    ahead_reg;
+    logic [WIDTH-1:0] track_data_reg;
+
+    always_ff @(posedge clk) begin
+        if (rst) begin
+            track_reg <= 1'b0;
+        end else if (!track_reg && push) begin
+            track_reg      <= 1'b1;
+            ahead_reg      <= count - CW'(pop);
+            track_data_reg <= in_data;
+        end else if (track_reg && pop) begin
+            if (ahead_reg == '0) track_reg <= 1'b0;
+            else ahead_reg <= ahead_reg - 1'b1;
+        end
+    end
+
+    a_track_inside: assert property (@(posedge clk) disable iff (rst)
+        track_reg |-> (ahead_reg < count))
+        else `PK_CHK_FAIL("followed word lost")
+    a_order: assert property (@(posedge clk) disable iff (rst)
+        (track_reg && (ahead_reg == '0)) |-> (out_valid && (out_data == track_data_reg)))
+        else `PK_CHK_FAIL("word out of order or changed")
 endmodule
 
 // Handshake, source side (clock of pk_hs_src). ack_s is the synchronized ack.
@@ -143,6 +171,55 @@ module pk_hs_dst_chk (
         else `PK_CHK_FAIL("busy fell while working")
     a_rst: assert property (@(posedge clk) disable iff (rst) $past(rst) |-> (!ack && !busy))
         else `PK_CHK_FAIL("ack or busy high after reset")
+endmodule
+
+// Handshake, both halves: every take belongs to a started request that is not
+// done and has not been taken since the last destination reset, and every
+// done follows a take of its own request. Requests are numbered on the
+// source clock and the destination records the number it took.
+module pk_hs_pair_chk (
+    input logic src_clk,
+    input logic src_rst,
+    input logic start,
+    input logic ready,
+    input logic done,
+    input logic dst_clk,
+    input logic dst_rst,
+    input logic take
+);
+    logic [31:0] start_id_reg = '0;
+    logic        issued_reg = 1'b0;
+    logic        epoch_valid_reg = 1'b0;
+    logic [31:0] epoch_id_reg;
+    logic        ever_valid_reg = 1'b0;
+    logic [31:0] ever_id_reg;
+
+    always_ff @(posedge src_clk) begin
+        if (!src_rst && start && ready) begin
+            start_id_reg <= start_id_reg + 1;
+            issued_reg   <= 1'b1;
+        end else if (!src_rst && done) begin
+            issued_reg <= 1'b0;
+        end
+    end
+
+    always_ff @(posedge dst_clk) begin
+        if (dst_rst) begin
+            epoch_valid_reg <= 1'b0;
+        end else if (take) begin
+            epoch_valid_reg <= 1'b1;
+            epoch_id_reg    <= start_id_reg;
+            ever_valid_reg  <= 1'b1;
+            ever_id_reg     <= start_id_reg;
+        end
+    end
+
+    a_take_once: assert property (@(posedge dst_clk) disable iff (dst_rst)
+        take |-> (issued_reg && !(epoch_valid_reg && (epoch_id_reg == start_id_reg))))
+        else `PK_CHK_FAIL("take without a live request or taken twice")
+    a_done_taken: assert property (@(posedge src_clk) disable iff (src_rst)
+        done |-> (issued_reg && ever_valid_reg && (ever_id_reg == start_id_reg)))
+        else `PK_CHK_FAIL("done before its request was taken")
 endmodule
 
 // Read-modify-write pipeline: one user of the read port at a time, external

@@ -291,3 +291,14 @@ bind pk_csr_check pk_csr_check_chk u_pk_csr_check_chk (
     .map_wr_addr(map_wr_addr),
     .smap_rd_en (smap_rd_en_reg)
 );
+
+bind pk_csr pk_hs_pair_chk u_pk_hs_pair_chk (
+    .src_clk(s_axil_aclk),
+    .src_rst(u_axil.arst),
+    .start  (u_axil.u_hs_src.start),
+    .ready  (u_axil.u_hs_src.ready),
+    .done   (u_axil.u_hs_src.done),
+    .dst_clk(clk),
+    .dst_rst(rst),
+    .take   (hs_take)
+);

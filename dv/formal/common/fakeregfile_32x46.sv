@@ -1,5 +1,4 @@
 // Register file as its liberty describes it, for proofs.
-// Read data is free after a read of the word written on the same edge.
 module fakeregfile_32x46 (
     input  wire        rclk,
     input  wire        ren_in,
@@ -12,7 +11,9 @@ module fakeregfile_32x46 (
     input  wire [45:0] wmask_in
 );
   reg  [45:0] mem_reg  [0:31];
-  wire [45:0] free_data = $anyseq;
+  // Left undriven, so the proof takes it as a free input: the read of a word
+  // written on the same edge returns any data.
+  wire [45:0] free_data;
 
   always @(posedge wclk) begin
     if (wen_in) mem_reg[waddr_in] <= (wdata_in & wmask_in) | (mem_reg[waddr_in] & ~wmask_in);

@@ -63,20 +63,81 @@ module fifo_prop #(
     end
   end
 
+`ifdef RAM_FORM
+  // RAM FORM INVARIANTS
+  // Where each word of the FIFO order sits: the slots from the read pointer
+  // (full, or with their read in flight) and then the RAM from its read
+  // pointer. While the RAM holds words, three or four slots are taken, so a
+  // read is two slots behind the head when issued and the head slot is
+  // never waiting for its word. These make the proof inductive.
+  wire [4:0] ram_rd_ptr = dut.g_ram.rd_ptr_reg;
+  wire [5:0] ram_count = dut.g_ram.ram_count_reg;
+  wire [2:0] slot_used = dut.g_ram.slot_used_reg;
+  wire [1:0] slot_head = dut.g_ram.prefetch_rd_ptr_reg;
+  wire       stage1 = dut.g_ram.rd_stage1_reg;
+  wire       stage2 = dut.g_ram.rd_stage2_reg;
+  wire [1:0] slot1 = dut.g_ram.rd_slot1_reg;
+  wire [1:0] slot2 = dut.g_ram.rd_slot2_reg;
+  wire       tile_bit = dut.g_ram.u_ram.g_tile.g_row[0].g_col[0].u_tile.g_32x46.u_macro.rdata_out[0];
+  wire       ram_out_bit = dut.g_ram.ram_rd_data[0];
+  integer    k;
+  reg  [1:0] slot;
+  reg  [4:0] address;
+  reg        flight;
+
+  // The invariants and the properties are checked as one assertion, so the
+  // engine meets a single inductive property rather than each part alone.
+  reg        layout_ok;
+
+  always @(*) begin
+    layout_ok = (ref_count_reg <= DEPTH) && (ram_count <= DEPTH) && (slot_used <= 3'd4) &&
+        (ref_count_reg == ram_count + slot_used) &&
+        (dut.g_ram.wr_ptr_reg == ram_rd_ptr + ram_count[4:0]) &&
+        (dut.g_ram.slot_alloc_ptr_reg == slot_head + slot_used[1:0]) &&
+        (dut.g_ram.u_ram.g_tile.rd_valid_reg == stage1) &&
+        (!(stage1 && stage2) || (slot1 == slot2 + 2'd1)) &&
+        ((ram_count == 0) || (slot_used >= 3'd3)) &&
+        (!stage1 || ((slot1 - slot_head) >= 2'd2)) && (!stage2 || ((slot2 - slot_head) >= 2'd1));
+    for (k = 0; k < 4; k = k + 1) begin
+      slot = slot_head + k;
+      flight = (stage1 && (slot1 == slot)) || (stage2 && (slot2 == slot));
+      if (k >= slot_used) begin
+        layout_ok = layout_ok && !flight && !dut.g_ram.slot_full_reg[slot];
+      end else if (!flight) begin
+        layout_ok = layout_ok && dut.g_ram.slot_full_reg[slot] &&
+            (dut.g_ram.prefetch_reg[slot][0] == (track_reg && (ahead_reg == k)));
+      end else begin
+        layout_ok = layout_ok && !dut.g_ram.slot_full_reg[slot];
+      end
+      if ((k < slot_used) && stage1 && (slot1 == slot))
+        layout_ok = layout_ok && (tile_bit == (track_reg && (ahead_reg == k)));
+      if ((k < slot_used) && stage2 && (slot2 == slot))
+        layout_ok = layout_ok && (ram_out_bit == (track_reg && (ahead_reg == k)));
+    end
+    for (k = 0; k < 32; k = k + 1) begin
+      address = ram_rd_ptr + k;
+      if (k < ram_count)
+        layout_ok = layout_ok &&
+            (dut.g_ram.u_ram.g_tile.g_row[0].g_col[0].u_tile.g_32x46.u_macro.mem_reg[address][0] ==
+             (track_reg && (ahead_reg == slot_used + k)));
+    end
+  end
+
+`else
+  wire layout_ok = 1'b1;
+`endif
+
   // PROPERTIES
-  reg started_reg = 1'b0;
+  reg  started_reg = 1'b0;
+  wire fifo_ok = (count == ref_count_reg) && (in_ready == (ref_count_reg != DEPTH)) &&
+      (out_valid == (ref_count_reg != 0)) && (!track_reg || (ahead_reg < ref_count_reg)) &&
+      (!out_valid || (out_data[0] == (track_reg && (ahead_reg == 0))));
 
   always @(posedge clk) started_reg <= 1'b1;
 
   always @(*) begin
     if (!started_reg) assume (rst);
     assume (in_data[0] == mark);
-    if (started_reg && !rst) begin
-      assert (count == ref_count_reg);
-      assert (in_ready == (ref_count_reg != DEPTH));
-      assert (out_valid == (ref_count_reg != 0));
-      if (track_reg) assert (ahead_reg < ref_count_reg);
-      if (out_valid) assert (out_data[0] == (track_reg && (ahead_reg == 0)));
-    end
+    if (started_reg && !rst) assert (fifo_ok && layout_ok);
   end
 endmodule

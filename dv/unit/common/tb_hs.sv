@@ -46,6 +46,11 @@ module tb_hs;
         .take(take), .ack(ack), .busy(busy)
     );
 
+    pk_hs_pair_chk u_pair_chk (
+        .src_clk(sclk), .src_rst(srst), .start(start), .ready(ready), .done(done),
+        .dst_clk(dclk), .dst_rst(drst), .take(take)
+    );
+
     // Transport delays: each change of a crossing level arrives after a
     // random delay shorter than the shortest time between its changes.
     always @(req) begin
