@@ -218,7 +218,8 @@ Proofs
 ``FORMAL_JOBS`` proofs at a time and prints ``PASS`` or ``FAIL`` for each. A
 proof passes only when sby ends with PASS, so a failed, undecided, timed-out
 (``FORMAL_TIMEOUT``, 30 minutes) or broken proof fails the target. Every proof
-is unbounded (abc pdr or k-induction) at a small size. The harness in each
+is unbounded (abc pdr, or k-induction where the harness states the invariants)
+at a small size. The harness in each
 folder drives the block with free inputs after a first reset and writes its
 properties as immediate assertions, and the bound checker of the block holds
 the same rule as concurrent SVA for the simulations.
@@ -230,7 +231,7 @@ the same rule as concurrent SVA for the simulations.
      - Size
      - Properties
    * - fifo (flop, flop_odd, ram)
-     - 4 x 4, 3 x 4, 32 x 17
+     - 4 x 4, 3 x 4, 8 x 513
      - count, ``in_ready`` and ``out_valid`` of a plain FIFO, and one marked
        word, pushed at any time, leaves exactly when the words ahead of it
        have left (no word lost, duplicated or reordered)
@@ -263,9 +264,10 @@ the same rule as concurrent SVA for the simulations.
 Data order is proved with a marked word. Bit 0 of every word pushed is low
 except in one push, chosen freely, and the harness counts the words ahead of
 it. Every bit lane of the data path is built alike, so the other bits need no
-tracking. The RAM form of the FIFO needs words in the RAM, so it is proved at
-its smallest RAM size with invariants on where each word of the FIFO order
-sits (slot, read in flight or RAM address), which make the property inductive.
+tracking. The FIFO takes its RAM form at 8 words once it holds more than 4,096 bits, so
+the RAM form is proved at 8 x 513, where only bit 0 reaches the property. Its
+harness states where each word of the FIFO order sits (a slot, a read in
+flight or a RAM address), which makes the property inductive in one step.
 
 The two clocks of the handshake run off the global step of sby
 (``multiclock on``). The destination clock rises two or three times in every
@@ -293,13 +295,24 @@ unchanged come from ccache when it is installed (``.ci/run`` installs it).
 A survivor that is equivalent to the design is proved so with eqy, and the
 proof in ``dv/mutants_equivalent.list`` runs again in every mutant run. A proof
 counts only when eqy ends with PASS. Mutants that change the reset value of a
-register (M11, M12, M16) are proved by ``dv/formal/eqy/reset_value.sh``. Both
+register (M11, M12, M16, M42, M71) are proved by ``dv/formal/eqy/reset_value.sh``. Both
 copies start in the state that one reset cycle leaves, the register and the
 state machine that decides when it is read are left unmatched, and the abc pdr
 engine finds the invariant that the copies agree wherever the register is
 read. Submodules are black boxes, so their inputs are compared and their
-outputs are taken as equal. A survivor without a finished proof stays in
-``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``.
+outputs are taken as equal. In pk_notice (M42, M71) the module is read
+without optimization, so that a port keeps a net of its own apart from the
+register behind it, and the sweep state and the stage-X logic are left
+unmatched with the register, because the cell written with the register
+reaches the RAM only after the sweep. A survivor without a finished proof
+stays in ``dv/mutants_open.list`` with its reason and in
+``doc/known_issues.rst``.
+
+M70 is waived. The walk entry it changes is always a SET_STATE op, and
+``ctx_op_arg`` carries the EqD bits only of WRITE and SET_EQD ops, so the
+changed bits never reach a port. eqy cannot show it, because the argument
+decode reads ``ctx_op_code``, an output port and so a cut point, and the words
+of the op FIFO differ between the two copies.
 
 Register and statistics tests
 -----------------------------

@@ -5,9 +5,13 @@ ram
 
 [options]
 mode prove
+ram: depth 2
 
 [engines]
-abc pdr
+~ram: abc pdr
+# The invariants make the property inductive in one step, which k-induction
+# shows at once while pdr would rebuild them latch by latch.
+ram: smtbmc yices
 
 [script]
 # The RAM cells are read as black boxes for the flop form, which never uses them.
@@ -17,8 +21,9 @@ abc pdr
 flop: chparam -set DEPTH 4 -set WIDTH 4 fifo_prop
 # Pointer wrap short of a power of two
 flop_odd: chparam -set DEPTH 3 -set WIDTH 4 fifo_prop
-# Smallest RAM form (32 words above 512 bits), with invariants on its state
-ram: read_slang -DSYNTHESIS -DRAM_FORM -G DEPTH=32 -G WIDTH=17 --top fifo_prop fakeregfile_32x46.sv pk_fifo.v pk_ram_1r1w.v pk_ram_tile_1r1w.v fifo_prop.sv
+# RAM form at 8 words, which it takes above 4,096 bits, with invariants on
+# its state. The pointers wrap at a power of two, as in every RAM form.
+ram: read_slang -DSYNTHESIS -DRAM_FORM -G DEPTH=8 -G WIDTH=513 --top fifo_prop fakeregfile_32x46.sv pk_fifo.v pk_ram_1r1w.v pk_ram_tile_1r1w.v fifo_prop.sv
 prep -top fifo_prop
 flatten
 memory_map

@@ -10,6 +10,7 @@ module fifo_prop #(
     input wire             pick
 );
   localparam integer CW = $clog2(DEPTH + 1);
+  localparam integer PW = $clog2(DEPTH);
 
   wire             in_ready;
   wire             out_valid;
@@ -70,8 +71,8 @@ module fifo_prop #(
   // pointer. While the RAM holds words, three or four slots are taken, so a
   // read is two slots behind the head when issued and the head slot is
   // never waiting for its word. These make the proof inductive.
-  wire [4:0] ram_rd_ptr = dut.g_ram.rd_ptr_reg;
-  wire [5:0] ram_count = dut.g_ram.ram_count_reg;
+  wire [PW-1:0] ram_rd_ptr = dut.g_ram.rd_ptr_reg;
+  wire [CW-1:0] ram_count = dut.g_ram.ram_count_reg;
   wire [2:0] slot_used = dut.g_ram.slot_used_reg;
   wire [1:0] slot_head = dut.g_ram.prefetch_rd_ptr_reg;
   wire       stage1 = dut.g_ram.rd_stage1_reg;
@@ -82,19 +83,20 @@ module fifo_prop #(
   wire       ram_out_bit = dut.g_ram.ram_rd_data[0];
   integer    k;
   reg  [1:0] slot;
-  reg  [4:0] address;
+  reg  [PW-1:0] offset;
   reg        flight;
 
   // The invariants and the properties are checked as one assertion, so the
-  // engine meets a single inductive property rather than each part alone.
+  // induction step assumes all of them together.
   reg        layout_ok;
 
   always @(*) begin
     layout_ok = (ref_count_reg <= DEPTH) && (ram_count <= DEPTH) && (slot_used <= 3'd4) &&
         (ref_count_reg == ram_count + slot_used) &&
-        (dut.g_ram.wr_ptr_reg == ram_rd_ptr + ram_count[4:0]) &&
+        (dut.g_ram.wr_ptr_reg == ram_rd_ptr + ram_count[PW-1:0]) &&
         (dut.g_ram.slot_alloc_ptr_reg == slot_head + slot_used[1:0]) &&
         (dut.g_ram.u_ram.g_tile.rd_valid_reg == stage1) &&
+        (!stage1 || (dut.g_ram.u_ram.g_tile.rd_row_reg == 1'b0)) &&
         (!(stage1 && stage2) || (slot1 == slot2 + 2'd1)) &&
         ((ram_count == 0) || (slot_used >= 3'd3)) &&
         (!stage1 || ((slot1 - slot_head) >= 2'd2)) && (!stage2 || ((slot2 - slot_head) >= 2'd1));
@@ -114,12 +116,12 @@ module fifo_prop #(
       if ((k < slot_used) && stage2 && (slot2 == slot))
         layout_ok = layout_ok && (ram_out_bit == (track_reg && (ahead_reg == k)));
     end
-    for (k = 0; k < 32; k = k + 1) begin
-      address = ram_rd_ptr + k;
-      if (k < ram_count)
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      offset = k - ram_rd_ptr;
+      if (offset < ram_count)
         layout_ok = layout_ok &&
-            (dut.g_ram.u_ram.g_tile.g_row[0].g_col[0].u_tile.g_32x46.u_macro.mem_reg[address][0] ==
-             (track_reg && (ahead_reg == slot_used + k)));
+            (dut.g_ram.u_ram.g_tile.g_row[0].g_col[0].u_tile.g_32x46.u_macro.mem_reg[k][0] ==
+             (track_reg && (ahead_reg == slot_used + offset)));
     end
   end
 
