@@ -295,18 +295,18 @@ unchanged come from ccache when it is installed (``.ci/run`` installs it).
 A survivor that is equivalent to the design is proved so with eqy, and the
 proof in ``dv/mutants_equivalent.list`` runs again in every mutant run. A proof
 counts only when eqy ends with PASS. Mutants that change the reset value of a
-register (M11, M12, M16, M42, M71) are proved by ``dv/formal/eqy/reset_value.sh``. Both
+register (M11, M12, M16) are proved by ``dv/formal/eqy/reset_value.sh``. Both
 copies start in the state that one reset cycle leaves, the register and the
 state machine that decides when it is read are left unmatched, and the abc pdr
 engine finds the invariant that the copies agree wherever the register is
 read. Submodules are black boxes, so their inputs are compared and their
-outputs are taken as equal. In pk_notice (M42, M71) the module is read
-without optimization, so that a port keeps a net of its own apart from the
-register behind it, and the sweep state and the stage-X logic are left
-unmatched with the register, because the cell written with the register
-reaches the RAM only after the sweep. A survivor without a finished proof
-stays in ``dv/mutants_open.list`` with its reason and in
-``doc/known_issues.rst``.
+outputs are taken as equal. A survivor without a finished proof stays in
+``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``.
+The two reset mutants of pk_notice (M42, M71) are such survivors. The cell
+written with the mutated register reaches the RAM only after the sweep, but
+the sweep register is also the port ``notice_init_done``, which eqy always
+matches, so the partition of the RAM write data takes the sweep state as a
+free input and the proof fails.
 
 M70 is waived. The walk entry it changes is always a SET_STATE op, and
 ``ctx_op_arg`` carries the EqD bits only of WRITE and SET_EQD ops, so the
