@@ -32,12 +32,17 @@ module pk_csr_event_chk #(
   endgenerate
 
   // A write of ones clears flags, and the events of the same cycle set theirs.
+  // Each next value is registered here, so the compare needs no $past.
+  logic                 expect_valid_reg = 1'b0;
+  logic [NUM_FLAGS-1:0] expect_flags_reg;
+
+  always_ff @(posedge clk) begin
+    expect_valid_reg <= !rst;
+    expect_flags_reg <= (flags & ~flags_clear) | flag_events;
+  end
+
   a_flag_update :
-  assert property (@(posedge clk) disable iff (rst) ##1 !$past(
-      rst
-  ) |-> flags == $past(
-      (flags & ~flags_clear) | flag_events
-  ));
+  assert property (@(posedge clk) disable iff (rst) expect_valid_reg |-> flags == expect_flags_reg);
 
   // COUNTERS
   // A write leaves the increment of its cycle, and a count stops at all ones.
@@ -47,14 +52,14 @@ module pk_csr_event_chk #(
       wire [INC_W-1:0] inc = increments[c*INC_W+:INC_W];
       wire clear = reg_wr && is_counter && (cnt_sel == c);
       wire [32:0] sum = 33'(value) + 33'(inc);
-      wire [31:0] next_value = clear ? 32'(inc) : (sum[32] ? 32'hFFFF_FFFF : sum[31:0]);
+      logic [31:0] expect_reg;
+
+      always_ff @(posedge clk) begin
+        expect_reg <= clear ? 32'(inc) : (sum[32] ? 32'hFFFF_FFFF : sum[31:0]);
+      end
 
       a_counter_step :
-      assert property (@(posedge clk) disable iff (rst) ##1 !$past(
-          rst
-      ) |-> value == $past(
-          next_value
-      ));
+      assert property (@(posedge clk) disable iff (rst) expect_valid_reg |-> value == expect_reg);
     end
   endgenerate
 
