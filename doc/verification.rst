@@ -218,11 +218,11 @@ Proofs
 ``FORMAL_JOBS`` proofs at a time and prints ``PASS`` or ``FAIL`` for each. A
 proof passes only when sby ends with PASS, so a failed, undecided, timed-out
 (``FORMAL_TIMEOUT``, 30 minutes) or broken proof fails the target. Every proof
-is unbounded (abc pdr, or k-induction where the harness states the invariants)
-at a small size. The harness in each
-folder drives the block with free inputs after a first reset and writes its
-properties as immediate assertions, and the bound checker of the block holds
-the same rule as concurrent SVA for the simulations.
+is unbounded (abc pdr, or k-induction where the harness states the
+invariants) at a small size. The harness in each folder drives the block with
+free inputs after a first reset and writes its properties as immediate
+assertions, and the bound checker of the block holds the same rule as
+concurrent SVA for the simulations.
 
 .. list-table::
    :header-rows: 1
@@ -248,7 +248,8 @@ the same rule as concurrent SVA for the simulations.
    * - rmw
      - 4 x 4
      - the modify step sees the last write to its entry at every distance,
-       the result of the op ahead of it included
+       the result of the op ahead of it included, over a RAM model whose read
+       of a word written on the same edge returns any data
    * - brx_queue
      - 4 entries
      - reads in flight equal grants less pushes and skips, no push into a
@@ -259,14 +260,14 @@ the same rule as concurrent SVA for the simulations.
      - a flag write clears only the flags of its ones and an event of the
        same cycle keeps its flag, and a counter write leaves the increment of
        that cycle while a count stops at all ones (read back through
-       ``rd_value``)
+       ``rd_value``, for the counters at 0x040, 0x07C and 0x0C4)
 
 Data order is proved with a marked word. Bit 0 of every word pushed is low
 except in one push, chosen freely, and the harness counts the words ahead of
 it. Every bit lane of the data path is built alike, so the other bits need no
-tracking. The FIFO takes its RAM form at 8 words once it holds more than 4,096 bits, so
-the RAM form is proved at 8 x 513, where only bit 0 reaches the property. Its
-harness states where each word of the FIFO order sits (a slot, a read in
+tracking. The FIFO takes its RAM form at 8 words once it holds more than
+4,096 bits, so the RAM form is proved at 8 x 513, where only bit 0 reaches the
+property. Its harness states where each word of the FIFO order sits (a slot, a read in
 flight or a RAM address), which makes the property inductive in one step.
 
 The two clocks of the handshake run off the global step of sby
