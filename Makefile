@@ -2,6 +2,7 @@ BUILD    ?= full
 TEST     ?=
 SEED     ?= 1
 JOBS     ?= $(shell nproc)
+FORMAL_JOBS ?= 2
 BUILDDIR ?= build
 SYNTH_HIERARCHICAL ?= 0
 NETLIST  ?= $(BUILDDIR)/synth/flow/results/asap7/pk_top/base/1_2_yosys.v
@@ -17,7 +18,7 @@ endif
 
 FLIST := rtl/pk_$(BUILD).f
 
-.PHONY: all lint elab test test-both test-long test-long-both coverage coverage-report mutants synth pnr gate xcheck xcheck-gate clean
+.PHONY: all lint elab test test-both test-long test-long-both coverage coverage-report formal mutants synth pnr gate xcheck xcheck-gate clean
 
 all: lint test elab
 
@@ -72,6 +73,10 @@ xcheck-gate:
 # One layout per unit, or only UNIT when given.
 pnr:
 	scripts/pnr.sh $(BUILDDIR)/pnr $(or $(UNIT),$(PNR_UNITS))
+
+# PROOFS
+formal:
+	FORMAL_JOBS=$(FORMAL_JOBS) scripts/formal.sh $(BUILDDIR)/formal
 
 # MUTANTS
 mutants:

@@ -291,6 +291,71 @@ Directed cases of the second review
      - unit_map (abort at T_EQ + TX_LATENCY before the frame) and unit_csr
        (TIMELINE refusal of an abort lead before the deadline)
 
+Proofs
+------
+
+``make formal`` runs ``scripts/formal.sh``, which starts every task of every
+``.sby`` file under ``dv/formal`` (the ``eqy`` folder aside) with
+``FORMAL_JOBS`` proofs at a time and prints ``PASS`` or ``FAIL`` for each. A
+proof passes only when sby ends with PASS, so a failed, undecided, timed-out
+(``FORMAL_TIMEOUT``, 30 minutes) or broken proof fails the target. Every proof
+is unbounded (abc pdr, or k-induction where the harness states the
+invariants) at a small size. The harness in each folder drives the block with
+free inputs after a first reset and writes its properties as immediate
+assertions, and the bound checker of the block holds the same rule as
+concurrent SVA for the simulations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Properties
+   * - fifo (flop, flop_odd, ram)
+     - 4 x 4, 3 x 4, 8 x 513
+     - count, ``in_ready`` and ``out_valid`` of a plain FIFO, and one marked
+       word, pushed at any time, leaves exactly when the words ahead of it
+       have left (no word lost, duplicated or reordered)
+   * - mon_queue
+     - 8 x 4
+     - the same for two pushes a cycle, a pair taken whole while two words
+       fit and the first push ahead of the second
+   * - hs
+     - 2 stages
+     - every take belongs to a started request that is not done and has not
+       been taken since the last destination reset, every done follows a take
+       of its own request, and a start finds both sides idle, with resets of
+       either side at any time
+   * - rmw
+     - 4 x 4
+     - the modify step sees the last write to its entry at every distance,
+       the result of the op ahead of it included, over a RAM model whose read
+       of a word written on the same edge returns any data
+   * - brx_queue
+     - 4 entries
+     - reads in flight equal grants less pushes and skips, no push into a
+       full FIFO, reads within a frame go up by one from index 0, and entries
+       reach the head in push order
+   * - csr_event
+     - as built
+     - a flag write clears only the flags of its ones and an event of the
+       same cycle keeps its flag, and a counter write leaves the increment of
+       that cycle while a count stops at all ones (read back through
+       ``rd_value``, for the counters at 0x040, 0x07C and 0x0C4)
+
+Data order is proved with a marked word. Bit 0 of every word pushed is low
+except in one push, chosen freely, and the harness counts the words ahead of
+it. Every bit lane of the data path is built alike, so the other bits need no
+tracking. The FIFO takes its RAM form at 8 words once it holds more than
+4,096 bits, so the RAM form is proved at 8 x 513, where only bit 0 reaches the
+property. Its harness states where each word of the FIFO order sits (a slot, a read in
+flight or a RAM address), which makes the property inductive in one step.
+
+The two clocks of the handshake run off the global step of sby
+(``multiclock on``). The destination clock rises two or three times in every
+source period, as 533.33 MHz against 200 MHz does, at any phase. Resets of
+either side come at any source or destination edge.
+
 Mutants
 -------
 
@@ -319,6 +384,17 @@ engine finds the invariant that the copies agree wherever the register is
 read. Submodules are black boxes, so their inputs are compared and their
 outputs are taken as equal. A survivor without a finished proof stays in
 ``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``.
+The two reset mutants of pk_notice (M42, M71) are such survivors. The cell
+written with the mutated register reaches the RAM only after the sweep, but
+the sweep register is also the port ``notice_init_done``, which eqy always
+matches, so the partition of the RAM write data takes the sweep state as a
+free input and the proof fails.
+
+M70 is waived. The walk entry it changes is always a SET_STATE op, and
+``ctx_op_arg`` carries the EqD bits only of WRITE and SET_EQD ops, so the
+changed bits never reach a port. eqy cannot show it, because the argument
+decode reads ``ctx_op_code``, an output port and so a cut point, and the words
+of the op FIFO differ between the two copies.
 
 Coverage
 --------
