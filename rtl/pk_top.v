@@ -73,6 +73,9 @@ module pk_top #(
   wire [159:0] cfg_pin_order;
   wire [5:0] cfg_pin_count;
   wire cfg_swap;
+  wire cfg_swap_wait;
+  wire cfg_swap_wait_next;
+  wire [`PK_FCYC_W-1:0] cfg_cutoff_new;
   wire [`PK_NUM_ONU-1:0] cfg_onu_changed;
   wire rpt_sla_rd_gnt;
   wire sla_rd_valid_dba;
@@ -96,6 +99,8 @@ module pk_top #(
   wire tb_frame_start;
   wire tb_sf_start;
   wire tb_cutoff;
+  wire tb_cutoff_soon;
+  wire tb_cutoff_taken;
   wire tb_deadline;
   wire tb_locked;
   wire tb_slip;
@@ -222,9 +227,9 @@ module pk_top #(
           .s_ntc_tready(s_ntc_tready),
           .s_ntc_tdata(s_ntc_tdata),
           .tb_frame(tb_frame),
-          .tb_fcyc(tb_fcyc),
           .tb_cutoff(tb_cutoff),
-          .cfg_cutoff(cfg_cutoff),
+          .tb_cutoff_soon(tb_cutoff_soon),
+          .tb_cutoff_taken(tb_cutoff_taken),
           .cfg_pinned(cfg_pinned),
           .cfg_pin_order(cfg_pin_order),
           .cfg_pin_onu(cfg_pin_onu),
@@ -261,7 +266,15 @@ module pk_top #(
       assign ntc_pin_last = 1'b0;
       assign ev_ntc_accepted = 1'b0;
       assign ev_ntc_miss = {`PK_NTC_MISS_N{1'b0}};
-      wire unused_pin_list = ^{cfg_pinned, cfg_pin_onu, cfg_pin_prof, cfg_pin_order, plan_pin_ready};
+      wire unused_pin_list = ^{
+        cfg_pinned,
+        cfg_pin_onu,
+        cfg_pin_prof,
+        cfg_pin_order,
+        plan_pin_ready,
+        tb_cutoff_soon,
+        tb_cutoff_taken
+      };
     end
   endgenerate
   // MON NETS
@@ -412,6 +425,9 @@ module pk_top #(
       .cfg_pin_order(cfg_pin_order),
       .cfg_pin_count(cfg_pin_count),
       .cfg_swap(cfg_swap),
+      .cfg_swap_wait(cfg_swap_wait),
+      .cfg_swap_wait_next(cfg_swap_wait_next),
+      .cfg_cutoff_new(cfg_cutoff_new),
       .cfg_onu_changed(cfg_onu_changed),
       .cfg_disc_period(cfg_disc_period),
       .cfg_disc_spread(cfg_disc_spread),
@@ -486,6 +502,9 @@ module pk_top #(
       .frame_strobe(frame_strobe),
       .frame_strobe_lane(frame_strobe_lane),
       .cfg_cutoff(cfg_cutoff),
+      .cfg_cutoff_new(cfg_cutoff_new),
+      .cfg_swap_wait(cfg_swap_wait),
+      .cfg_swap_wait_next(cfg_swap_wait_next),
       .cfg_deadline(cfg_deadline),
       .snap_req(snap_req),
       .tb_frame(tb_frame),
@@ -505,6 +524,8 @@ module pk_top #(
       .tb_frame_start(tb_frame_start),
       .tb_sf_start(tb_sf_start),
       .tb_cutoff(tb_cutoff),
+      .tb_cutoff_soon(tb_cutoff_soon),
+      .tb_cutoff_taken(tb_cutoff_taken),
       .tb_deadline(tb_deadline),
       .tb_locked(tb_locked),
       .tb_slip(tb_slip),

@@ -18,6 +18,8 @@ module pk_tbase_chk (
     input logic        tb_missing,
     input logic        tb_realign,
     input logic        tb_realign_lane,
+    input logic        tb_cutoff,
+    input logic        tb_cutoff_soon,
     input logic [31:0] frame_reg,
     input logic [31:0] frame_inc_reg
 );
@@ -110,6 +112,11 @@ module pk_tbase_chk (
   a_frame_inc :
   assert property (@(posedge clk) disable iff (rst) frame_inc_reg == frame_reg + 32'd1);
 
+  // CUTOFF
+  // The registered prediction drives s_ntc_tready, so it must equal the cutoff in every cycle.
+  a_cutoff_soon_exact :
+  assert property (@(posedge clk) disable iff (rst) primed_q |-> tb_cutoff_soon == tb_cutoff);
+
   // STROBE EVENTS
   a_slip_missing_apart :
   assert property (@(posedge clk) disable iff (rst) !(tb_slip && tb_missing));
@@ -149,6 +156,8 @@ bind pk_tbase pk_tbase_chk u_pk_tbase_chk (
     .tb_missing     (tb_missing),
     .tb_realign     (tb_realign),
     .tb_realign_lane(tb_realign_lane),
+    .tb_cutoff      (tb_cutoff),
+    .tb_cutoff_soon (tb_cutoff_soon),
     .frame_reg      (frame_reg),
     .frame_inc_reg  (frame_inc_reg)
 );

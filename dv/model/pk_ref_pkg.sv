@@ -2,6 +2,7 @@ package pk_ref_pkg;
 
   // TYPES
   localparam int REF_RPT_OK = -1;
+  localparam int REF_SWAP_HOLD = 2048;  // earliest cutoff cycle of a swap frame
 
   // report drop causes, in the order they are checked
   localparam int REF_DROP_RSVD = 0;
@@ -150,6 +151,8 @@ package pk_ref_pkg;
     extern function bit [127:0] ref_alloc_ctx(int a);
     extern function bit [63:0] ref_onu_ctx(int o);
     extern function int unsigned ref_cutoff();
+    // Frame cycle of this frame's cutoff, later than CUTOFF in the frame of a swap.
+    extern function int unsigned ref_cutoff_cycle();
     extern function longint unsigned ref_share();
     extern function int ref_start_onu();
     extern function void ref_word_cycle(int unsigned frame, int word, output longint cycle,
@@ -190,6 +193,7 @@ package pk_ref_pkg;
     longint cur_cycle0;
     int cur_phase;
     bit run_done;
+    bit swap_frame;  // the banks were swapped at the start of this frame
     bit [63:0] held_reports[$];
 
     // NOTICE STORE
@@ -384,6 +388,7 @@ package pk_ref_pkg;
     start_onu = 0;
     share_prev = 0;
     aligned = 0;
+    swap_frame = 0;
     cur_frame = 0;
     cur_cycle0 = 0;
     cur_phase = 0;
@@ -525,19 +530,22 @@ package pk_ref_pkg;
         return;
       end
 
-    // ALLOC_RANGE
+    // ALLOC_RANGE, the lowest ONU that breaks the limits or whose block overlaps another one
     for (int o = 0; o < 256; o++) begin
       int first = onu_shadow[o][49:40];
       int cnt = onu_shadow[o][60:56];
       bit bad = 0;
       if (onu_shadow[o][33:32] == 0) continue;
       if (cnt > 16 || first + cnt > 1024) bad = 1;
-      for (int q = 0; q < o; q++) begin
-        int q_first = onu_shadow[q][49:40];
-        int q_cnt = onu_shadow[q][60:56];
-        if (onu_shadow[q][33:32] == 0 || cnt == 0 || q_cnt == 0) continue;
-        if (first < q_first + q_cnt && q_first < first + cnt) bad = 1;
-      end
+      else if (cnt != 0)
+        for (int q = 0; q < 256; q++) begin
+          int q_first = onu_shadow[q][49:40];
+          int q_cnt = onu_shadow[q][60:56];
+          if (q == o || onu_shadow[q][33:32] == 0 || q_cnt == 0 || q_cnt > 16 ||
+              q_first + q_cnt > 1024)
+            continue;
+          if (first < q_first + q_cnt && q_first < first + cnt) bad = 1;
+        end
       if (bad) begin
         reason = 1;
         index = o;
@@ -592,14 +600,18 @@ package pk_ref_pkg;
       end
     end
 
-    // PIN_OVERLAP
-    foreach (pins[i])
-      for (int j = 0; j < i; j++)
-        if (pin_start[pins[i]] < pin_end[pins[j]] && pin_start[pins[j]] < pin_end[pins[i]]) begin
-          reason = 4;
-          index = pins[i];
-          return;
-        end
+    // PIN_OVERLAP, the first burst in OFFSET order (then slot order) that overlaps one before it
+    begin
+      int order[$] = pins;
+      order.sort(k) with (pin_start[k] * 32 + k);
+      foreach (order[i])
+        for (int j = 0; j < i; j++)
+          if (pin_start[order[i]] < pin_end[order[j]]) begin
+            reason = 4;
+            index = order[i];
+            return;
+          end
+    end
 
     // TIMELINE, with ABORT_LEAD doubled to keep 1.5 x DEADLINE whole
     if (deadline < cutoff + 6000 || deadline > 64000 || abort_lead < 1280 ||
@@ -629,7 +641,29 @@ package pk_ref_pkg;
       return;
     end
     records += 2 * pins.size() + 1 + poll[15:8];
-    if (records > 512) reason = 9;
+    if (records > 512) begin
+      reason = 9;
+      return;
+    end
+
+    // RANGE_FIT, a ranging window must fit when an ONU is in MODE 1
+    for (int o = 0; o < 256; o++)
+      if (onu_shadow[o][33:32] == 2'd1) begin
+        int qw = reg_shadow['h090 >> 2] & 32'h1FFFF;
+        int ew = ((reg_shadow['h09C >> 2] & 32'h3F_FFFF) + 31) / 32;
+        int b = prof_ovh[0] + 8;
+        int len = ew + (reg_shadow['h0A0 >> 2] & 32'hFFFF) + b;
+        bit fits = len <= qw;
+        if (!fits && len <= 2 * qw && len <= 100000) begin
+          int g = 100000 - qw + ew;
+          fits = !(g < 100000 && 100000 < g + b) || len - ew <= qw;
+        end
+        if (!fits) begin
+          reason = 11;
+          index = o;
+        end
+        return;
+      end
   endfunction
 
   function bit pk_ref_model::ref_commit_pending();
@@ -652,6 +686,11 @@ package pk_ref_pkg;
 
   function int unsigned pk_ref_model::ref_cutoff();
     return glob('h080) & 32'h1FFFF;
+  endfunction
+
+  function int unsigned pk_ref_model::ref_cutoff_cycle();
+    int unsigned cutoff = ref_cutoff();
+    return (swap_frame && cutoff < REF_SWAP_HOLD) ? REF_SWAP_HOLD : cutoff;
   endfunction
 
   function longint unsigned pk_ref_model::ref_share();
@@ -732,7 +771,8 @@ package pk_ref_pkg;
       end
       release_at.delete(frame);
     end
-    if (frame % 8 == 0 && commit_pending) swap_banks();
+    swap_frame = frame % 8 == 0 && commit_pending;
+    if (swap_frame) swap_banks();
   endfunction
 
   function void pk_ref_model::ref_slip();
@@ -798,11 +838,11 @@ package pk_ref_pkg;
       $display("pk_ref: report of frame %0d seen in frame %0d", frame, cur_frame);
       errors++;
     end
-    if (fcycle >= ref_cutoff() && !run_done) begin
+    if (fcycle >= ref_cutoff_cycle() && !run_done) begin
       held_reports.push_back(beat);
       return REF_RPT_OK;
     end
-    if (fcycle < ref_cutoff() && run_done) begin
+    if (fcycle < ref_cutoff_cycle() && run_done) begin
       $display("pk_ref: report before the cutoff of frame %0d given after its run", frame);
       errors++;
     end
@@ -1048,7 +1088,7 @@ package pk_ref_pkg;
   function int pk_ref_model::ref_notice(bit [63:0] beat, int unsigned frame, int unsigned fcycle);
     int a = beat[11:0];
     bit [16:0] demand = beat[48:32];
-    int unsigned open = frame + ((fcycle < ref_cutoff()) ? 2 : 3);
+    int unsigned open = frame + ((fcycle < ref_cutoff_cycle()) ? 2 : 3);
     int d = 16'(beat[31:16] - open[15:0]);
     int unsigned target = open + d;
     int row = target % 16;

@@ -297,7 +297,7 @@ module pk_sb #(
   // realigning strobe may hold READY low in its own cycle and in the cycle it takes effect.
   function automatic void notice_cycle();
     longint fcycle = cycle - frame_cycle0;
-    int unsigned cutoff = model.ref_cutoff();
+    int unsigned cutoff = model.ref_cutoff_cycle();
     bit low_by_frame = fcycle >= cutoff && fcycle < cutoff + 32;
     bit low_by_cutoff = cycle < readout_end;
     bit realigning = strobe_realigns || cycle == realign_cycle;
@@ -347,8 +347,10 @@ module pk_sb #(
       strobe_held_lane = frame_strobe_lane;
       strobe_realigns = frame_strobe && !in_place(cycle, frame_strobe_lane);
 
-      // cutoff, in the first cycle of a frame at or past CUTOFF
-      if (cutoff_cycle0 != frame_cycle0 && cycle - frame_cycle0 >= longint'(cutoff_block)) begin
+      // cutoff, in the first cycle of a frame at or past CUTOFF, and in a swap frame not before
+      // the hold
+      if (cutoff_cycle0 != frame_cycle0 && cycle - frame_cycle0 >= longint'(cutoff_block) &&
+          !(model.swap_frame && cycle - frame_cycle0 < REF_SWAP_HOLD)) begin
         cutoff_cycle0 = frame_cycle0;
         readout_end   = cycle + 32;
         if (aligned) void'(model.ref_run(frame));

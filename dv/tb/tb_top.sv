@@ -448,8 +448,12 @@ module tb_top;
     return epoch_of_run(t - 2);
   endfunction
 
+  // A swap frame takes its cutoff no earlier than the swap hold.
   function automatic int cutoff_now();
-    return ep_cutoff[epoch_of_run(tb_frame)];
+    int e = epoch_of_run(tb_frame);
+    if (e > 0 && ep_first_run[e] == tb_frame && ep_cutoff[e] < pk_ref_pkg::REF_SWAP_HOLD)
+      return pk_ref_pkg::REF_SWAP_HOLD;
+    return ep_cutoff[e];
   endfunction
 
   // REPORT ACCEPTANCE

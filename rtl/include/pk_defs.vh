@@ -27,6 +27,7 @@
 `define PK_TAG_W            3
 `define PK_FR16_W           16
 `define PK_SF_FRAMES        8
+`define PK_SWAP_HOLD        2048         // earliest cutoff cycle of a swap frame
 
 // RATES AND GRANTS
 `define PK_RATE_FRAC        6
@@ -188,6 +189,7 @@
 `define PK_RSN_ADMISSION    4'd8
 `define PK_RSN_RECORDS      4'd9
 `define PK_RSN_MODE         4'd10
+`define PK_RSN_RANGE_FIT    4'd11
 
 // REPORT DROP CAUSES
 `define PK_DROP_RANGE       0

@@ -58,6 +58,9 @@ module pk_csr #(
     output wire [          159:0] cfg_pin_order,
     output wire [            5:0] cfg_pin_count,
     output wire                   cfg_swap,
+    output wire                   cfg_swap_wait,
+    output wire                   cfg_swap_wait_next,
+    output wire [ `PK_FCYC_W-1:0] cfg_cutoff_new,
     output wire [`PK_NUM_ONU-1:0] cfg_onu_changed,
     output wire [           15:0] cfg_disc_period,
     output wire [           16:0] cfg_disc_spread,
@@ -494,6 +497,11 @@ module pk_csr #(
   assign commit_pending = (cm_state_reg != CM_IDLE);
   assign swap_now       = (cm_state_reg == CM_WAIT) && tb_sf_start;
 
+  // Swap waiting, now and in the next cycle, for the cutoff hold of pk_tbase
+  assign cfg_swap_wait = (cm_state_reg == CM_WAIT);
+  assign cfg_swap_wait_next = ((cm_state_reg == CM_CHECK) && chk_done && chk_pass) ||
+      ((cm_state_reg == CM_WAIT) && !swap_now);
+
   always @(posedge clk) begin
     if (rst) begin
       cm_state_reg      <= CM_IDLE;
@@ -533,6 +541,8 @@ module pk_csr #(
       .t_eq        (sh_t_eq_reg),
       .tx_latency  (sh_tx_latency_reg),
       .qw_allow    (sh_qw_reg),
+      .eqd_max     (sh_eqd_max_reg),
+      .resp_time   (sh_resp_time_reg),
       .poll_limit  (sh_poll_reg[15:8]),
       .poll_words  (sh_poll_reg[31:16]),
       .onu_rd_en   (chk_onu_rd_en),
@@ -950,6 +960,7 @@ module pk_csr #(
   assign cfg_pin_order    = act_pin_order_reg;
   assign cfg_pin_count    = act_pin_count_reg;
   assign cfg_swap         = swap_reg;
+  assign cfg_cutoff_new   = sh_cutoff_reg;
   assign cfg_onu_changed  = act_onu_changed_reg;
   assign cfg_pin_onu      = act_pin_onu_reg;
   assign cfg_pin_prof     = act_pin_prof_reg;

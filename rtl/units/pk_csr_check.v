@@ -13,6 +13,8 @@ module pk_csr_check (
     input  wire [ `PK_WORD_W-1:0] t_eq,
     input  wire [           15:0] tx_latency,
     input  wire [ `PK_WORD_W-1:0] qw_allow,
+    input  wire [  `PK_EQD_W-1:0] eqd_max,
+    input  wire [           15:0] resp_time,
     input  wire [            7:0] poll_limit,
     input  wire [           15:0] poll_words,
     output wire                   onu_rd_en,
@@ -199,6 +201,7 @@ module pk_csr_check (
   reg                  o2_v_reg;
   reg  [`PK_ONU_W-1:0] o2_onu_reg;
   reg                  o2_mode_bad_reg;
+  reg                  o2_ranging_reg;
   reg                  o2_range_bad_reg;
   reg                  o2_mark_reg;
   reg  [          9:0] o2_first_reg;
@@ -238,6 +241,7 @@ module pk_csr_check (
     o1_prof_reg      <= onu_rd_data[`PK_ONU_PROF];
     o2_onu_reg       <= o1_onu_reg;
     o2_mode_bad_reg  <= (o1_mode_reg == 2'd3);
+    o2_ranging_reg   <= (o1_mode_reg == `PK_MODE_RANGE);
     o2_range_bad_reg <= o1_range_bad;
     o2_mark_reg      <= o1_on && (o1_count_reg != 5'd0) && !o1_range_bad;
     o2_first_reg     <= o1_first_reg;
@@ -499,6 +503,8 @@ module pk_csr_check (
   reg [`PK_ALLOC_W-1:0] aonu_idx_reg;
   reg rate_fail_reg;
   reg [`PK_ALLOC_W-1:0] rate_idx_reg;
+  reg ranging_seen_reg;
+  reg [`PK_ONU_W-1:0] ranging_idx_reg;
 
   wire rng_hit_o3 = o3_v_reg && (o3_range_bad_reg || (o3_mark_reg && o3_dup));
   wire rng_hit_walk = sla_in && walk_overlap;
@@ -514,7 +520,13 @@ module pk_csr_check (
       aonu_idx_reg  <= {`PK_ALLOC_W{1'b0}};
       rate_fail_reg <= 1'b0;
       rate_idx_reg  <= {`PK_ALLOC_W{1'b0}};
+      ranging_seen_reg <= 1'b0;
+      ranging_idx_reg  <= {`PK_ONU_W{1'b0}};
     end else begin
+      if (o2_v_reg && o2_ranging_reg && !ranging_seen_reg) begin
+        ranging_seen_reg <= 1'b1;
+        ranging_idx_reg  <= o2_onu_reg;
+      end
       if (o2_v_reg && o2_mode_bad_reg && !mode_fail_reg) begin
         mode_fail_reg <= 1'b1;
         mode_idx_reg  <= o2_onu_reg;
@@ -732,6 +744,45 @@ module pk_csr_check (
     end
   end
 
+  // RANGING WINDOW FIT
+  // The placement of pk_range for a ranging window of profile 0, from the
+  // shadow values. Without it an ONU in MODE 1 would wait for ever.
+  reg  [17:0] rf_ew_reg;
+  reg  [10:0] rf_burst_reg;
+  reg  [19:0] rf_len_reg;
+  reg  [18:0] rf_ewb_reg;
+  reg  [18:0] rf_qwe_reg;
+  reg         rf_fail_reg;
+  wire [22:0] rf_eqd_round = {1'b0, eqd_max} + 23'd31;
+  wire [19:0] rf_qw = {3'd0, qw_allow};
+  wire        rf_one = (rf_len_reg <= rf_qw);
+  wire        rf_straddle = ({2'b00, rf_ew_reg} < rf_qw) && (rf_qw < {1'b0, rf_ewb_reg});
+  wire        rf_two = (rf_len_reg <= {rf_qw[18:0], 1'b0}) && (rf_len_reg <= {1'b0, FRAME_END}) &&
+      !(rf_straddle && (rf_len_reg > {1'b0, rf_qwe_reg}));
+
+  always @(posedge clk) begin
+    if (rst || start) begin
+      rf_fail_reg <= 1'b0;
+    end else begin
+      case (state_reg)
+        C_TIME0: begin
+          rf_ew_reg    <= rf_eqd_round[22:5];
+          rf_burst_reg <= {1'b0, ovh_reg[0]} + 11'd8;
+        end
+        C_TIME1: begin
+          rf_len_reg <= {2'b00, rf_ew_reg} + {4'd0, resp_time} + {9'd0, rf_burst_reg};
+          rf_ewb_reg <= {1'b0, rf_ew_reg} + {8'd0, rf_burst_reg};
+          rf_qwe_reg <= {1'b0, rf_ew_reg} + {2'b00, qw_allow};
+        end
+        C_TIME2: begin
+          rf_fail_reg <= ranging_seen_reg && !rf_one && !rf_two;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
   // ADMISSION AND RECORDS
   reg  [31:0] acc_split_reg;
   reg  [31:0] acc_poll_reg;
@@ -887,6 +938,7 @@ module pk_csr_check (
     else if (tl_fail_reg) verdict = `PK_RSN_TIMELINE;
     else if (adm_fail_reg) verdict = `PK_RSN_ADMISSION;
     else if (rec_fail_reg) verdict = `PK_RSN_RECORDS;
+    else if (rf_fail_reg) verdict = `PK_RSN_RANGE_FIT;
   end
 
   always @(posedge clk) begin
@@ -907,6 +959,8 @@ module pk_csr_check (
         else if (prf_fail_reg) index_reg <= {8'd0, prf_idx_reg};
         else if (pfr_fail_reg) index_reg <= {5'd0, pfr_idx_reg};
         else if (ovl_fail_reg) index_reg <= {5'd0, ovl_idx_reg};
+        else if (!tl_fail_reg && !adm_fail_reg && !rec_fail_reg && rf_fail_reg)
+          index_reg <= {2'b00, ranging_idx_reg};
         else index_reg <= 10'd0;
       end
     end

@@ -10,9 +10,9 @@ module pk_notice (
     output wire                      s_ntc_tready,
     input  wire [  `PK_STREAM_W-1:0] s_ntc_tdata,
     input  wire [   `PK_FRAME_W-1:0] tb_frame,
-    input  wire [    `PK_FCYC_W-1:0] tb_fcyc,
     input  wire                      tb_cutoff,
-    input  wire [    `PK_FCYC_W-1:0] cfg_cutoff,
+    input  wire                      tb_cutoff_soon,
+    input  wire                      tb_cutoff_taken,
     input  wire [            2047:0] cfg_pinned,
     input  wire [             159:0] cfg_pin_order,
     input  wire [             255:0] cfg_pin_onu,
@@ -82,14 +82,14 @@ module pk_notice (
   wire ro_step = ro_start || ro_active_reg;
   wire [4:0] ro_index = tb_cutoff ? 5'd0 : ro_count_reg;
 
-  // Ready follows the cutoff of this cycle, also one that a realign brings.
-  // The time base registers the frame strobe first, so no input port reaches
-  // ready in the same cycle.
-  assign s_ntc_tready = sys_ready && init_done_reg && !tb_cutoff && !ro_active_reg;
+  // The cutoff of this cycle comes as tb_cutoff_soon, which pk_tbase
+  // registered a cycle ahead, so ready is an AND of flops and no compare
+  // reaches the port.
+  assign s_ntc_tready = sys_ready && init_done_reg && !tb_cutoff_soon && !ro_active_reg;
 
   // STAGE A: ACCEPT
   wire accept = s_ntc_tvalid && s_ntc_tready;
-  wire past_cutoff = (tb_fcyc >= cfg_cutoff);
+  wire past_cutoff = tb_cutoff_taken;
 
   reg a_valid_reg;
   reg a_ro_reg;

@@ -7,6 +7,9 @@ module pk_tbase (
     input  wire                   frame_strobe,
     input  wire                   frame_strobe_lane,
     input  wire [ `PK_FCYC_W-1:0] cfg_cutoff,
+    input  wire [ `PK_FCYC_W-1:0] cfg_cutoff_new,
+    input  wire                   cfg_swap_wait,
+    input  wire                   cfg_swap_wait_next,
     input  wire [ `PK_FCYC_W-1:0] cfg_deadline,
     input  wire                   snap_req,
     output wire [`PK_FRAME_W-1:0] tb_frame,
@@ -26,6 +29,8 @@ module pk_tbase (
     output wire                   tb_frame_start,
     output wire                   tb_sf_start,
     output wire                   tb_cutoff,
+    output wire                   tb_cutoff_soon,
+    output wire                   tb_cutoff_taken,
     output wire                   tb_deadline,
     output wire                   tb_locked,
     output wire                   tb_slip,
@@ -42,6 +47,7 @@ module pk_tbase (
   localparam [`PK_WORD_W-1:0] WORD_FOUR = 4;
   localparam [`PK_FCYC_W-1:0] FCYC_ONE = 1;
   localparam [`PK_FCYC_W-1:0] FCYC_TWO = 2;
+  localparam [`PK_FCYC_W-1:0] SWAP_HOLD = `PK_SWAP_HOLD;
 
   // FLYWHEEL STATE
   reg                   two_word_reg;  // cycle holds two word starts
@@ -256,19 +262,69 @@ module pk_tbase (
   // The cutoff fires in the first cycle of a frame at or past CUTOFF. A swap
   // changes CUTOFF in frame cycle 1, and a realign can skip frame cycle 0, so
   // an equal compare could miss a frame or fire twice in it.
+  // In the frame of a swap the cutoff waits until frame cycle SWAP_HOLD, so
+  // that every unit has taken the new tables and the range scan has ended.
   reg  cutoff_done_reg;  // cutoff taken in this frame
+  reg  swap_frame_reg;  // swap taken in this frame
+  wire swap_cycle = tb_sf_start & cfg_swap_wait;
+  wire swap_hold = swap_cycle | (swap_frame_reg & ~tb_frame_start);
   wire cutoff_open_fly = zero_now | ~cutoff_done_reg;
   wire cutoff_open_align = align_step | ~cutoff_done_reg;
-  wire cutoff_fly = cutoff_open_fly & (fcyc_reg >= cfg_cutoff);
-  wire cutoff_early = cutoff_open_align & (cfg_cutoff <= FCYC_ONE);
+  wire cutoff_fly = cutoff_open_fly & (fcyc_reg >= cfg_cutoff) &
+      ~(swap_hold & (fcyc_reg < SWAP_HOLD));
+  wire cutoff_early = cutoff_open_align & (cfg_cutoff <= FCYC_ONE) & ~swap_hold;
   wire cutoff_done_next = tb_cutoff | (cutoff_done_reg & ~tb_frame_start);
+  wire swap_frame_next = swap_cycle | (swap_frame_reg & ~tb_frame_start);
 
   assign tb_cutoff = realign ? cutoff_early : cutoff_fly;
+  assign tb_cutoff_taken = cutoff_done_reg & ~tb_frame_start;
 
   always @(posedge clk) begin
-    if (rst) cutoff_done_reg <= 1'b0;
-    else cutoff_done_reg <= cutoff_done_next;
+    if (rst) begin
+      cutoff_done_reg <= 1'b0;
+      swap_frame_reg  <= 1'b0;
+    end else begin
+      cutoff_done_reg <= cutoff_done_next;
+      swap_frame_reg  <= swap_frame_next;
+    end
   end
+
+  // CUTOFF OF THE NEXT CYCLE
+  // The same terms from the next state, registered, so a port can follow the
+  // cutoff without the compare. Only the strobe input decides between the
+  // flywheel and the realign case, in a final select.
+  wire [`PK_FCYC_W-1:0] cutoff_next_value = swap_cycle ? cfg_cutoff_new : cfg_cutoff;
+  wire aligned_next = realign | aligned_reg;
+  wire zero_l0_prev_next = zero_l0_reg & ~realign;
+  wire zero_l1_prev_next = zero_l1_reg & ~realign;
+  wire zero_now_next = zero_l0_next | zero_l1_next;
+  wire align_step_next = ~(zero_l0_prev_next | zero_l1_prev_next);
+  wire align_keep_next = ~align_step_next | zero_now_next;
+  wire [2:0] align_tag_next = align_keep_next ? frame_next[2:0] : frame_inc_next[2:0];
+
+  wire fly_sf_next = zero_now_next & (frame_next[2:0] == 3'd0);
+  wire fly_hold_next = (fly_sf_next & cfg_swap_wait_next) | (swap_frame_next & ~zero_now_next);
+  wire fly_cutoff_next = (zero_now_next | ~cutoff_done_next) & (fcyc_next >= cutoff_next_value) &
+      ~(fly_hold_next & (fcyc_next < SWAP_HOLD));
+
+  wire align_sf_next = align_step_next & (align_tag_next == 3'd0);
+  wire align_hold_next = (align_sf_next & cfg_swap_wait_next) | (swap_frame_next & ~align_step_next);
+  wire align_cutoff_next = (align_step_next | ~cutoff_done_next) &
+      (cutoff_next_value <= FCYC_ONE) & ~align_hold_next;
+
+  wire in_place_next = aligned_next &
+      (frame_strobe_lane ? zero_l1_prev_next : zero_l0_prev_next);
+  wire realign_next = frame_strobe & ~in_place_next;
+
+  reg cutoff_soon_reg;
+
+  // Reset leaves frame cycle 0 with no cutoff taken for the first cycle.
+  always @(posedge clk) begin
+    if (rst) cutoff_soon_reg <= (cfg_cutoff == {`PK_FCYC_W{1'b0}});
+    else cutoff_soon_reg <= realign_next ? align_cutoff_next : fly_cutoff_next;
+  end
+
+  assign tb_cutoff_soon = cutoff_soon_reg;
 
   // STATUS
   assign tb_locked = locked_reg;

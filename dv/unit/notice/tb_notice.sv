@@ -26,6 +26,8 @@ module tb_notice;
   logic [31:0] tb_frame = 32'h0001_FFE0;
   logic [16:0] tb_fcyc = '0;
   logic tb_cutoff;
+  logic tb_cutoff_soon = 1'b0;
+  logic tb_cutoff_taken;
   logic [2047:0] cfg_pinned = '0;
   logic [159:0] cfg_pin_order = '0;
   logic [255:0] cfg_pin_onu = '0;
@@ -51,9 +53,9 @@ module tb_notice;
       .s_ntc_tready    (s_ntc_tready),
       .s_ntc_tdata     (s_ntc_tdata),
       .tb_frame        (tb_frame),
-      .tb_fcyc         (tb_fcyc),
       .tb_cutoff       (tb_cutoff),
-      .cfg_cutoff      (17'(CUTOFF)),
+      .tb_cutoff_soon  (tb_cutoff_soon),
+      .tb_cutoff_taken (tb_cutoff_taken),
       .cfg_pinned      (cfg_pinned),
       .cfg_pin_order   (cfg_pin_order),
       .cfg_pin_onu     (cfg_pin_onu),
@@ -82,6 +84,10 @@ module tb_notice;
   // TIME BASE
   int frame_end = FRAME_LEN - 1;
   assign tb_cutoff = (tb_fcyc == 17'(CUTOFF));
+  assign tb_cutoff_taken = (tb_fcyc > 17'(CUTOFF));
+
+  // the cutoff of the next cycle, registered as pk_tbase gives it
+  always @(posedge clk) tb_cutoff_soon <= (tb_fcyc != 17'(frame_end)) && (tb_fcyc + 17'd1 == 17'(CUTOFF));
 
   // PINNED TABLE
   bit en[32];

@@ -4,7 +4,8 @@
 module tb_tbase;
 
   localparam longint FRAME_WORDS = 100000;
-  localparam longint WATCHDOG = 4_000_000;
+  localparam longint WATCHDOG = 6_000_000;
+  localparam longint SWAP_HOLD = 2048;
 
   // DUT
   logic        clk = 1'b0;
@@ -14,6 +15,10 @@ module tb_tbase;
   logic [16:0] cfg_cutoff = 17'd50000;
   logic [16:0] cfg_deadline = 17'd60000;
   logic        snap_req = 1'b0;
+  logic [16:0] cutoff_new = 17'd0;
+  logic        commit_pass = 1'b0;
+  logic        swap_wait = 1'b0;
+  wire         swap_wait_next;
   logic [31:0] tb_frame;
   logic [16:0] tb_fcyc;
   logic [ 1:0] tb_mod3;
@@ -25,6 +30,8 @@ module tb_tbase;
   logic        tb_frame_start;
   logic        tb_sf_start;
   logic        tb_cutoff;
+  logic        tb_cutoff_soon;
+  logic        tb_cutoff_taken;
   logic        tb_deadline;
   logic        tb_locked;
   logic        tb_slip;
@@ -38,6 +45,9 @@ module tb_tbase;
       .frame_strobe     (frame_strobe),
       .frame_strobe_lane(frame_strobe_lane),
       .cfg_cutoff       (cfg_cutoff),
+      .cfg_cutoff_new   (cutoff_new),
+      .cfg_swap_wait    (swap_wait),
+      .cfg_swap_wait_next(swap_wait_next),
       .cfg_deadline     (cfg_deadline),
       .snap_req         (snap_req),
       .tb_frame         (tb_frame),
@@ -51,6 +61,8 @@ module tb_tbase;
       .tb_frame_start   (tb_frame_start),
       .tb_sf_start      (tb_sf_start),
       .tb_cutoff        (tb_cutoff),
+      .tb_cutoff_soon   (tb_cutoff_soon),
+      .tb_cutoff_taken  (tb_cutoff_taken),
       .tb_deadline      (tb_deadline),
       .tb_locked        (tb_locked),
       .tb_slip          (tb_slip),
@@ -60,6 +72,18 @@ module tb_tbase;
   );
 
   always #1 clk = ~clk;
+
+  // COMMIT SWAP
+  // As in pk_csr: a passed check waits for a superframe start, and the swap
+  // cycle loads the new CUTOFF for the next cycle.
+  wire         swap_now = swap_wait && tb_sf_start;
+  assign       swap_wait_next = commit_pass || (swap_wait && !swap_now);
+
+  always @(posedge clk) begin
+    if (rst) swap_wait <= 1'b0;
+    else swap_wait <= swap_wait_next;
+    if (swap_now) cfg_cutoff <= cutoff_new;
+  end
 
   // MODEL
   // The model keeps the aligned timeline as an origin: word 0 of frame
@@ -94,10 +118,10 @@ module tb_tbase;
   int count_cutoff = 0;
   int count_deadline = 0;
   int count_early = 0;  // cutoff or deadline of 0 fired in a realign cycle
-  int count_swap_cutoff = 0;  // cutoff in frame cycle 1 after a change of CUTOFF
   bit cutoff_done;  // model took the cutoff of this frame
-  longint cutoff_change_at[$];  // segment cycles in which CUTOFF changes
-  logic [16:0] cutoff_change_to[$];
+  bit swap_frame;  // model swapped in this frame
+  int count_hold_cutoff = 0;  // cutoff at the hold of a swap frame
+  int count_swaps = 0;
   int count_strobe_snap = 0;
   int count_zero_realign[2];  // realign cycles that the old count held word 0 in
   int count_phase[3];
@@ -186,7 +210,9 @@ module tb_tbase;
     w1           = mod_pos(first + 1, FRAME_WORDS);
     exp_start    = (fcyc == 0) || step;
     if (exp_start) cutoff_done = 1'b0;
-    exp_cutoff = !cutoff_done && fcyc >= cfg_cutoff;
+    if (exp_start) swap_frame = swap_wait && mod_pos(frame_now, 8) == 0;
+    if (exp_start && swap_frame) count_swaps++;
+    exp_cutoff = !cutoff_done && fcyc >= cfg_cutoff && !(swap_frame && fcyc < SWAP_HOLD);
     if (exp_cutoff) cutoff_done = 1'b1;
     exp_deadline = (fcyc == cfg_deadline) || (step && cfg_deadline == 0);
     check("tb_frame", tb_frame, frame_now, c);
@@ -203,6 +229,8 @@ module tb_tbase;
     check("tb_frame_start", tb_frame_start, exp_start, c);
     check("tb_sf_start", tb_sf_start, exp_start && mod_pos(frame_now, 8) == 0, c);
     check("tb_cutoff", tb_cutoff, exp_cutoff, c);
+    check("tb_cutoff_soon", tb_cutoff_soon, exp_cutoff, c);
+    check("tb_cutoff_taken", tb_cutoff_taken, cutoff_done && !exp_cutoff, c);
     check("tb_deadline", tb_deadline, exp_deadline, c);
     check("tb_slip", tb_slip, exp_slip, c);
     check("tb_missing", tb_missing, exp_missing, c);
@@ -213,7 +241,7 @@ module tb_tbase;
     end
     if (fcyc == 0) count_phase[2] += (two == 0);
     if (tb_cutoff) count_cutoff++;
-    if (tb_cutoff && !realign && fcyc == 1 && cfg_cutoff == 0) count_swap_cutoff++;
+    if (tb_cutoff && swap_frame && fcyc == SWAP_HOLD) count_hold_cutoff++;
     if (tb_deadline) count_deadline++;
     if (realign && fcyc != 0 && (tb_cutoff || tb_deadline) && (cfg_cutoff == 0 || cfg_deadline == 0))
       count_early++;
@@ -258,6 +286,7 @@ module tb_tbase;
     last_frame_index = 0;
     last_frame       = 0;
     cutoff_done      = 1'b0;
+    swap_frame       = 1'b0;
   endtask
 
   // STIMULUS
@@ -305,10 +334,6 @@ module tb_tbase;
       // switches from the flywheel to the realigned count.
       if (strobe || last_strobe) snap_req = 1'($urandom_range(0, 1));
       else snap_req = ($urandom_range(0, 3999) == 0);
-      if (cutoff_change_at.size() != 0 && cutoff_change_at[0] == cycle - segment_start) begin
-        cfg_cutoff = cutoff_change_to.pop_front();
-        void'(cutoff_change_at.pop_front());
-      end
       rst = 1'b0;
       #0.1;
       model_cycle(cycle - segment_start, strobe, lane);
@@ -367,6 +392,8 @@ module tb_tbase;
     // SEGMENT 2
     // After a reset in mid-frame, the first strobe lands exactly on the
     // free-running word 0 of frame 2, so the frame number steps only once.
+    // reset first, as pk_csr changes CUTOFF only at a swap
+    rst          = 1'b1;
     cfg_cutoff   = 17'd1;
     cfg_deadline = 17'd66666;
     w            = 2 * FRAME_WORDS - 3 * WORD_BASE_CYCLE / 2;
@@ -380,6 +407,8 @@ module tb_tbase;
     // The realigned frames have no cycle 0. Then, in each phase, a strobe
     // comes one cycle ahead of word 0, so that the realign lands on the old
     // word 0, and three strobes in place follow.
+    // reset first, as pk_csr changes CUTOFF only at a swap
+    rst          = 1'b1;
     cfg_cutoff   = 17'd0;
     cfg_deadline = 17'd0;
     w            = 50000 + $urandom_range(0, 30000);
@@ -400,17 +429,29 @@ module tb_tbase;
     run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 1000);
 
     // SEGMENT 4
-    // Free run while CUTOFF changes in frame cycle 1, as it does at a commit
-    // swap. From 50,000 to 0 the cutoff comes in cycle 1, and from 0 back to
-    // 50,000 the frame keeps the single cutoff of its cycle 0.
+    // Commit swaps of CUTOFF from 50,000 to 0, to 1,000 and back to 50,000.
+    // The first two swap frames take their cutoff at the hold, and the frame
+    // before the second swap in its cycle 0.
+    // reset first, as pk_csr changes CUTOFF only at a swap
+    rst          = 1'b1;
     cfg_cutoff   = 17'd50000;
     cfg_deadline = 17'd60000;
     do_reset();
-    cutoff_change_at.push_back(start_cycle(1) + 1);
-    cutoff_change_to.push_back(17'd0);
-    cutoff_change_at.push_back(start_cycle(3) + 1);
-    cutoff_change_to.push_back(17'd50000);
-    run_until(segment_start + start_cycle(5));
+    cutoff_new = 17'd0;
+    commit_pass = 1'b1;
+    run_until(cycle + 2);
+    commit_pass = 1'b0;
+    run_until(segment_start + start_cycle(9) + 100);
+    cutoff_new = 17'd1000;
+    commit_pass = 1'b1;
+    run_until(cycle + 2);
+    commit_pass = 1'b0;
+    run_until(segment_start + start_cycle(17) + 100);
+    cutoff_new = 17'd50000;
+    commit_pass = 1'b1;
+    run_until(cycle + 2);
+    commit_pass = 1'b0;
+    run_until(segment_start + start_cycle(26));
 
     // RESULT
     $display("slips %0d, missing %0d, locks %0d, snapshots %0d, cutoffs %0d, deadlines %0d",
@@ -421,11 +462,12 @@ module tb_tbase;
              count_early, count_strobe_snap);
     $display("realigns onto the old word 0 in lane 0 %0d, lane 1 %0d", count_zero_realign[0],
              count_zero_realign[1]);
-    $display("cutoffs in frame cycle 1 after CUTOFF changed to 0 %0d", count_swap_cutoff);
+    $display("swaps %0d, cutoffs at the swap hold %0d", count_swaps, count_hold_cutoff);
     if (count_slip < 4 || count_missing < 2 || count_lock < 4 || count_snap < 10 ||
         count_phase[0] < 2 || count_phase[1] < 2 || count_phase[2] < 2 ||
         count_cutoff < 20 || count_deadline < 20 || count_early < 2 || count_strobe_snap < 5 ||
-        count_swap_cutoff < 1 || count_zero_realign[0] < 1 || count_zero_realign[1] < 1)
+        count_zero_realign[0] < 1 || count_zero_realign[1] < 1 ||
+        count_swaps < 3 || count_hold_cutoff < 2)
       $display("FAIL unit_tbase: scenario did not reach every case");
     else if (errors != 0) $display("FAIL unit_tbase: %0d mismatches", errors);
     else $display("PASS unit_tbase");
