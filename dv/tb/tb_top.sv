@@ -922,6 +922,9 @@ module tb_top;
 `include "drift_window.sv"
 `include "range_log.sv"
 `include "range_rst.sv"
+`include "commit_range_fit.sv"
+`include "commit_index.sv"
+`include "commit_cutoff.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -932,7 +935,8 @@ module tb_top;
                            "regs_reset", "stat_counts", "min_options", "commit_records",
                            "notice_load", "notice_late", "notice_corner", "notice_reset",
                            "notice_qw", "range_drift", "range_max", "range_again",
-                           "drift_window", "range_log", "range_rst", "strobe_realign"};
+                           "drift_window", "range_log", "range_rst", "strobe_realign",
+                           "commit_range_fit", "commit_index", "commit_cutoff"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -975,6 +979,9 @@ module tb_top;
   `PK_TEST(range_log)
   `PK_TEST(range_rst)
   `PK_TEST(strobe_realign)
+  `PK_TEST(commit_range_fit)
+  `PK_TEST(commit_index)
+  `PK_TEST(commit_cutoff)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

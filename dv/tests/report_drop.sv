@@ -11,8 +11,11 @@
     start_up();
     pop.place_onus(sh_teq);
     onus_preset(0, 4, 2, 0);
+    // ONU 4 waits for ranging and never answers, so it stays out of service
     ranging = '{0, MODE_RANGE, 0, 8, 2};
     onu_write(4, ranging);
+    window_config(320000, 12, 12000, 0, 3);
+    pop.range_answer[4] = 1'b0;
     for (int a = 0; a < 10; a++) if (a != 7) sla_set(a, 0, 64 * 100, 1000, 4, a / 2);
     off = '{0, 64 * 100, 1000, 4, 3, 1'b0};
     sla_write(7, off);
