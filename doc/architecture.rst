@@ -213,8 +213,28 @@ setting of 0 fires in a realign cycle that steps the frame number. ``tb_cutoff``
 compares the frame cycle with CUTOFF by magnitude and is gated by a flag that
 is set at the cutoff and cleared at the frame start, so a swap that moves
 CUTOFF in frame cycle 1 or a realign that skips frame cycle 0 still gives one
-cutoff per frame. pk_notice takes ``s_ntc_tready`` low from ``tb_cutoff`` of
-the same cycle. ``tb_slip`` and ``tb_missing`` are one-cycle pulses. ``snap_req``
+cutoff per frame.
+
+In the frame of a swap, ``tb_cutoff`` is also held until frame cycle 2,048
+(``PK_SWAP_HOLD``). pk_csr gives pk_tbase the level ``cfg_swap_wait`` (a
+passed check waits for its superframe start), so a superframe start with that
+level high is the swap cycle, and a flag kept to the next frame start marks the
+rest of the swap frame. The hold keeps every unit on the new tables at the
+cutoff. Without it a CUTOFF of 0 or 1 gave a cutoff in the swap cycle or the
+cycle after it, while pk_range still held the old grant-enable vector and its
+ONU scan, pk_notice took its first read-out slot from the old order, and
+pk_range_win still computed the window geometry from the old values.
+
+pk_tbase also registers ``tb_cutoff_soon``, the value ``tb_cutoff`` will have
+in the next cycle, computed from the next state of the counters, the cutoff
+flag, the swap flag, ``cfg_swap_wait_next`` and the shadow CUTOFF that a swap
+loads. Only the choice between the flywheel and the realign case depends on
+``frame_strobe``, as a final select in front of the flop. pk_notice drives
+``s_ntc_tready`` from this flop, its sweep flag, ``sys_ready`` and the read-out
+flag, so no compare lies between a flop and the port. A checker assertion
+requires ``tb_cutoff_soon`` to equal ``tb_cutoff`` in every cycle after reset.
+``tb_cutoff_taken`` (a cutoff taken in an earlier cycle of this frame) gives
+pk_notice the first open frame of a notice. ``tb_slip`` and ``tb_missing`` are one-cycle pulses. ``snap_req``
 from pk_csr stores ``tb_l0_word`` and ``tb_fcyc`` of that cycle into
 ``tb_snap_word`` and ``tb_snap_fcyc``.
 
@@ -355,15 +375,13 @@ find state that could move to a RAM or go away:
 - pk_dba does not read the table. Its own 32-entry table holds the kept
   pinned grants of one run and is searched by allocation once per cycle.
 
-The read-out fields could live in a RAM written after the swap, but a single
-bank would not keep a commit whole: CUTOFF may be as low as 0, so the read-out
-of the swap frame can start before a 32-cycle copy ends. Two banks, filled
-while the passed commit waits for its superframe start, would keep the swap
-atomic. At 32 entries (60 bits with the slot number) each bank stays under the
-4,096 bits at which the RAM wrappers change from flops to macros, so this would
-double the flops rather than remove them. An allocation-indexed RAM in place
-of the slot match would need 1,024 entries, the same second bank and a clear of
-the old owners at every commit. We kept the table in flops and removed the
+The read-out fields could live in a RAM copied from the new table after the
+swap, since the swap hold leaves 2,048 cycles before the swap frame's read-out.
+At 32 entries (60 bits with the slot number) such a RAM stays under the 4,096
+bits at which the RAM wrappers change from flops to macros, so it would still be
+built from flops and would save nothing. An allocation-indexed RAM in place of
+the slot match would need 1,024 entries, a copy at every commit and a clear of
+the old owners. We kept the table in flops and removed the
 logic around it that was not needed:
 
 - pk_dba looked every allocation up twice, with two comparator banks and two
@@ -637,6 +655,20 @@ write each slot into its place of the order (``cfg_pin_order``). The overlap
 walk then runs the pin pipeline a second time in that order and compares the
 OFFSET of each enabled burst with the end of the burst ahead of it.
 
+The refusal indices follow what the passes compute. For ALLOC_RANGE, the ONU
+pass flags every ONU that breaks a limit and every ONU whose FIRST is already
+marked, and the SLA pass flags both ONUs of each block that begins inside the
+block reaching furthest so far. Every ONU whose block overlaps another is
+flagged by one of these, so the lowest flagged ONU is the lowest one that
+overlaps. For PIN_OVERLAP, the first burst in OFFSET order that begins before
+the end of any burst ahead of it also begins before the end of the burst
+just ahead, so the walk's first hit is that burst.
+
+The ranging window rule (RANGE_FIT) runs in the three timeline cycles. The ONU
+pass keeps the lowest ONU with MODE 1, and the window length L, EW + B and
+QW_ALLOW + EW are formed from the shadow EQD_MAX, RESP_TIME, QW_ALLOW and the
+overhead of profile 0, as pk_range_win forms them from the active values.
+
 .. list-table::
    :header-rows: 1
 
@@ -650,7 +682,7 @@ OFFSET of each enabled burst with the end of the burst ahead of it.
      - 1,033
    * - pin pass, order, overlap walk
      - 103
-   * - timeline
+   * - timeline and ranging window fit
      - 3
    * - split and poll sums, P enabled pinned slots
      - P + 2 to 256

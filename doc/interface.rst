@@ -242,16 +242,23 @@ During frame N the block plans frame N+2.
 
 Every frame has exactly one cutoff, in the first cycle of the frame whose
 frame cycle is at or past the CUTOFF in force in that cycle. Normally this is
-frame cycle CUTOFF. A swap changes CUTOFF from frame cycle 1 of the swap frame
-on, so a commit that lowers CUTOFF to 0 gives the swap frame its cutoff in frame
-cycle 1 with the new value, and a commit that raises CUTOFF from 0 leaves the
-swap frame with the cutoff it took in frame cycle 0. A frame entered by a
-realign has no frame cycle 0, so a CUTOFF of 0 fires there in frame cycle 1.
+frame cycle CUTOFF. A frame entered by a realign has no frame cycle 0, so a
+CUTOFF of 0 fires there in frame cycle 1.
+
+The frame in which a commit swaps the banks (the **swap frame**) takes its
+cutoff in the first cycle at or past frame cycle ``max(CUTOFF, 2,048)``, with
+the new CUTOFF. We hold the cutoff this long because the swap is applied over
+many cycles (the ranging unit reads the new entry of every changed ONU), and
+every unit must plan the swap frame's run from the new tables alone. The frame
+before the swap frame still uses the old CUTOFF, so a commit that raises CUTOFF
+from 0 gives that frame its cutoff in frame cycle 0 and the swap frame its
+cutoff at the new CUTOFF. With a CUTOFF below 2,048 the swap frame's run ends
+up to 2,048 cycles later than in the other frames, so DEADLINE - CUTOFF should
+then be at least 8,048 to keep the DEADLINE flag clear in that frame.
 
 A report counts in the map for N+2 exactly when its transfer was accepted on the
-report port in a cycle whose frame cycle is below CUTOFF in frame N (or in an
-earlier frame). Accepted means TVALID and TREADY high at a rising edge of
-``clk``.
+report port in frame N before the cycle of frame N's cutoff (or in an earlier
+frame). Accepted means TVALID and TREADY high at a rising edge of ``clk``.
 
 The run takes at most 6,000 cycles after the cutoff with 1,024 backlogged
 allocations and an idle framer, so the map ends before the deadline with the
@@ -345,12 +352,15 @@ A beat is **accepted** when ``s_ntc_tvalid`` and ``s_ntc_tready`` are both high
 at a rising edge of ``clk``. ``s_ntc_tready`` is 0 until READY, and after READY
 it is 1 in every cycle except the cutoff cycle of each frame and the 31
 cycles after it, during which the cells are read out. These are normally frame
-cycles CUTOFF to CUTOFF + 31.
+cycles CUTOFF to CUTOFF + 31, and in a swap frame the 32 cycles from its
+cutoff (Frame timeline). ``s_ntc_tready`` is driven from flops, and it is low
+in exactly the cycles given here, also in a cutoff cycle that a realign
+brings.
 Every accepted beat counts once in NTC_ACCEPTED.
 
-Let N be the frame number and c the frame cycle of the acceptance cycle. The
-**first frame still open for planning** is O = N + 2 when c is below CUTOFF and
-O = N + 3 otherwise. The target frame is taken relative to O from its low 16
+Let N be the frame number of the acceptance cycle. The **first frame still open
+for planning** is O = N + 2 when frame N has not yet taken its cutoff and
+O = N + 3 when it has. The target frame is taken relative to O from its low 16
 bits, as ``d = (target - O) mod 65,536``:
 
 - d from 0 to 15 names frame O + d, which is inside the **horizon**;
@@ -705,8 +715,10 @@ in each frame must stay within QW_ALLOW:
   ``W = 100,000 - EW`` and its grant to word 0 of frame T + 1. It then fits
   only if ``L - EW <= QW_ALLOW``;
 - otherwise the window does not fit and is not decided. The candidate stays
-  where it is and is tried again at the next cutoff, so with these settings it
-  waits until a commit changes them.
+  where it is and is tried again at the next cutoff. A discovery window can
+  wait this way until a commit changes the settings. A ranging window cannot,
+  because the commit check refuses a table with an ONU in MODE 1 whose
+  ranging window does not fit (RANGE_FIT).
 
 Each part is a quiet window of its frame for packing (see Packing), and the
 second part is taken by the run that plans frame T + 1. A pinned grant that
@@ -936,7 +948,7 @@ Commit check
 
 Writing CTRL.COMMIT = 1 starts a check of the shadow bank. The rules, checked in
 this order, with the reason code kept in REFUSE.REASON and the first failing
-entry in REFUSE.INDEX:
+entry in REFUSE.INDEX (0 for a rule that names no entry):
 
 .. list-table::
    :header-rows: 1
@@ -950,7 +962,10 @@ entry in REFUSE.INDEX:
    * - 1
      - ALLOC_RANGE
      - every ONU with MODE not 0 has COUNT at most 16 and FIRST + COUNT at most
-       1,024, and no two such ONUs' blocks overlap
+       1,024, and no two such ONUs' blocks overlap. INDEX is the lowest such ONU
+       that breaks a limit or whose block shares an allocation with the block of
+       another one. A block that breaks a limit takes no part in the overlap
+       test
    * - 2
      - ALLOC_ONU
      - every enabled SLA entry lies in the block of the ONU named in its ONU
@@ -968,7 +983,9 @@ entry in REFUSE.INDEX:
        profile plus SIZE) ends at or before word 100,000, its ALLOC is enabled
    * - 4
      - PIN_OVERLAP
-     - enabled pinned bursts do not overlap
+     - enabled pinned bursts do not overlap. INDEX is the slot of the first
+       burst, with the bursts in increasing OFFSET and equal OFFSETs by slot
+       number, that begins before the end of a burst ahead of it
    * - 7
      - TIMELINE
      - DEADLINE - CUTOFF is at least 6,000, DEADLINE is at most 64,000, and
@@ -979,6 +996,11 @@ entry in REFUSE.INDEX:
    * - 9
      - RECORDS
      - the record count is at most 512
+   * - 11
+     - RANGE_FIT
+     - when an ONU has MODE 1, a ranging window of the shadow values fits as
+       given under Placement (Discovery and ranging). INDEX is the lowest ONU
+       with MODE 1
 
 The **admission sum** is, over the enabled SLA entries of ONUs with MODE not 0:
 ``ceil((FIXED + ASSURED) / 64)``, plus the overhead of every such ONU that has an
@@ -1907,6 +1929,9 @@ Meeting requests
      - all are lost and uncounted, the store is emptied by the sweep
    * - A notice beat in the first cycle after ``rst`` falls
      - waits for READY and is then accepted
+   * - A commit's swap and a CUTOFF of 0 or 1, old or new
+     - the swap frame takes its cutoff in frame cycle 2,048 with the new
+       tables, and the frame before it at its own CUTOFF
    * - A notice accepted within one cycle of a swap
      - its slot may be looked up in either table (the order is free); the
        read-out always uses the table active at the cutoff

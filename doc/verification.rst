@@ -287,6 +287,23 @@ their counts and grants against values worked out from the specification.
    * - commit_records
      - a table with a record count of 513 refused with reason 9, the active
        bank and the maps unchanged, then the table at 512 swapped in
+   * - commit_range_fit
+     - ONUs in MODE 1 with QW_ALLOW 0, with a two-part window whose grant
+       would cross the frame end, and with a window over twice QW_ALLOW, each
+       refused with reason 11 and the index the model gives, then a window of
+       one part swapped in with the ranging windows in the maps
+   * - commit_index
+     - REFUSE.INDEX against the model for ALLOC_RANGE with two overlapping
+       pairs, with nested blocks at one FIRST and with a block past the end,
+       and for PIN_OVERLAP with two bursts inside a long one and two at one
+       OFFSET
+   * - commit_cutoff
+     - commits of CUTOFF from 50,000 to 0, from 0 to 1 and from 1 to 50,000,
+       each with a new slot at the head of the pinned order, while notices
+       come at full load and reports flow; every record of every map against
+       the model, the notice counters, no abort and no deadline miss. It also
+       fails if a cutoff of any test comes while pk_range still scans the ONUs
+       of a swap
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around

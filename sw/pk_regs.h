@@ -83,6 +83,7 @@
 #define PK_RSN_ADMISSION     8u
 #define PK_RSN_RECORDS       9u
 #define PK_RSN_MODE          10u
+#define PK_RSN_RANGE_FIT     11u
 
 /* FLAGS AND IRQ_EN */
 #define PK_FL_MISSING        (1u << 0)

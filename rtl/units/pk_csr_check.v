@@ -753,7 +753,9 @@ module pk_csr_check (
   reg  [18:0] rf_ewb_reg;
   reg  [18:0] rf_qwe_reg;
   reg         rf_fail_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // the low bits fall off the division by 32
   wire [22:0] rf_eqd_round = {1'b0, eqd_max} + 23'd31;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [19:0] rf_qw = {3'd0, qw_allow};
   wire        rf_one = (rf_len_reg <= rf_qw);
   wire        rf_straddle = ({2'b00, rf_ew_reg} < rf_qw) && (rf_qw < {1'b0, rf_ewb_reg});

@@ -920,7 +920,10 @@ module tb_csr;
   endtask
 
   // Baseline: ONU 0 (preset, profile 0) owns 0 to 3, ONU 1 (ranging, profile 1) owns 4 and 5.
+  // EQD_MAX of one word and QW_ALLOW of 137 leave room for a ranging window of 137 words.
   task automatic load_baseline();
+    wr(R_EQD_MAX, 32'd32);
+    wr(R_QW_ALLOW, 32'd137);
     tbl_write(1, 0, onu_entry(2, 0, 0, 4, 12345), OKAY);
     tbl_write(1, 1, onu_entry(1, 1, 4, 2, 0), OKAY);
     for (int a = 0; a < 4; a++) tbl_write(0, a, sla_entry(64 * 10, 64 * 20, 100, 10, 0, 1), OKAY);
@@ -1212,11 +1215,14 @@ module tb_csr;
     for (int a = 0; a < 4; a++) begin
       tbl_write(0, a, sla_entry(64 * 12384, 64 * 12384, 30000, 1, 0, 1), OKAY);
     end
+    // ONU 1 leaves MODE 1 here, because no ranging window fits in 3 words
+    tbl_write(1, 1, onu_entry(2, 1, 4, 2, 0), OKAY);
     wr(R_QW_ALLOW, 32'd4);
     commit_refused(8, 0);
     wr(R_QW_ALLOW, 32'd3);
     commit_pass();
-    wr(R_QW_ALLOW, 32'd0);
+    tbl_write(1, 1, onu_entry(1, 1, 4, 2, 0), OKAY);
+    wr(R_QW_ALLOW, 32'd137);
     for (int a = 0; a < 4; a++) tbl_write(0, a, sla_entry(64 * 10, 64 * 20, 100, 10, 0, 1), OKAY);
 
     phase = "refusal RECORDS";
@@ -1255,6 +1261,34 @@ module tb_csr;
       check_eq(e, (o >= 16 && o < 32) ? onu_entry(1, 0, 64 + 16 * (o - 16), 16, 0) : 128'd0,
                $sformatf("ONU active %0d", o));
     end
+
+    // ONU 1 is the lowest of the ONUs in MODE 1. With EQD_MAX 3,200 (EW 100), RESP_TIME 200 and
+    // B 136 a ranging window takes L = 436 words.
+    phase = "refusal RANGE_FIT with QW_ALLOW 0";
+    wr(R_QW_ALLOW, 32'd0);
+    commit_refused(11, 1);
+    phase = "refusal RANGE_FIT over twice QW_ALLOW";
+    wr(R_EQD_MAX, 32'd3200);
+    wr(R_RESP_TIME, 32'd200);
+    wr(R_QW_ALLOW, 32'd217);
+    commit_refused(11, 1);
+    phase = "refusal RANGE_FIT grant across the frame end";
+    // QW_ALLOW between EW and EW + B, and L - EW = 336 over it
+    wr(R_QW_ALLOW, 32'd235);
+    commit_refused(11, 1);
+    phase = "RANGE_FIT two parts, grant at the frame end";
+    wr(R_QW_ALLOW, 32'd236);
+    commit_pass();
+    phase = "RANGE_FIT one part";
+    wr(R_QW_ALLOW, 32'd436);
+    commit_pass();
+    phase = "refusal RANGE_FIT one word short";
+    wr(R_EQD_MAX, 32'd32);
+    wr(R_RESP_TIME, 32'd0);
+    wr(R_QW_ALLOW, 32'd68);
+    commit_refused(11, 1);
+    wr(R_QW_ALLOW, 32'd137);
+    commit_pass();
   endtask
 
   task automatic clk_reset_pulse(input int cycles);
