@@ -575,7 +575,8 @@ module pk_ref_test;
     model.ref_write_onu(5, 0);
     model.ref_write_onu(1, onu_entry(2, 0, 0, 0, 4));
     model.ref_write_onu(2, onu_entry(2, 0, 0, 3, 2));
-    expect_check("ALLOC_RANGE overlap", 1, 2);
+    // the lowest ONU of an overlapping pair
+    expect_check("ALLOC_RANGE overlap", 1, 1);
     model.ref_write_onu(2, onu_entry(2, 0, 0, 1020, 5));
     expect_check("ALLOC_RANGE end", 1, 2);
     model.ref_write_onu(2, onu_entry(2, 0, 0, 4, 2));
@@ -599,7 +600,8 @@ module pk_ref_test;
     model.ref_write_reg(12'h218, {1'b1, 14'd0, 17'd98900});
     model.ref_write_reg(12'h208, {1'b1, 14'd0, 17'd99800});
     model.ref_write_reg(12'h20C, {2'd0, 10'd5, 3'd0, 17'd0});
-    expect_check("PIN_OVERLAP", 4, 3);
+    // slot 1 comes after slot 3 in OFFSET order
+    expect_check("PIN_OVERLAP", 4, 1);
     model.ref_write_reg(12'h208, 0);
     model.ref_write_reg(12'h084, 55999);
     expect_check("TIMELINE run", 7, 0);
@@ -641,6 +643,20 @@ module pk_ref_test;
     expect_check("RECORDS by one", 9, 0);
     model.ref_write_reg(12'h088, 32'h0010_FD08);
     expect_check("records at their limit", 0, 0);
+
+    // ONU 40 in MODE 1 at EQD_MAX 1,600,000 (EW 50,000) and profile 0 (B 136)
+    model.ref_write_onu(40, onu_entry(1, 0, 0, 900, 1));
+    expect_check("RANGE_FIT with QW_ALLOW 0", 11, 40);
+    model.ref_write_reg(12'h09C, 3200);
+    model.ref_write_reg(12'h0A0, 200);
+    model.ref_write_reg(12'h090, 235);
+    expect_check("RANGE_FIT grant across the frame end", 11, 40);
+    model.ref_write_reg(12'h090, 236);
+    expect_check("two parts, grant at the frame end", 0, 0);
+    model.ref_write_reg(12'h090, 217);
+    expect_check("RANGE_FIT over twice QW_ALLOW", 11, 40);
+    model.ref_write_reg(12'h090, 0);
+    model.ref_write_onu(40, 0);
 
     model.ref_write_reg(12'h088, 32'h0010_FF08);
     model.ref_write_reg(12'h010, 1);
