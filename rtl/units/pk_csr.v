@@ -495,7 +495,7 @@ module pk_csr #(
       (cm_state_reg == CM_IDLE);
 
   assign commit_pending = (cm_state_reg != CM_IDLE);
-  assign swap_now       = (cm_state_reg == CM_WAIT) && tb_sf_start;
+  assign swap_now = (cm_state_reg == CM_WAIT) && tb_sf_start;
 
   // Swap waiting, now and in the next cycle, for the cutoff hold of pk_tbase
   assign cfg_swap_wait = (cm_state_reg == CM_WAIT);

@@ -513,15 +513,15 @@ module pk_csr_check (
   always @(posedge clk) begin
     if (rst || start) begin
       mode_fail_reg <= 1'b0;
-      mode_idx_reg  <= {`PK_ONU_W{1'b0}};
-      rng_fail_reg  <= 1'b0;
-      rng_idx_reg   <= {`PK_ONU_W{1'b0}};
+      mode_idx_reg <= {`PK_ONU_W{1'b0}};
+      rng_fail_reg <= 1'b0;
+      rng_idx_reg <= {`PK_ONU_W{1'b0}};
       aonu_fail_reg <= 1'b0;
-      aonu_idx_reg  <= {`PK_ALLOC_W{1'b0}};
+      aonu_idx_reg <= {`PK_ALLOC_W{1'b0}};
       rate_fail_reg <= 1'b0;
-      rate_idx_reg  <= {`PK_ALLOC_W{1'b0}};
+      rate_idx_reg <= {`PK_ALLOC_W{1'b0}};
       ranging_seen_reg <= 1'b0;
-      ranging_idx_reg  <= {`PK_ONU_W{1'b0}};
+      ranging_idx_reg <= {`PK_ONU_W{1'b0}};
     end else begin
       if (o2_v_reg && o2_ranging_reg && !ranging_seen_reg) begin
         ranging_seen_reg <= 1'b1;
@@ -747,18 +747,18 @@ module pk_csr_check (
   // RANGING WINDOW FIT
   // The placement of pk_range for a ranging window of profile 0, from the
   // shadow values. Without it an ONU in MODE 1 would wait for ever.
-  reg  [17:0] rf_ew_reg;
-  reg  [10:0] rf_burst_reg;
-  reg  [19:0] rf_len_reg;
-  reg  [18:0] rf_ewb_reg;
-  reg  [18:0] rf_qwe_reg;
-  reg         rf_fail_reg;
+  reg [17:0] rf_ew_reg;
+  reg [10:0] rf_burst_reg;
+  reg [19:0] rf_len_reg;
+  reg [18:0] rf_ewb_reg;
+  reg [18:0] rf_qwe_reg;
+  reg rf_fail_reg;
   /* verilator lint_off UNUSEDSIGNAL */  // the low bits fall off the division by 32
   wire [22:0] rf_eqd_round = {1'b0, eqd_max} + 23'd31;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [19:0] rf_qw = {3'd0, qw_allow};
-  wire        rf_one = (rf_len_reg <= rf_qw);
-  wire        rf_straddle = ({2'b00, rf_ew_reg} < rf_qw) && (rf_qw < {1'b0, rf_ewb_reg});
+  wire rf_one = (rf_len_reg <= rf_qw);
+  wire rf_straddle = ({2'b00, rf_ew_reg} < rf_qw) && (rf_qw < {1'b0, rf_ewb_reg});
   wire        rf_two = (rf_len_reg <= {rf_qw[18:0], 1'b0}) && (rf_len_reg <= {1'b0, FRAME_END}) &&
       !(rf_straddle && (rf_len_reg > {1'b0, rf_qwe_reg}));
 

@@ -264,8 +264,8 @@ module pk_tbase (
   // an equal compare could miss a frame or fire twice in it.
   // In the frame of a swap the cutoff waits until frame cycle SWAP_HOLD, so
   // that every unit has taken the new tables and the range scan has ended.
-  reg  cutoff_done_reg;  // cutoff taken in this frame
-  reg  swap_frame_reg;  // swap taken in this frame
+  reg cutoff_done_reg;  // cutoff taken in this frame
+  reg swap_frame_reg;  // swap taken in this frame
   wire swap_cycle = tb_sf_start & cfg_swap_wait;
   wire swap_hold = swap_cycle | (swap_frame_reg & ~tb_frame_start);
   wire cutoff_open_fly = zero_now | ~cutoff_done_reg;
@@ -312,8 +312,7 @@ module pk_tbase (
   wire align_cutoff_next = (align_step_next | ~cutoff_done_next) &
       (cutoff_next_value <= FCYC_ONE) & ~align_hold_next;
 
-  wire in_place_next = aligned_next &
-      (frame_strobe_lane ? zero_l1_prev_next : zero_l0_prev_next);
+  wire in_place_next = aligned_next & (frame_strobe_lane ? zero_l1_prev_next : zero_l0_prev_next);
   wire realign_next = frame_strobe & ~in_place_next;
 
   reg cutoff_soon_reg;
