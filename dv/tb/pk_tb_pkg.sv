@@ -118,6 +118,7 @@ package pk_tb_pkg;
   localparam int RSN_ADMISSION = 8;
   localparam int RSN_RECORDS = 9;
   localparam int RSN_MODE = 10;
+  localparam int RSN_RANGE_FIT = 11;
 
   // RECORD TYPES
   localparam bit [3:0] RT_HEADER = 4'h1;

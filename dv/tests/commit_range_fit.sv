@@ -30,16 +30,16 @@
     sla_set(12, 0, 64 * 100, 1000, 4, 5);
 
     // QW_ALLOW 0
-    commit_model_refusal(11, "QW_ALLOW 0");
+    commit_model_refusal(RSN_RANGE_FIT, "QW_ALLOW 0");
 
     // EW 100, RESP_TIME 200 and B 136 give L 436 in two parts of up to 220 words, whose grant
     // would cross the frame end, and L - EW is over QW_ALLOW
     window_config(3200, 200, 220, 0, 3);
-    commit_model_refusal(11, "two-part window with a straddling grant");
+    commit_model_refusal(RSN_RANGE_FIT, "two-part window with a straddling grant");
 
     // one more word of RESP_TIME needs a window that cannot fit in two parts at all
     window_config(3200, 300, 260, 0, 3);
-    commit_model_refusal(11, "window over twice QW_ALLOW");
+    commit_model_refusal(RSN_RANGE_FIT, "window over twice QW_ALLOW");
 
     // room for one part
     window_config(320000, 12, 12000, 0, 3);
