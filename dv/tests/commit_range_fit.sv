@@ -5,6 +5,8 @@
   task automatic commit_model_refusal(int reason_spec, string what);
     int reason;
     int index;
+    // the scoreboard mirrors a write into the model only after its response
+    wait_cycles(50);
     sb.model.ref_check(reason, index);
     if (reason != reason_spec)
       fail($sformatf("%s: the model gives reason %0d index %0d, the rule reason %0d", what, reason, index,
