@@ -118,6 +118,7 @@ package pk_tb_pkg;
   localparam int RSN_ADMISSION = 8;
   localparam int RSN_RECORDS = 9;
   localparam int RSN_MODE = 10;
+  localparam int RSN_RANGE_FIT = 11;
   localparam int RSN_MONITOR = 12;
 
   // RECORD TYPES

@@ -464,8 +464,12 @@ module tb_top;
     return epoch_of_run(t - 2);
   endfunction
 
+  // A swap frame takes its cutoff no earlier than the swap hold.
   function automatic int cutoff_now();
-    return ep_cutoff[epoch_of_run(tb_frame)];
+    int e = epoch_of_run(tb_frame);
+    if (e > 0 && ep_first_run[e] == tb_frame && ep_cutoff[e] < pk_ref_pkg::REF_SWAP_HOLD)
+      return pk_ref_pkg::REF_SWAP_HOLD;
+    return ep_cutoff[e];
   endfunction
 
   // REPORT ACCEPTANCE
@@ -1022,6 +1026,9 @@ module tb_top;
 `include "report_return.sv"
 `include "stat_saturate.sv"
 `include "notice_expired.sv"
+`include "commit_range_fit.sv"
+`include "commit_index.sv"
+`include "commit_cutoff.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1035,7 +1042,8 @@ module tb_top;
                            "drift_window", "range_log", "range_rst", "strobe_realign",
                            "mon_dense", "range_split", "strobe_short",
                            "range_short", "notice_short",
-                           "report_return", "stat_saturate", "notice_expired"};
+                           "report_return", "stat_saturate", "notice_expired",
+                           "commit_range_fit", "commit_index", "commit_cutoff"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1086,6 +1094,9 @@ module tb_top;
   `PK_TEST(report_return)
   `PK_TEST(stat_saturate)
   `PK_TEST(notice_expired)
+  `PK_TEST(commit_range_fit)
+  `PK_TEST(commit_index)
+  `PK_TEST(commit_cutoff)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
