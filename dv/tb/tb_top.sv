@@ -877,6 +877,7 @@ module tb_top;
   int stat_cell_index = -1;
   bit [127:0] stat_cell_entry;
 
+`ifndef PK_GATE
   generate
     if (STAT_EN != 0) begin : g_stat_cells
       for (genvar r = 0; r < 8; r++) begin : g_row
@@ -884,13 +885,19 @@ module tb_top;
           if (stat_cell_index >= 0 && stat_cell_index / 128 == r) begin
             dut.g_stat.u_stat.u_rmw.u_ram.g_tile.g_row[r].g_col[0].u_tile.g_128x64.u_macro.mem_reg[stat_cell_index % 128] = stat_cell_entry[63:0];
             dut.g_stat.u_stat.u_rmw.u_ram.g_tile.g_row[r].g_col[1].u_tile.g_128x64.u_macro.mem_reg[stat_cell_index % 128] = stat_cell_entry[127:64];
+            // the forward check keeps its own copy of every entry the pipeline wrote
+            dut.g_stat.u_stat.u_rmw.u_pk_rmw_chk.shadow[stat_cell_index] = stat_cell_entry[95:0];
           end
         end
       end
     end
   endgenerate
+`endif
 
   task automatic stat_cell_write(int a, longint unsigned granted, longint unsigned received);
+`ifdef PK_GATE
+    fail("the netlist has no statistics table to preload");
+`endif
     if (STAT_EN == 0) begin
       fail($sformatf("no statistics table to preload allocation %0d in this build", a));
       return;

@@ -49,7 +49,9 @@
       begin
         while (tb_frame < first + FRAMES) begin
           @(posedge clk);
+`ifndef PK_GATE
           if (dut.u_mon.u_list.used_reg > used_peak) used_peak = dut.u_mon.u_list.used_reg;
+`endif
         end
       end
     join
@@ -83,17 +85,16 @@
     brx.print_summary();
   endtask
 
-  // Commits the shadow bank, which the monitor rule of the model must refuse.
+  // Commits the shadow bank, which the monitor rule must refuse in the block and
+  // in the model. The model takes its verdict when the block does, so it is read
+  // after the commit has ended.
   task automatic mon_refusal(string what);
     int refused = sb.model.count.refused;
     commit_start();
-    if (sb.model.count.refused == refused) begin
+    commit_finish(1'b0, RSN_MONITOR);
+    if (sb.model.count.refused == refused)
       fail($sformatf("model takes %s, expected refused with reason %0d", what, RSN_MONITOR));
-      commit_finish(1'b1);
-    end else begin
-      if (sb.model.refuse_reason != RSN_MONITOR)
-        fail($sformatf("model refuses %s with reason %0d, expected %0d", what,
-                       sb.model.refuse_reason, RSN_MONITOR));
-      commit_finish(1'b0, sb.model.refuse_reason, sb.model.refuse_index);
-    end
+    else if (sb.model.refuse_reason != RSN_MONITOR)
+      fail($sformatf("model refuses %s with reason %0d, expected %0d", what,
+                     sb.model.refuse_reason, RSN_MONITOR));
   endtask

@@ -36,16 +36,13 @@
     begin
       int refused = sb.model.count.refused;
       commit_start();
-      if (sb.model.count.refused == refused) begin
+      commit_finish(1'b0, RSN_MONITOR);
+      if (sb.model.count.refused == refused)
         fail($sformatf("model takes CLOSE_LAG(0) %0d with DELIM(0) %0d", early_close.close_lag,
                        early_close.delim));
-        commit_finish(1'b1);
-      end else begin
-        if (sb.model.refuse_reason != RSN_MONITOR)
-          fail($sformatf("model refuses with reason %0d, expected %0d", sb.model.refuse_reason,
-                         RSN_MONITOR));
-        commit_finish(1'b0, sb.model.refuse_reason, sb.model.refuse_index);
-      end
+      else if (sb.model.refuse_reason != RSN_MONITOR)
+        fail($sformatf("model refuses with reason %0d, expected %0d", sb.model.refuse_reason,
+                       RSN_MONITOR));
     end
 
     // RANGING WITH THE SHORTEST SECOND PART
