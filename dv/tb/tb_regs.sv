@@ -58,9 +58,9 @@
       "RANGED", "UNMATCHED", "MISS_BURST"
   };
 
-  string reason_names[12] = '{
+  string reason_names[13] = '{
       "NONE", "ALLOC_RANGE", "ALLOC_ONU", "RATE", "PIN_OVERLAP", "PIN_FRAME", "PROFILE",
-      "TIMELINE", "ADMISSION", "RECORDS", "MODE", "RANGE_FIT"
+      "TIMELINE", "ADMISSION", "RECORDS", "MODE", "RANGE_FIT", "MONITOR"
   };
 
   function automatic bit [31:0] capability_value();
@@ -219,7 +219,7 @@
         int code = -1;
         string value;
         checked++;
-        for (int r = 0; r < 12; r++) if (reason_names[r] == short_name) code = r;
+        for (int r = 0; r < 13; r++) if (reason_names[r] == short_name) code = r;
         void'($sscanf(line, "#define %s %s", word, value));
         if (code < 0) fail($sformatf("register header names refusal %s, which the commit check lacks", name));
         else if (text_number(value, 0, 1'b0) != code)
@@ -234,7 +234,7 @@
       if (!seen.exists(reg_map[i].name)) fail($sformatf("register header has no define for %s", reg_map[i].name));
     for (int b = 0; b < 19; b++)
       if (!seen.exists({"FL_", flag_names[b]})) fail($sformatf("register header has no define for flag %s", flag_names[b]));
-    for (int r = 1; r < 12; r++)
+    for (int r = 1; r < 13; r++)
       if (!seen.exists({"RSN_", reason_names[r]})) fail($sformatf("register header has no define for refusal %s", reason_names[r]));
     return checked;
   endfunction
