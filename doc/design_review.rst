@@ -164,6 +164,98 @@ Findings
        commit check keeps it after the deadline.
      - unit_map (abort at T_EQ + TX_LATENCY before the frame), unit_csr (TIMELINE refusal), map_backpressure
 
+Findings from verification
+--------------------------
+
+Later work found the cases below in the design as built. Each was run as a
+failing case first and then given the fix in the RTL, the specification and
+the reference model together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 28 8 32 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - More than about 16 bursts within 640 words overflowed the monitor's
+       32-entry list, and a burst whose reset word came before the lock open
+       of the burst 16 places earlier was not yet known when its energy
+       arrived, so honest energy counted as rogue.
+     - serious
+     - The list holds 64 bursts, and the commit check refuses a profile set
+       whose lead spread or burst length would outgrow it (reason 12,
+       MONITOR).
+     - mon_dense (64 one-word bursts per frame), unit_csr (both sides of
+       each MONITOR line)
+   * - V2
+     - Energy of an honest ONU a few bits late fell into the guard after its
+       burst and counted as rogue (546 words in range_drift).
+     - medium
+     - The rogue rule allows ceil(DRIFT_WINDOW / 32) words after every
+       extent, also after the entry has retired.
+     - range_drift (no rogue word), drift_window (the injected rogue words
+       exactly), unit_mon
+   * - V3
+     - A full op, reset or suspension queue of the monitor dropped an entry
+       with nothing to show it.
+     - medium
+     - The queues hold 64, 32 and 64 entries, sized by the bound that the
+       specification derives from the shortest legal burst.
+     - mon_dense, with the queue-room assertions of the monitor checker
+   * - V4
+     - A two-part window whose second part was shorter than DELIM(0) + 8 -
+       CLOSE_LAG(0) words closed the lock before the frame end.
+     - medium
+     - The MONITOR refusal requires CLOSE_LAG(0) of at least DELIM(0) + 8.
+     - range_split, unit_csr
+   * - V5
+     - With QW_ALLOW 0 (its reset value) no ranging window fits, and an ONU
+       in MODE 1 waited for ever.
+     - serious
+     - The commit check refuses a table with an ONU in MODE 1 when no
+       ranging window fits (reason 11, RANGE_FIT).
+     - commit_range_fit, unit_csr
+   * - V6
+     - A commit with CUTOFF 0 or 1, or one raising CUTOFF from 0, put the
+       cutoff next to the swap, so pk_notice, pk_range and the model read
+       different tables in that frame.
+     - serious
+     - A swap frame takes its cutoff no earlier than frame cycle 2,048.
+     - commit_cutoff, unit_tbase
+   * - V7
+     - REFUSE.INDEX was not exact for a table with several overlaps.
+     - minor
+     - The specification gives one rule per reason, and the model follows
+       it. The commit check still misses an ONU whose block starts inside a
+       longer block at a shared FIRST.
+     - commit_index (fails, in the known issues), unit_csr, model
+   * - V8
+     - History entries carried a 3-bit frame tag, so an ONU back after more
+       than 8 frames out of service had its estimate reduced by old grants.
+     - serious
+     - pk_rpt keeps the frame, history slot and grant-enable vector of the
+       last six runs and marks the entries a report may use. pk_ctx
+       subtracts only marked entries with the expected tag.
+     - report_return (9, 17 and 100 frames out), unit_rpt, unit_ctx
+   * - V9
+     - ``s_ntc_tready`` followed a 17-bit compare of the frame cycle into
+       the port.
+     - minor
+     - pk_tbase registers the cutoff of the next cycle, and the ready is an
+       AND of flops.
+     - unit_tbase (``a_cutoff_soon_exact``), the notice tests
+   * - V10
+     - The read address of the map record RAM reached all 32 tiles from the
+       map state in one cycle, the worst path of the block.
+     - minor
+     - The record RAM registers its requests at the tiles and drops its
+       read-data register, so a read still takes two cycles.
+     - unit_common (registered-request harnesses), unit_map, the map tests
+
 Budgets checked by the review
 -----------------------------
 

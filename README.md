@@ -65,12 +65,22 @@ make test BUILD=full            # the CI list, ends with "N passed, N failed"
 make test TEST=saturate_64 SEED=7
 make test BUILD=min             # without the optional units
 make test-long-both             # the long list, both builds
+make formal                     # SymbiYosys proofs of the common cells and queues
+make coverage                   # instrumented CI list, line, branch and cover point report
+make mutants                    # the mutant table against its tests
+make xcheck                     # start from X in Icarus, RTL
+make synth                      # ASAP7 synthesis and timing at both corners
+make gate                       # the netlist of make synth under strobe_short
+make xcheck-gate                # start from X in Icarus, netlist of make synth
+make pnr UNIT=pk_rpt            # layout of one unit (PNR_UNITS lists them all)
 ```
 
-`bash .ci/run` runs lint, elab, the CI test list for both builds (`make
-test-both`) and the mutants (`make mutants`). The
-specification is `doc/interface.rst`, the design as built is
-`doc/architecture.rst`, and `sw/pk_regs.h` is the register header for
+`bash .ci/run` runs lint and elab of both builds, the proofs (`make formal`),
+the CI test list for both builds (`make test-both`), the start-from-X check of
+the RTL (`make xcheck`) and the mutants (`make mutants`). Coverage, synthesis,
+the gate-level checks and the layout run outside CI. The specification is
+`doc/interface.rst`, the design as built is `doc/architecture.rst`, the test
+plan is `doc/verification.rst`, and `sw/pk_regs.h` is the register header for
 software.
 
 ## Measured results
