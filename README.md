@@ -85,39 +85,80 @@ software.
 
 ## Measured results
 
-Each figure names the make target that measured it. Every figure in the table
-was measured on the final revision.
+Each figure names the make target that measured it and the revision of the
+RTL it ran on. "Earlier RTL" is the revision before the monitor, history,
+cutoff-hold, notice-ready and map-RAM changes listed in the design review
+(V1 to V10). Figures of the current RTL were measured on this revision.
 
-| Figure | Target | Measured | Make target |
-|---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test TEST=share_1024 SEED=1` |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | `make test TEST=map_deadline SEED=1` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test TEST=map_deadline SEED=1` |
-| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | `make test TEST=strobe_cross SEED=1` |
-| DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | `make test TEST=unit_dba SEED=1` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112 | `make test TEST=range_drift SEED=1` |
-| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | `make test TEST=notice_load SEED=1` |
-| Worst setup slack of `clk`, slow corner, before placement | 0 ps or more | +106.9 ps | `make synth` |
-| Worst setup slack of `s_axil_aclk` | 0 ps or more | +1,774.7 ps | `make synth` |
-| Standard cells and macros | | 250,639 cells, 162 macros | `make synth` |
+| Figure | Target | Measured | RTL | Make target |
+|---|---|---|---|---|
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | earlier | `make test TEST=saturate_64 SEED=7` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | earlier | `make test TEST=saturate_64 SEED=7` |
+| Surplus share against weight | within 2% | 0.01% at worst | earlier | `make test TEST=saturate_64 SEED=7` |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | earlier | `make test TEST=share_1024 SEED=1` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | earlier | `make test TEST=map_deadline SEED=1` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | earlier | `make test TEST=map_deadline SEED=1` |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | current | `make test TEST=strobe_cross SEED=1` |
+| DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | earlier | `make test TEST=unit_dba SEED=1` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112 | earlier | `make test TEST=range_drift SEED=1` |
+| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | earlier | `make test TEST=notice_load SEED=1` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +106.9 ps / +769.9 ps | earlier | `make synth` |
+| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -1.7 ps (287 endpoints, flops and ports to macro pins) | earlier | `make synth` |
+| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.7 ps / +1,755.6 ps | earlier | `make synth` |
+| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | earlier | `make synth` |
+| Standard cells and macros | | 250,639 cells, 162 macros | earlier | `make synth` |
+| Proofs of the common cells, queues and event rules | every proof closed | 8 of 8 unbounded proofs pass | current | `make formal` |
+| Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | current | `make xcheck` |
+| Start from X, netlist in Icarus | | 4,000 clk cycles, pass (run took 1,927 s) | earlier | `make xcheck-gate` |
+| Line and branch coverage, unit tests of the CI list only | 90% | 99.5% of lines, 98.5% of branches, 44 of 44 cover points (without `pk_top.v` and `pk_notice_off.v`) | earlier | `COVERAGE=1 scripts/unit.sh` for each unit test, then `make coverage-report` |
 
 The saturate_64 figures come from a passing run of `make test
 TEST=saturate_64 SEED=7` with every unit connected (200 frames, 35,040 strobes
 all on their words, 197 maps compared record by record with the reference
 model, 0 errors).
 
-The timing figures come from synthesis only, without placement or wires, and
-`make pnr` is not set up yet. The flat run was made on the final revision of
-the RTL.
+The timing figures come from synthesis only, without placement or wires.
+`make synth` was not repeated on the current RTL. Its two-corner figures come
+from the STA step of `make synth` (`syn/sta.tcl` with the current SDC) on the
+netlist of the earlier RTL. The `s_axil_aclk` slack includes the bound of
+1,875 ps on every path between the two clocks.
+
+### Layout
+
+`make pnr` runs the stock OpenROAD flow on ASAP7 once per unit, with the unit
+as the top, from `syn/config.mk` and `syn/constraint.sdc` (`make pnr
+UNIT=pk_rpt` runs one unit into `build/pnr/<unit>`), and
+`scripts/pnr_report.py` prints the table. The block has 250,639 cells. About
+30,000 cells route in an hour on our machines and 60,000 need 18 GB, so the
+block is not laid out whole. `PNR_UNITS` lists the nine units under 40,000
+cells (pk_tbase, pk_rpt, pk_ctx, pk_stat, pk_notice, pk_map, pk_plan, pk_brx
+and pk_dba). pk_mon, pk_range and pk_csr are checked by `make synth` only.
+Each unit port becomes a pin and takes its port group's delays from the SDC
+(500 ps maximum and 20 ps minimum against `clk`).
+
+| Unit | Cells | Macros | Cell area (um2) | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Run time | Make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| pk_tbase | 1,479 | 0 | 182 | 45% | +554.1 ps | +5.9 ps | +728.3 ps | +15.2 ps | 0 | 0 | 63 min | `make pnr UNIT=pk_tbase` |
+
+The other units have no finished layout yet (see the known issues).
+
+### Gate-level checks
+
+`make gate` builds the netlist of `make synth` with the ASAP7 cell models of
+the PDK and the macro models of `rtl/common/macros` in Verilator and runs
+strobe_short on it, with the reference model and scoreboard. Only the
+invariant checker is bound, because the other checkers reach into units that
+the flat netlist no longer has. `make xcheck` and `make xcheck-gate` run a
+plain Verilog testbench in Icarus from X, with traffic on every port, and
+check every valid, ready, strobe, irq and AXI response output in every cycle
+after reset. `make xcheck` runs in CI.
 
 ### Cells per unit
 
 From `make synth SYNTH_HIERARCHICAL=1`, which keeps the units apart (table
-written by `scripts/synth_units.py`). That run was made one revision earlier,
-before the cutoff rule of pk_tbase and the notice ready output changed. It
+written by `scripts/synth_units.py`). That run was made on an RTL older than
+the earlier RTL above, before the cutoff rule of pk_tbase and the notice
+ready output changed. It
 gives 261,377 cells and a worst `clk` slack of +211.6 ps, because the units
 are not optimized across their boundaries.
 
@@ -145,7 +186,9 @@ files, and pk_notice stopped carrying the slot fields through two stages.
 
 ### Worst clk paths
 
-From `make synth` (flat), slow corner, before placement. The worst path
+From `make synth` (flat) on the earlier RTL, slow corner, before placement.
+The first two rows are the paths that the current RTL changed (V9 and V10 of
+the design review). The worst path
 reaches the read address of every tile of the map record RAM, so it fills the
 whole list of ten worst endpoints. The table gives the worst path into each
 of the five units (or ports) with the least slack.
