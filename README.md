@@ -100,7 +100,7 @@ cutoff-hold, notice-ready and map-RAM changes listed in the design review
 | Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | earlier | `make test TEST=map_deadline SEED=1` |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | current | `make test TEST=strobe_cross SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | earlier | `make test TEST=unit_dba SEED=1` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112 | earlier | `make test TEST=range_drift SEED=1` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | earlier | `make test TEST=notice_load SEED=1` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +106.9 ps / +769.9 ps | earlier | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -1.7 ps (287 endpoints, flops and ports to macro pins) | earlier | `make synth` |
