@@ -240,7 +240,8 @@ the reference model together.
      - pk_rpt keeps the frame, history slot and grant-enable vector of the
        last six runs and marks the entries a report may use. pk_ctx
        subtracts only marked entries with the expected tag.
-     - report_return (9, 17 and 100 frames out), unit_rpt, unit_ctx
+     - unit_rpt, unit_ctx. report_return (9, 17 and 100 frames out) fails
+       on its own commits and is in the known issues.
    * - V9
      - ``s_ntc_tready`` followed a 17-bit compare of the frame cycle into
        the port.

@@ -21,6 +21,13 @@ Failing tests
   samples that start before the drift need more frames. The block and the
   model agree. The short form needs faster drift rates or about 56 frames.
 
+- report_return fails. The commits that take ONU 0 out of service by MODE 0
+  leave its allocation enabled, so the commit check refuses them with
+  ALLOC_ONU. The ONU is then out for 5 and 13 frames instead of 9 and 17,
+  and the case of 100 frames never returns to service. Every estimate the
+  test compares agrees with the model, but the exact history rule of pk_rpt
+  is not yet shown at the top level for more than 8 frames out.
+
 Targets and checks not yet run
 ------------------------------
 
