@@ -31,9 +31,12 @@ Failing tests
 Targets and checks not yet run
 ------------------------------
 
-- ``make pnr`` has completed for pk_tbase only. The other units of
-  ``PNR_UNITS`` (pk_rpt, pk_ctx, pk_stat, pk_notice, pk_map, pk_plan, pk_brx,
-  pk_dba) have no finished layout. pk_mon, pk_range and pk_csr are over
+- ``make pnr`` has completed for pk_tbase only. One layout of pk_rpt on the
+  current RTL stopped in clock tree synthesis: 1,077 endpoints had hold
+  violations after the tree was built, and hold repair reached its buffer
+  limit after inserting 3,674 buffers (``make pnr UNIT=pk_rpt``, first
+  attempt). The other units of ``PNR_UNITS`` (pk_ctx, pk_stat, pk_notice,
+  pk_map, pk_plan, pk_brx, pk_dba) have no finished layout. pk_mon, pk_range and pk_csr are over
   40,000 cells and are timed by ``make synth`` only.
 - ``make synth`` was last run on the RTL before the monitor list grew to 64
   entries, the monitor queues grew, pk_rpt gained its history marks, the map

@@ -140,7 +140,8 @@ Each unit port becomes a pin and takes its port group's delays from the SDC
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | pk_tbase | 1,479 | 0 | 182 | 45% | +554.1 ps | +5.9 ps | +728.3 ps | +15.2 ps | 0 | 0 | 63 min | `make pnr UNIT=pk_tbase` |
 
-The other units have no finished layout yet (see the known issues).
+The layout of pk_rpt stopped in clock tree synthesis on hold repair, and the
+other units have no finished layout yet (see the known issues).
 
 ### Gate-level checks
 
