@@ -101,6 +101,7 @@ cutoff-hold, notice-ready and map-RAM changes listed in the design review
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | current | `make test TEST=strobe_cross SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | earlier | `make test TEST=unit_dba SEED=1` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
+| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | current | `make test TEST=mon_dense SEED=1` |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | earlier | `make test TEST=notice_load SEED=1` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +106.9 ps / +769.9 ps | earlier | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -1.7 ps (287 endpoints, flops and ports to macro pins) | earlier | `make synth` |
@@ -204,23 +205,26 @@ of the five units (or ports) with the least slack.
 
 ### CI time
 
-Measured on a shared machine with `nproc` 8 (Intel Xeon Processor @ 2.00GHz)
-while other builds kept the load average between 25 and 31, so wall times are
-about three to four times what an idle machine gives. CPU times are those of
-the process named.
+From one `bash .ci/run` on a clean clone with an empty HOME, on a machine with
+`nproc` 8 (Intel Xeon Processor @ 2.00GHz), beside two top-level test runs, a
+layout and an eqy proof (load average about 15). The simulator build times
+are those of each build's first step in the list run.
 
-| What | Make target | Measured |
+| Step | Make target | Wall time |
 |---|---|---|
-| Top-level simulator build (its step in `make test TEST=smoke`), 4 jobs | `make test TEST=smoke` | 538 s wall |
-| smoke, CPU | `make test TEST=smoke` | 19.6 s |
-| report_drop, CPU | `make test TEST=report_drop` | 67.4 s |
-| unit_rpt build and run, CPU, empty and then filled ccache | `make test TEST=unit_rpt` | 22.6 s and 0.8 s |
-| Both simulator builds beside the unit tests, 4 jobs, empty ccache | `make test-both JOBS=4` | 29.5 min to the end of both builds |
-| commit_traffic, full build, 4 jobs | `make test-both JOBS=4` | 614 s wall |
-| CI list of both builds (28 tests) after the testbench's AXI driver moved to one process per direction, 8 jobs, beside a synthesis run | `make test-both JOBS=8` | 658 s wall |
-| CI list of both builds (28 tests) in `bash .ci/run` on a clean clone, beside a synthesis run and a long-list run | `make test-both JOBS=8` | 988 s wall |
-| Mutant table (42 rows) in the same run | `make mutants JOBS=8` | 889 s wall |
-| Long list of both builds (28 tests, all passed), 3 jobs, beside the CI run and a synthesis run | `make test-long-both JOBS=3` (run as the script call it makes) | 2,924 s wall |
+| Lint, both builds | `make lint BUILD=full`, `make lint BUILD=min` | 9 s and 9 s |
+| Elaboration, both builds | `make elab BUILD=full`, `make elab BUILD=min` | 11 s and 9 s |
+| Proofs (8), 2 jobs | `make formal FORMAL_JOBS=2` | 56 s |
+| CI list of both builds (40 runs, 37 passed, 3 runs of the two listed failures reported), 8 jobs | `make test-both JOBS=8` | 891 s |
+| Full and min simulator builds inside that run | `make test-both JOBS=8` | 251 s and 255 s (415 s and 394 s CPU) |
+| Longest CI tests, full build | `make test-both JOBS=8` | surplus_capped 303 s, strobe_cross 291 s, poll_zero 284 s |
+| Start from X, RTL | `make xcheck` | 97 s |
+| Mutant table (42 rows) with its eqy proofs | `make mutants JOBS=8` | MUTANT_TIME |
+| Whole run | `bash .ci/run` | WHOLE_TIME |
+
+The generated C++ of the full top-level build went from 63.1 MB to 28.7 MB
+when the testbench moved its register accesses into one process per direction
+and ended a failing test through one process.
 
 ## Known issues
 
