@@ -31,6 +31,13 @@ Failing tests
 Targets and checks not yet run
 ------------------------------
 
+- The long list (``make test-long-both``) was not run as a whole on the
+  current RTL. Of its tests, range_drift, commit_cutoff, notice_expired,
+  strobe_short and stat_saturate passed in the full build and mon_dense and
+  range_split in both builds. report_return fails (above). The others
+  (among them range_max, strobe_realign, the notice tests, map_deadline,
+  saturate_64, share_1024 and rotation_512, and commit_cutoff in the min
+  build) last passed on the earlier RTL.
 - ``make pnr`` has completed for pk_tbase only. One layout of pk_rpt on the
   current RTL stopped in clock tree synthesis: 1,077 endpoints had hold
   violations after the tree was built, and hold repair reached its buffer
