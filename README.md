@@ -219,8 +219,8 @@ are those of each build's first step in the list run.
 | Full and min simulator builds inside that run | `make test-both JOBS=8` | 251 s and 255 s (415 s and 394 s CPU) |
 | Longest CI tests, full build | `make test-both JOBS=8` | surplus_capped 303 s, strobe_cross 291 s, poll_zero 284 s |
 | Start from X, RTL | `make xcheck` | 97 s |
-| Mutant table (42 rows) with its eqy proofs | `make mutants JOBS=8` | MUTANT_TIME |
-| Whole run | `bash .ci/run` | WHOLE_TIME |
+| Mutant table (42 rows) with its eqy proofs | `make mutants JOBS=8` | 1,196 s (34 killed, M11, M12, M16 and M21 proved equivalent, M15 and M70 waived, M42 and M71 open and listed) |
+| Whole run | `bash .ci/run` | about 38 min, exit 0 |
 
 The generated C++ of the full top-level build went from 63.1 MB to 28.7 MB
 when the testbench moved its register accesses into one process per direction
