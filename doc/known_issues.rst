@@ -68,8 +68,8 @@ Targets and checks not yet run
   The unit tests of the CI list alone give 99.5% of lines and 98.5% of
   branches over every RTL file except ``pk_top.v`` and ``pk_notice_off.v``,
   and hit the 44 cover points.
-- The CI run takes well over the half hour aimed at (see the README). Most of
-  it is the two simulator builds, the longest CI tests (range_short,
+- The CI run took about 38 minutes, over the half hour aimed at (see the
+  README). Most of it is the two simulator builds, the longest CI tests (range_short,
   surplus_capped, poll_zero, strobe_cross, about 200 to 300 CPU seconds
   each) and the mutant runs with their eqy proofs.
 - The area was not reduced. pk_csr, pk_range and pk_mon remain the largest

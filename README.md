@@ -205,7 +205,8 @@ of the five units (or ports) with the least slack.
 
 ### CI time
 
-From one `bash .ci/run` on a clean clone with an empty HOME, on a machine with
+From one `bash .ci/run` on a clean clone with an empty HOME (later commits
+change only documents), on a machine with
 `nproc` 8 (Intel Xeon Processor @ 2.00GHz), beside two top-level test runs, a
 layout and an eqy proof (load average about 15). The simulator build times
 are those of each build's first step in the list run.
