@@ -1,7 +1,11 @@
   // Receiver reset and lock open leads longer than guard plus preamble, so the first burst
   // of every frame has strobes in the previous frame. Four profiles within the lead spread.
   task automatic test_strobe_cross();
-    localparam int ONUS = 32;
+    strobe_cross_run(32, 40);
+  endtask
+
+  // The body of strobe_cross for a number of ONUs and frames.
+  task automatic strobe_cross_run(int onus, int frames);
     int sf;
     int start_frame;
 
@@ -11,7 +15,7 @@
     profile_write(2, prof_make(12, 24, 8, 220, 80, 120));
     profile_write(3, prof_make(16, 32, 16, 231, 91, 131));
     pop.place_onus(sh_teq);
-    for (int o = 0; o < ONUS; o++) begin
+    for (int o = 0; o < onus; o++) begin
       onu_t e;
       e.preset = pop.eqd_req[o];
       e.mode = MODE_PRESET;
@@ -26,14 +30,14 @@
       pop.load[2 * o + 1] = 64 * (20 + 13 * (o % 5));
     end
     commit(1'b1, 0, -1, sf);
-    start_frame = service_frame(sf, ONUS);
+    start_frame = service_frame(sf, onus);
     wait_frame(start_frame);
     brx.clear_results();
-    wait_frame(start_frame + 40);
+    wait_frame(start_frame + frames);
 
     brx.print_summary();
     for (int k = 0; k < 3; k++)
-      if (brx.strobes_seen[k] == 0) fail($sformatf("no %s strobe in 40 frames", brx.kind_name[k]));
+      if (brx.strobes_seen[k] == 0) fail($sformatf("no %s strobe in %0d frames", brx.kind_name[k], frames));
     if (brx.strobes_exact[0] != brx.strobes_seen[0] || brx.strobes_exact[1] != brx.strobes_seen[1]
         || brx.strobes_exact[2] != brx.strobes_seen[2])
       fail("strobes off their words");
