@@ -32,7 +32,13 @@ rtl/units/pk_csr.v
 rtl/units/pk_csr_axil.v
 rtl/units/pk_csr_bank.v
 rtl/units/pk_csr_check.v
+rtl/units/pk_csr_check_budget.v
+rtl/units/pk_csr_check_pin.v
+rtl/units/pk_csr_check_profile.v
+rtl/units/pk_csr_check_table.v
+rtl/units/pk_csr_config.v
 rtl/units/pk_csr_event.v
+rtl/units/pk_csr_table.v
 rtl/units/pk_ctx.v
 rtl/units/pk_ctx_arb.v
 rtl/units/pk_dba.v
@@ -40,6 +46,7 @@ rtl/units/pk_dba_div.v
 rtl/units/pk_dba_pass.v
 rtl/units/pk_dba_pin.v
 rtl/units/pk_dba_sweep.v
+rtl/units/pk_dba_take.v
 rtl/units/pk_map.v
 rtl/units/pk_map_crc.v
 rtl/units/pk_notice.v
@@ -52,6 +59,7 @@ rtl/units/pk_plan.v
 rtl/units/pk_plan_desc.v
 rtl/units/pk_plan_obs.v
 rtl/units/pk_range.v
+rtl/units/pk_range_place.v
 rtl/units/pk_range_upd.v
 rtl/units/pk_range_win.v
 rtl/units/pk_rpt.v

@@ -548,6 +548,7 @@ module pk_top #(
       .tb_mod3(tb_mod3),
       .onu_active(onu_active),
       .grant_en(grant_en),
+      .cfg_swap(cfg_swap),
       .sla_rd_en(rpt_sla_rd_en),
       .sla_rd_addr(rpt_sla_rd_addr),
       .sla_rd_gnt(rpt_sla_rd_gnt),

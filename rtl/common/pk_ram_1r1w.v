@@ -96,10 +96,10 @@ module pk_ram_1r1w #(
     end
   endgenerate
 
-  reg  [WIDTH-1:0] rd_data_reg;  // output register of either build
   wire [WIDTH-1:0] array_data;  // read data one cycle after the array read
-
-  assign rd_data = REQ_REG ? array_data : rd_data_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // no load with REQ_REG
+  wire             array_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     if (!USE_TILES) begin : g_flop
@@ -117,11 +117,8 @@ module pk_ram_1r1w #(
 `endif
       end
 
-      assign array_data = array_data_reg;
-
-      always @(posedge clk) begin
-        if (array_valid_reg) rd_data_reg <= array_data_reg;
-      end
+      assign array_data  = array_data_reg;
+      assign array_valid = array_valid_reg;
     end else begin : g_tile
       localparam integer KIND = pick_kind(DEPTH, WIDTH);
       localparam integer TD = tile_d(KIND);
@@ -189,11 +186,25 @@ module pk_ram_1r1w #(
       wire [PW-1:0] row_data = rd_all[rd_row_reg*PW+:PW];
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign array_data = row_data[WIDTH-1:0];
+      assign array_data  = row_data[WIDTH-1:0];
+      assign array_valid = rd_valid_reg;
+    end
+  endgenerate
+
+  // OUTPUT STAGE
+  // With REQ_REG the read data leaves straight from the array stage, so the
+  // output register is left out of that build.
+  generate
+    if (REQ_REG) begin : g_out_wire
+      assign rd_data = array_data;
+    end else begin : g_out_reg
+      reg [WIDTH-1:0] rd_data_reg;
 
       always @(posedge clk) begin
-        if (rd_valid_reg) rd_data_reg <= row_data[WIDTH-1:0];
+        if (array_valid) rd_data_reg <= array_data;
       end
+
+      assign rd_data = rd_data_reg;
     end
   endgenerate
 

@@ -18,6 +18,15 @@
 `define PK_PIN_W            5
 `define PK_MAX_EQD_UPD      8
 
+// REDUCED UNIT RUNS
+// A unit laid out on its own may be built for fewer ONUs with -D PK_UNIT_ONUS=n.
+// The ONU number keeps its PK_ONU_W bits, so the ports of the unit keep their
+// widths and only the per-ONU state shrinks.
+`ifdef PK_UNIT_ONUS
+`undef PK_NUM_ONU
+`define PK_NUM_ONU          `PK_UNIT_ONUS
+`endif
+
 // TIME
 `define PK_FRAME_WORDS      100000
 `define PK_WORD_W           17

@@ -58,7 +58,7 @@ module pk_mon #(
   localparam integer TIME_W = `PK_TAG_W + `PK_WORD_W;
   localparam integer OFS_W = `PK_BD_OFS_W + 1;
   localparam signed [OFS_W-1:0] FRAME_WORDS = `PK_FRAME_WORDS;
-  localparam signed [OFS_W-1:0] DECIDE_LAG = 384;  // words in the 256 cycles a delimiter may lag
+  localparam [11:0] DECIDE_LAG = 12'd384;  // words in the 256 cycles a delimiter may lag
   localparam signed [19:0] FRAME_WORDS_20 = `PK_FRAME_WORDS;
   localparam integer OP_W = `PK_ONU_W + 16 + 3 + 3;  // ONU, error, shift, flags
   localparam integer SUSP_W = `PK_ONU_W + 2;
@@ -102,8 +102,7 @@ module pk_mon #(
   assign mon_init_done = init_done_reg;
 
   // LOAD, STAGE 1
-  // The decision point and the extent end are formed on offsets, ahead of the
-  // frame conversion.
+  // The extent end is formed on offsets, ahead of the frame conversion.
   wire signed [      OFS_W-1:0] exp_reset = {exp_data[`PK_BD_OFS_W-1], exp_data[`PK_BD_RESET]};
   wire signed [      OFS_W-1:0] exp_open = {exp_data[`PK_BD_OFS_W-1+18], exp_data[`PK_BD_OPEN]};
   wire signed [      OFS_W-1:0] exp_close = {exp_data[`PK_BD_OFS_W-1+36], exp_data[`PK_BD_CLOSE]};
@@ -115,8 +114,6 @@ module pk_mon #(
   wire                          close_none = exp_data[`PK_BD_CLOSE] == `PK_BD_NONE;
   wire                          open_none = exp_data[`PK_BD_OPEN] == `PK_BD_NONE;
   wire                          reset_none = exp_data[`PK_BD_RESET] == `PK_BD_NONE;
-  wire signed [      OFS_W-1:0] close_decide = exp_close + DECIDE_LAG;
-  wire signed [      OFS_W-1:0] last_decide = exp_last + DECIDE_LAG;
 
   reg                           load1_valid_reg;
   reg         [`PK_BURST_W-1:0] load1_data_reg;
@@ -125,7 +122,6 @@ module pk_mon #(
   reg signed  [      OFS_W-1:0] load1_reset_reg;
   reg signed  [      OFS_W-1:0] load1_open_reg;
   reg signed  [      OFS_W-1:0] load1_close_reg;
-  reg signed  [      OFS_W-1:0] load1_decide_reg;
   reg signed  [      OFS_W-1:0] load1_extent_reg;
 
   always @(posedge clk) begin
@@ -140,7 +136,6 @@ module pk_mon #(
     load1_reset_reg <= reset_none ? {OFS_W{1'b0}} : exp_reset;
     load1_open_reg <= open_none ? {OFS_W{1'b0}} : exp_open;
     load1_close_reg <= close_none ? exp_last : exp_close;
-    load1_decide_reg <= close_none ? last_decide : close_decide;
     load1_extent_reg <= (close_none || exp_last > exp_close) ? exp_last : exp_close;
   end
 
@@ -149,7 +144,6 @@ module pk_mon #(
   reg [   TIME_W-1:0] load2_reset_reg;
   reg [   TIME_W-1:0] load2_open_reg;
   reg [   TIME_W-1:0] load2_close_reg;
-  reg [   TIME_W-1:0] load2_decide_reg;
   reg [   TIME_W-1:0] load2_extent_reg;
   reg [   TIME_W-1:0] load2_delim_reg;
   reg [`PK_ONU_W-1:0] load2_onu_reg;
@@ -169,7 +163,6 @@ module pk_mon #(
     load2_open_reg <= to_time(load1_tag_reg, load1_open_reg);
     load2_close_reg <= to_time(load1_tag_reg, load1_close_reg);
     load2_delim_reg <= to_time(load1_tag_reg, {load1_data_reg[81], load1_data_reg[`PK_BD_DELIM]});
-    load2_decide_reg <= to_time(load1_tag_reg, load1_decide_reg);
     load2_extent_reg <= to_time(load1_tag_reg, load1_extent_reg);
     load2_onu_reg <= load1_data_reg[`PK_BD_ONU];
     load2_tag_reg <= load1_tag_reg;
@@ -209,26 +202,27 @@ module pk_mon #(
   // MEASUREMENT FRAME, STAGE 1
   // A word later than the last word of the cycle was measured in the frame
   // before.
-  wire [   TIME_W-1:0] in_last = in_two_reg ? in_lane1_reg : in_lane0_reg;
-  wire                 in_before = in_word_reg > in_last[`PK_WORD_W-1:0];
-  wire [`PK_TAG_W-1:0] in_tag = in_last[TIME_W-1:`PK_WORD_W] - {2'b00, in_before};
+  wire [    TIME_W-1:0] in_last = in_two_reg ? in_lane1_reg : in_lane0_reg;
+  wire                  in_before = in_word_reg > in_last[`PK_WORD_W-1:0];
+  wire [ `PK_TAG_W-1:0] in_tag = in_last[TIME_W-1:`PK_WORD_W] - {2'b00, in_before};
 
-  reg                  probe_meas_reg;
-  reg  [   TIME_W-1:0] probe_time_reg;
-  reg  [          4:0] probe_bit_reg;
-  reg  [          1:0] probe_energy_reg;
-  reg  [   TIME_W-1:0] probe_lane0_reg;
-  reg  [   TIME_W-1:0] probe_lane1_reg;
-  reg  [   TIME_W-1:0] probe_back0_reg;
-  reg  [   TIME_W-1:0] probe_back1_reg;
-  reg                  probe_two_reg;
+  reg                   probe_meas_reg;
+  reg  [    TIME_W-1:0] probe_time_reg;
+  reg  [           4:0] probe_bit_reg;
+  reg  [           1:0] probe_energy_reg;
+  reg  [    TIME_W-1:0] probe_lane0_reg;
+  reg  [`PK_WORD_W-1:0] probe_lane1_word_reg;
+  reg  [    TIME_W-1:0] probe_ahead0_reg;
+  reg  [    TIME_W-1:0] probe_ahead1_reg;
+  reg  [    TIME_W-1:0] probe_back0_reg;
+  reg                   probe_two_reg;
 
   // DRIFT MARGIN
-  // An honest ONU may trail its extent by up to DRIFT_WINDOW bits, so energy
-  // is compared with the extent end from the lane time less that many whole
-  // words.
-  reg  [         11:0] margin_reg;
-  wire [         16:0] margin_sum = {1'b0, cfg_drift_window} + 17'd31;
+  // An honest ONU may be up to DRIFT_WINDOW bits early or late, so energy is
+  // compared with the extent start from the lane time plus that many whole
+  // words, and with the extent end from the lane time less them.
+  reg  [          11:0] margin_reg;
+  wire [          16:0] margin_sum = {1'b0, cfg_drift_window} + 17'd31;
 
   always @(posedge clk) begin
     margin_reg <= margin_sum[16:5];
@@ -248,6 +242,18 @@ module pk_mon #(
     end
   endfunction
 
+  function [TIME_W-1:0] ahead_time;
+    input [TIME_W-1:0] lane_time;
+    input [11:0] margin;
+    reg [`PK_WORD_W-1:0] more;
+    begin
+      more = lane_time[`PK_WORD_W-1:0] + {5'd0, margin};
+      if (more >= FRAME_WORDS[`PK_WORD_W-1:0])
+        ahead_time = {lane_time[TIME_W-1:`PK_WORD_W] + 3'd1, more - FRAME_WORDS[`PK_WORD_W-1:0]};
+      else ahead_time = {lane_time[TIME_W-1:`PK_WORD_W], more};
+    end
+  endfunction
+
   always @(posedge clk) begin
     if (rst) begin
       probe_meas_reg   <= 1'b0;
@@ -259,13 +265,14 @@ module pk_mon #(
   end
 
   always @(posedge clk) begin
-    probe_time_reg  <= {in_tag, in_word_reg};
-    probe_bit_reg   <= in_bit_reg;
+    probe_time_reg <= {in_tag, in_word_reg};
+    probe_bit_reg <= in_bit_reg;
     probe_lane0_reg <= in_lane0_reg;
-    probe_lane1_reg <= in_lane1_reg;
+    probe_lane1_word_reg <= in_lane1_reg[`PK_WORD_W-1:0];
+    probe_ahead0_reg <= ahead_time(in_lane0_reg, margin_reg);
+    probe_ahead1_reg <= ahead_time(in_lane1_reg, margin_reg);
     probe_back0_reg <= back_time(in_lane0_reg, margin_reg);
-    probe_back1_reg <= back_time(in_lane1_reg, margin_reg);
-    probe_two_reg   <= in_two_reg;
+    probe_two_reg <= in_two_reg;
   end
 
   // CHECK, STAGE 2
@@ -275,6 +282,7 @@ module pk_mon #(
   reg [           4:0] check_bit_reg;
   reg [           1:0] check_energy_reg;
   reg [    TIME_W-1:0] check_lane0_reg;
+  reg [    TIME_W-1:0] check_decide_reg;  // lane-0 time less DECIDE_LAG
   reg [`PK_WORD_W-1:0] check_lane1_word_reg;
   reg                  check_two_reg;
 
@@ -290,7 +298,8 @@ module pk_mon #(
     check_time_reg <= probe_time_reg;
     check_bit_reg <= probe_bit_reg;
     check_lane0_reg <= probe_lane0_reg;
-    check_lane1_word_reg <= probe_lane1_reg[`PK_WORD_W-1:0];
+    check_decide_reg <= back_time(probe_lane0_reg, DECIDE_LAG);
+    check_lane1_word_reg <= probe_lane1_word_reg;
     check_two_reg <= probe_two_reg;
   end
 
@@ -314,55 +323,48 @@ module pk_mon #(
       .DEPTH (DEPTH),
       .ENERGY(ROGUE_EN)
   ) u_list (
-      .clk             (clk),
-      .rst             (rst),
-      .flush           (flush),
-      .load_valid      (load2_valid_reg),
-      .load_reset      (load2_reset_reg),
-      .load_open       (load2_open_reg),
-      .load_close      (load2_close_reg),
-      .load_decide     (load2_decide_reg),
-      .load_extent     (load2_extent_reg),
-      .load_delim      (load2_delim_reg),
-      .load_onu        (load2_onu_reg),
-      .load_tag        (load2_tag_reg),
-      .load_slot       (load2_slot_reg),
-      .load_first      (load2_first_reg),
-      .load_count      (load2_count_reg),
-      .load_kind       (load2_kind_reg),
-      .load_full       (load_full),
-      .probe_meas      (probe_meas_reg),
-      .probe_meas_time (probe_time_reg),
-      .probe_lane0_time(probe_lane0_reg),
-      .probe_lane1_time(probe_lane1_reg),
-      .probe_lane0_back(probe_back0_reg),
-      .probe_lane1_back(probe_back1_reg),
-      .now_time        (check_lane0_reg),
-      .match_valid     (match_valid),
-      .match_window    (match_window),
-      .match_delim     (match_delim),
-      .match_onu       (match_onu),
-      .match_tag       (match_tag),
-      .match_slot      (match_slot),
-      .match_first     (match_first),
-      .match_count     (match_count),
-      .unmatched       (unmatched),
-      .miss_valid      (miss_valid),
-      .miss_onu        (miss_onu),
-      .inside_lane0    (inside_lane0),
-      .inside_lane1    (inside_lane1)
+      .clk              (clk),
+      .rst              (rst),
+      .flush            (flush),
+      .load_valid       (load2_valid_reg),
+      .load_reset       (load2_reset_reg),
+      .load_open        (load2_open_reg),
+      .load_close       (load2_close_reg),
+      .load_extent      (load2_extent_reg),
+      .load_delim       (load2_delim_reg),
+      .load_onu         (load2_onu_reg),
+      .load_tag         (load2_tag_reg),
+      .load_slot        (load2_slot_reg),
+      .load_first       (load2_first_reg),
+      .load_count       (load2_count_reg),
+      .load_kind        (load2_kind_reg),
+      .load_full        (load_full),
+      .probe_meas       (probe_meas_reg),
+      .probe_meas_time  (probe_time_reg),
+      .probe_lane0_ahead(probe_ahead0_reg),
+      .probe_lane1_ahead(probe_ahead1_reg),
+      .probe_lane0_back (probe_back0_reg),
+      .now_time         (check_lane0_reg),
+      .decide_time      (check_decide_reg),
+      .match_valid      (match_valid),
+      .match_window     (match_window),
+      .match_delim      (match_delim),
+      .match_onu        (match_onu),
+      .match_tag        (match_tag),
+      .match_slot       (match_slot),
+      .match_first      (match_first),
+      .match_count      (match_count),
+      .unmatched        (unmatched),
+      .miss_valid       (miss_valid),
+      .miss_onu         (miss_onu),
+      .inside_lane0     (inside_lane0),
+      .inside_lane1     (inside_lane1)
   );
 
   // MATCHED BURST, STAGE 3
   reg                 hit_valid_reg;
   reg [   TIME_W-1:0] hit_meas_reg;
   reg [          4:0] hit_bit_reg;
-  reg [   TIME_W-1:0] hit_delim_reg;
-  reg [`PK_ONU_W-1:0] hit_onu_reg;
-  reg [`PK_TAG_W-1:0] hit_tag_reg;
-  reg [          1:0] hit_slot_reg;
-  reg [          9:0] hit_first_reg;
-  reg [          4:0] hit_count_reg;
   reg                 hit_miss_reg;
   reg [`PK_ONU_W-1:0] hit_miss_onu_reg;
   reg                 unmatched_reg;
@@ -382,21 +384,15 @@ module pk_mon #(
   always @(posedge clk) begin
     hit_meas_reg     <= check_time_reg;
     hit_bit_reg      <= check_bit_reg;
-    hit_delim_reg    <= match_delim;
-    hit_onu_reg      <= match_onu;
-    hit_tag_reg      <= match_tag;
-    hit_slot_reg     <= match_slot;
-    hit_first_reg    <= match_first;
-    hit_count_reg    <= match_count;
     hit_miss_onu_reg <= miss_onu;
   end
 
   assign rx_valid         = hit_valid_reg;
-  assign rx_onu           = hit_onu_reg;
-  assign rx_tag           = hit_tag_reg;
-  assign rx_slot          = hit_slot_reg;
-  assign rx_first         = hit_first_reg;
-  assign rx_count         = hit_count_reg;
+  assign rx_onu           = match_onu;
+  assign rx_tag           = match_tag;
+  assign rx_slot          = match_slot;
+  assign rx_first         = match_first;
+  assign rx_count         = match_count;
   assign ev_mon_unmatched = unmatched_reg;
   assign ev_mon_missing   = hit_miss_reg;
 
@@ -404,9 +400,9 @@ module pk_mon #(
   // Words apart across at most one frame boundary, formed in parallel for
   // the three cases. The bit offset fills the low bits of the error.
   wire [`PK_TAG_W-1:0] hit_frames = hit_meas_reg[TIME_W-1:`PK_WORD_W] -
-      hit_delim_reg[TIME_W-1:`PK_WORD_W];
+      match_delim[TIME_W-1:`PK_WORD_W];
   wire signed [19:0] hit_meas_word = $signed({3'b000, hit_meas_reg[`PK_WORD_W-1:0]});
-  wire signed [19:0] hit_delim_word = $signed({3'b000, hit_delim_reg[`PK_WORD_W-1:0]});
+  wire signed [19:0] hit_delim_word = $signed({3'b000, match_delim[`PK_WORD_W-1:0]});
   wire signed [19:0] hit_same = hit_meas_word - hit_delim_word;
   wire signed [19:0] hit_later = hit_meas_word - hit_delim_word + FRAME_WORDS_20;
   wire signed [19:0] hit_earlier = hit_meas_word - hit_delim_word - FRAME_WORDS_20;
@@ -431,7 +427,7 @@ module pk_mon #(
 
   always @(posedge clk) begin
     err_reg          <= {hit_apart, hit_bit_reg};
-    err_onu_reg      <= hit_onu_reg;
+    err_onu_reg      <= match_onu;
     err_miss_onu_reg <= hit_miss_onu_reg;
   end
 

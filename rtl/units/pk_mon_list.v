@@ -12,7 +12,6 @@ module pk_mon_list #(
     input  wire [         19:0] load_reset,
     input  wire [         19:0] load_open,
     input  wire [         19:0] load_close,
-    input  wire [         19:0] load_decide,
     input  wire [         19:0] load_extent,
     input  wire [         19:0] load_delim,
     input  wire [`PK_ONU_W-1:0] load_onu,
@@ -24,14 +23,14 @@ module pk_mon_list #(
     output wire                 load_full,
     input  wire                 probe_meas,
     input  wire [         19:0] probe_meas_time,
-    input  wire [         19:0] probe_lane0_time,
-    input  wire [         19:0] probe_lane1_time,
+    input  wire [         19:0] probe_lane0_ahead,
+    input  wire [         19:0] probe_lane1_ahead,
     input  wire [         19:0] probe_lane0_back,
-    input  wire [         19:0] probe_lane1_back,
     input  wire [         19:0] now_time,
+    input  wire [         19:0] decide_time,        // now_time less the decision lag
     output wire                 match_valid,
     output wire                 match_window,
-    output wire [         19:0] match_delim,
+    output wire [         19:0] match_delim,        // a cycle after match_valid
     output wire [`PK_ONU_W-1:0] match_onu,
     output wire [`PK_TAG_W-1:0] match_tag,
     output wire [          1:0] match_slot,
@@ -47,6 +46,7 @@ module pk_mon_list #(
   localparam integer PW = $clog2(DEPTH);
   localparam integer CW = $clog2(DEPTH + 1);
   localparam [CW-1:0] FULL = DEPTH;
+  localparam integer PAYLOAD_W = 20 + `PK_ONU_W + `PK_TAG_W + 2 + 10 + 5;
 
   // Times are a frame tag over a word. Tags compare modulo 8, a later tag
   // being one to three frames ahead.
@@ -67,14 +67,8 @@ module pk_mon_list #(
   reg     [     19:0] reset_reg                                              [0:DEPTH-1];
   reg     [     19:0] open_reg                                               [0:DEPTH-1];
   reg     [     19:0] close_reg                                              [0:DEPTH-1];
-  reg     [     19:0] decide_reg                                             [0:DEPTH-1];
   reg     [     19:0] extent_reg                                             [0:DEPTH-1];
-  reg     [     19:0] delim_reg                                              [0:DEPTH-1];
   reg     [      7:0] onu_reg                                                [0:DEPTH-1];
-  reg     [      2:0] tag_reg                                                [0:DEPTH-1];
-  reg     [      1:0] slot_reg                                               [0:DEPTH-1];
-  reg     [      9:0] first_reg                                              [0:DEPTH-1];
-  reg     [      4:0] count_reg                                              [0:DEPTH-1];
   reg     [      1:0] kind_reg                                               [0:DEPTH-1];
 
   reg     [   PW-1:0] head_reg;  // oldest entry, next to retire
@@ -134,20 +128,23 @@ module pk_mon_list #(
     if (retire) last_extent_reg <= extent_reg[head_reg];
   end
 
+  // Lane 1 holds the word after lane 0, so its compares are those of lane 0
+  // moved by one word: the reset may also equal the lane-1 time plus the
+  // margin, and the extent end must not equal the lane-0 time less it.
   generate
     if (ENERGY != 0) begin : g_energy
       always @(posedge clk) begin
         for (i = 0; i < DEPTH; i = i + 1) begin
           lane0_reg[i] <= time_le(
-              reset_reg[i], probe_lane0_time
+              reset_reg[i], probe_lane0_ahead
           ) & time_le(
               probe_lane0_back, extent_reg[i]
           );
-          lane1_reg[i] <= time_le(
-              reset_reg[i], probe_lane1_time
-          ) & time_le(
-              probe_lane1_back, extent_reg[i]
-          );
+          lane1_reg[i] <= (time_le(
+              reset_reg[i], probe_lane0_ahead
+          ) | (reset_reg[i] == probe_lane1_ahead)) & time_le(
+              probe_lane0_back, extent_reg[i]
+          ) & (extent_reg[i] != probe_lane0_back);
         end
       end
 
@@ -160,10 +157,10 @@ module pk_mon_list #(
             probe_lane0_back, extent_reg[head_reg]
         ));
         last_lane1_reg <= (last_valid_reg & time_le(
-            probe_lane1_back, last_extent_reg
-        )) | (retire & time_le(
-            probe_lane1_back, extent_reg[head_reg]
-        ));
+            probe_lane0_back, last_extent_reg
+        ) & (last_extent_reg != probe_lane0_back)) | (retire & time_le(
+            probe_lane0_back, extent_reg[head_reg]
+        ) & (extent_reg[head_reg] != probe_lane0_back));
       end
     end else begin : g_no_energy
       always @(posedge clk) begin
@@ -172,7 +169,7 @@ module pk_mon_list #(
         last_lane0_reg <= 1'b0;
         last_lane1_reg <= 1'b0;
       end
-      wire unused_ok = ^{probe_lane0_time, probe_lane1_time, probe_lane0_back, probe_lane1_back,
+      wire unused_ok = ^{probe_lane0_ahead, probe_lane1_ahead, probe_lane0_back,
                          reset_reg[0], last_valid_reg, last_extent_reg};
     end
   endgenerate
@@ -213,18 +210,43 @@ module pk_mon_list #(
 
   assign match_valid  = matched;
   assign match_window = kind_reg[pick][1];
-  assign match_delim  = delim_reg[pick];
-  assign match_onu    = onu_reg[pick];
-  assign match_tag    = tag_reg[pick];
-  assign match_slot   = slot_reg[pick];
-  assign match_first  = first_reg[pick];
-  assign match_count  = count_reg[pick];
   assign unmatched    = meas_reg & ~(|eligible);
+
+  // PAYLOAD
+  // The fields that only leave with a match sit in a register file, read at
+  // the pick and out a cycle later. A picked entry was written two or more
+  // cycles before, so the read never meets the write of its own word.
+  wire [63:0] payload_wr_data = {
+    {(64 - PAYLOAD_W) {1'b0}}, load_delim, load_onu, load_tag, load_slot, load_first, load_count
+  };
+  wire [63:0] payload_rd_data;
+  wire [PAYLOAD_W-1:0] payload = payload_rd_data[PAYLOAD_W-1:0];
+  wire [5:0] payload_wr_addr = {{(6 - PW) {1'b0}}, tail_reg};
+  wire [5:0] payload_rd_addr = {{(6 - PW) {1'b0}}, pick};
+
+  // One 64x64 register file, so DEPTH is at most 64.
+  pk_ram_tile_1r1w #(
+      .KIND(1),
+      .TAW (6),
+      .TW  (64)
+  ) u_payload (
+      .clk  (clk),
+      .wen  (push),
+      .waddr(payload_wr_addr),
+      .wdata(payload_wr_data),
+      .ren  (~rst),
+      .raddr(payload_rd_addr),
+      .rdata(payload_rd_data)
+  );
+
+  assign {match_delim, match_onu, match_tag, match_slot, match_first, match_count} = payload;
 
   // DECIDE
   // The oldest undecided entry is decided once the time passes its decision
-  // point, and a burst that took no delimiter by then is missing.
-  wire decide = (open_count_reg != {CW{1'b0}}) & ~time_le(now_time, decide_reg[next_reg]);
+  // point, and a burst that took no delimiter by then is missing. The point
+  // is its close plus the decision lag, so the close is compared with the
+  // time less that lag and no decision time is stored.
+  wire decide = (open_count_reg != {CW{1'b0}}) & ~time_le(decide_time, close_reg[next_reg]);
   wire next_taken = taken_reg[next_reg] | (matched & (pick == next_reg));
 
   assign miss_valid = decide & ~kind_reg[next_reg][1] & ~next_taken;
@@ -269,18 +291,14 @@ module pk_mon_list #(
       reset_reg[tail_reg]  <= load_reset;
       open_reg[tail_reg]   <= load_open;
       close_reg[tail_reg]  <= load_close;
-      decide_reg[tail_reg] <= load_decide;
       extent_reg[tail_reg] <= load_extent;
-      delim_reg[tail_reg]  <= load_delim;
       onu_reg[tail_reg]    <= load_onu;
-      tag_reg[tail_reg]    <= load_tag;
-      slot_reg[tail_reg]   <= load_slot;
-      first_reg[tail_reg]  <= load_first;
-      count_reg[tail_reg]  <= load_count;
       kind_reg[tail_reg]   <= load_kind;
     end
   end
 
   assign load_full = load_valid & (used_reg == FULL) & ~flush;
+
+  wire unused_ok = ^payload_rd_data[63:PAYLOAD_W];
 
 endmodule

@@ -16,6 +16,7 @@ module pk_rpt (
     input  wire [             1:0] tb_mod3,
     input  wire [ `PK_NUM_ONU-1:0] onu_active,
     input  wire [ `PK_NUM_ONU-1:0] grant_en,
+    input  wire                    cfg_swap,
     output wire                    sla_rd_en,
     output wire [ `PK_ALLOC_W-1:0] sla_rd_addr,
     input  wire                    sla_rd_gnt,
@@ -188,9 +189,15 @@ module pk_rpt (
   // allocation in its slot. The ONU's grant-enable bit of each recent run tells
   // which run that was, so an entry left from before a time out of service is
   // never taken for a recent frame, however long that time was.
+  // A swap can move an allocation to another ONU or enable it again, which the
+  // runs before it do not show. Those runs are marked old and count only for a
+  // report accepted in a frame before the swap frame, so the outcome follows the
+  // frame of acceptance and not the time the report leaves the FIFO.
   reg [`PK_FR16_W-1:0] cut_frame_reg;
   reg [1:0] cut_slot_reg;  // (N + 2) mod 3
   reg [RUNS-1:0] run_valid_reg;
+  reg [RUNS-1:0] run_old_reg;  // started before the last swap
+  reg [`PK_FR16_W-1:0] swap_frame_reg;
   reg [`PK_FR16_W-1:0] run_frame_reg[0:RUNS-1];
   reg [1:0] run_slot_reg[0:RUNS-1];
   reg [`PK_NUM_ONU-1:0] run_onus_reg[0:RUNS-1];
@@ -206,14 +213,22 @@ module pk_rpt (
   always @(posedge clk) begin
     if (rst) begin
       cut_frame_reg <= {`PK_FR16_W{1'b0}};
-      cut_slot_reg  <= 2'd2;
+      cut_slot_reg <= 2'd2;
       run_valid_reg <= {RUNS{1'b0}};
+      run_old_reg <= {RUNS{1'b0}};
+      swap_frame_reg <= {`PK_FR16_W{1'b0}};
     end else begin
       if (tb_cutoff) begin
         cut_frame_reg <= tb_frame[`PK_FR16_W-1:0];
         cut_slot_reg  <= (tb_mod3 == 2'd0) ? 2'd2 : (tb_mod3 == 2'd1) ? 2'd0 : 2'd1;
       end
       if (drain_end) run_valid_reg <= {run_valid_reg[RUNS-2:0], 1'b1};
+      if (cfg_swap) begin
+        run_old_reg    <= {RUNS{1'b1}};
+        swap_frame_reg <= tb_frame[`PK_FR16_W-1:0];
+      end else if (drain_end) begin
+        run_old_reg <= {run_old_reg[RUNS-2:0], 1'b0};
+      end
     end
   end
 
@@ -230,9 +245,15 @@ module pk_rpt (
     end
   end
 
+  // Frames wrap at 16 bits, but the old runs leave the record long before a
+  // report frame can wrap past the swap frame.
+  wire [`PK_FR16_W-1:0] d1_swap_lead = swap_frame_reg - d1_frame_reg;
+  wire d1_before_swap = (d1_swap_lead != 16'd0) && !d1_swap_lead[`PK_FR16_W-1];
+
   always @(posedge clk) begin
     for (h = 0; h < RUNS; h = h + 1) begin
-      d2_run_hit_reg[h] <= run_valid_reg[h] && run_onus_reg[h][d1_rep_reg[34:27]];
+      d2_run_hit_reg[h] <= run_valid_reg[h] && (!run_old_reg[h] || d1_before_swap) &&
+          run_onus_reg[h][d1_rep_reg[34:27]];
     end
   end
 
