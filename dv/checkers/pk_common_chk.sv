@@ -45,7 +45,7 @@ endmodule
 
 // FIFO: no push when full, no pop when empty, count bounds and bookkeeping,
 // in_ready low only when full, show-ahead output stable until popped, and
-// each word followed in turn to its pop.
+// each word followed in turn to its pop (pk_order_chk).
 module pk_fifo_chk #(
     parameter DEPTH = 512,
     parameter WIDTH = 64,
@@ -89,8 +89,41 @@ module pk_fifo_chk #(
     c_fifo_full: cover property (@(posedge clk) disable iff (rst) in_valid && !in_ready);
 
     // ORDER
-    // The next word pushed while none is followed must leave when the words
-    // ahead of it have left.
+    pk_order_chk #(
+        .WIDTH (WIDTH),
+        .CW    (CW)
+    ) u_order (
+        .clk         (clk),
+        .rst         (rst),
+        .take_first  (push),
+        .data_first  (in_data),
+        .take_second (1'b0),
+        .data_second ({WIDTH{1'b0}}),
+        .pop         (pop),
+        .out_valid   (out_valid),
+        .out_data    (out_data),
+        .count       (count)
+    );
+endmodule
+
+// FIFO order, shared by the FIFO and the monitor queue checkers. The next word
+// taken while none is followed must leave when the words ahead of it have
+// left. A queue that takes two words in one cycle puts the first ahead.
+module pk_order_chk #(
+    parameter WIDTH = 64,
+    parameter CW    = 10
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             take_first,
+    input logic [WIDTH-1:0] data_first,
+    input logic             take_second,
+    input logic [WIDTH-1:0] data_second,
+    input logic             pop,
+    input logic             out_valid,
+    input logic [WIDTH-1:0] out_data,
+    input logic [CW-1:0]    count
+);
     logic             track_reg;
     logic [CW-1:0]    ahead_reg;
     logic [WIDTH-1:0] track_data_reg;
@@ -98,10 +131,10 @@ module pk_fifo_chk #(
     always_ff @(posedge clk) begin
         if (rst) begin
             track_reg <= 1'b0;
-        end else if (!track_reg && push) begin
+        end else if (!track_reg && (take_first || take_second)) begin
             track_reg      <= 1'b1;
             ahead_reg      <= count - CW'(pop);
-            track_data_reg <= in_data;
+            track_data_reg <= take_first ? data_first : data_second;
         end else if (track_reg && pop) begin
             if (ahead_reg == '0) track_reg <= 1'b0;
             else ahead_reg <= ahead_reg - 1'b1;

@@ -219,27 +219,32 @@ bind pk_csr pk_csr_chk u_pk_csr_chk (
     .chk_busy          (chk_busy),
     .chk_sla_rd_en     (chk_sla_rd_en),
     .chk_onu_rd_en     (chk_onu_rd_en),
-    .sla_sh_gnt        (sla_sh_gnt),
-    .onu_sh_gnt        (onu_sh_gnt),
+    .sla_sh_gnt        (u_table.sla_sh_gnt),
+    .onu_sh_gnt        (u_table.onu_sh_gnt),
     .commit_pending    (commit_pending)
 );
 
 module pk_csr_check_chk #(
     parameter int BOUND = 2000
 ) (
-    input logic       clk,
-    input logic       rst,
-    input logic       start,
-    input logic       done,
-    input logic       idle,
-    input logic       onu_pass,
-    input logic       sweep_busy,
-    input logic       o3_v,
-    input logic       map_rd_en,
-    input logic [9:0] map_rd_addr,
-    input logic       map_wr_en,
-    input logic [9:0] map_wr_addr,
-    input logic       smap_rd_en
+    input logic        clk,
+    input logic        rst,
+    input logic        start,
+    input logic        done,
+    input logic        idle,
+    input logic        onu_pass,
+    input logic        sweep_busy,
+    input logic        o3_v,
+    input logic        o3_write,
+    input logic [ 9:0] o3_first,
+    input logic [ 4:0] o3_count,
+    input logic        o4_v,
+    input logic        map_rd_en,
+    input logic [ 9:0] map_rd_addr,
+    input logic        map_wr_en,
+    input logic [ 9:0] map_wr_addr,
+    input logic [16:0] map_wr_data,
+    input logic        smap_rd_en
 );
 
   int age;
@@ -265,7 +270,13 @@ module pk_csr_check_chk #(
 
   // The ONU pass writes back before the SLA pass reads and clears.
   a_onu_pipe_drained :
-  assert property (@(posedge clk) disable iff (rst) o3_v |-> onu_pass);
+  assert property (@(posedge clk) disable iff (rst) (o3_v || o4_v) |-> onu_pass);
+
+  // The entry at a FIRST reaches at least as far as every block written to it.
+  a_map_keeps_longest :
+  assert property (@(posedge clk) disable iff (rst)
+                   o3_write |-> map_wr_en && map_wr_addr == o3_first && map_wr_data[16] &&
+                   map_wr_data[14:10] >= o3_count);
 
   // Only the ONU pass reads beside a write of the same entry, and it forwards that write.
   a_map_collision :
@@ -291,13 +302,18 @@ bind pk_csr_check pk_csr_check_chk u_pk_csr_check_chk (
     .done       (done),
     .idle       (state_reg == C_IDLE),
     .onu_pass   (state_reg == C_ONU),
-    .sweep_busy (sweep_busy_reg),
-    .o3_v       (o3_v_reg),
-    .map_rd_en  (map_rd_en),
-    .map_rd_addr(map_rd_addr),
-    .map_wr_en  (map_wr_en),
-    .map_wr_addr(map_wr_addr),
-    .smap_rd_en (smap_rd_en_reg)
+    .sweep_busy (u_table.sweep_busy_reg),
+    .o3_v       (u_table.o3_v_reg),
+    .o3_write   (u_table.o3_write),
+    .o3_first   (u_table.o3_first_reg),
+    .o3_count   (u_table.o3_count_reg),
+    .o4_v       (u_table.o4_dup_reg),
+    .map_rd_en  (u_table.map_rd_en),
+    .map_rd_addr(u_table.map_rd_addr),
+    .map_wr_en  (u_table.map_wr_en),
+    .map_wr_addr(u_table.map_wr_addr),
+    .map_wr_data(u_table.map_wr_data),
+    .smap_rd_en (u_table.smap_rd_en_reg)
 );
 
 bind pk_csr pk_hs_pair_chk u_pk_hs_pair_chk (

@@ -142,7 +142,7 @@ bind pk_dba pk_dba_chk u_pk_dba_chk (
     .ev_stale(ev_stale),
     .ev_cut(ev_cut),
     .cap_left(cap_left),
-    .recs_left(u_pass.recs_reg),
+    .recs_left(u_pass.u_take.recs_reg),
     .sweep_done(sweep_done),
     .pass_idle(pass_idle)
 );

@@ -13,7 +13,6 @@ module pk_mon_list_chk #(
     input logic [     19:0] load_reset,
     input logic [     19:0] load_open,
     input logic [     19:0] load_close,
-    input logic [     19:0] load_decide,
     input logic [     19:0] load_extent,
     input logic             push,
     input logic             decide,
@@ -66,11 +65,10 @@ module pk_mon_list_chk #(
   // with each time on a word of its frame.
   a_load_words :
   assert property (@(posedge clk) disable iff (rst) push |-> in_frame(load_reset) &&
-      in_frame(load_open) && in_frame(load_close) && in_frame(load_decide) &&
-      in_frame(load_extent));
+      in_frame(load_open) && in_frame(load_close) && in_frame(load_extent));
   a_load_lock_window :
   assert property (@(posedge clk) disable iff (rst) push |-> time_le(load_open, load_close) &&
-      time_le(load_close, load_decide) && time_le(load_close, load_extent));
+      time_le(load_close, load_extent));
 
   // ORDER
   a_retire_decided :
@@ -204,7 +202,6 @@ bind pk_mon_list pk_mon_list_chk #(
     .load_reset    (load_reset),
     .load_open     (load_open),
     .load_close    (load_close),
-    .load_decide   (load_decide),
     .load_extent   (load_extent),
     .push          (push),
     .decide        (decide),

@@ -39,34 +39,21 @@ module pk_mon_queue_chk #(
   )));
 
   // ORDER
-  // The next word taken while none is followed, the first push ahead of the
-  // second, must leave when the words ahead of it have left.
-  logic             track_reg;
-  logic [   CW-1:0] ahead_reg;
-  logic [WIDTH-1:0] track_data_reg;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      track_reg <= 1'b0;
-    end else if (!track_reg && take_first) begin
-      track_reg      <= 1'b1;
-      ahead_reg      <= count - CW'(pop);
-      track_data_reg <= data_first;
-    end else if (!track_reg && take_second) begin
-      track_reg      <= 1'b1;
-      ahead_reg      <= count - CW'(pop);
-      track_data_reg <= data_second;
-    end else if (track_reg && pop) begin
-      if (ahead_reg == '0) track_reg <= 1'b0;
-      else ahead_reg <= ahead_reg - 1'b1;
-    end
-  end
-
-  a_track_inside :
-  assert property (@(posedge clk) disable iff (rst) track_reg |-> ahead_reg < count);
-  a_order :
-  assert property (@(posedge clk) disable iff (rst) track_reg && (ahead_reg == '0) |->
-      out_valid && (out_data == track_data_reg));
+  pk_order_chk #(
+      .WIDTH(WIDTH),
+      .CW   (CW)
+  ) u_order (
+      .clk        (clk),
+      .rst        (rst),
+      .take_first (take_first),
+      .data_first (data_first),
+      .take_second(take_second),
+      .data_second(data_second),
+      .pop        (pop),
+      .out_valid  (out_valid),
+      .out_data   (out_data),
+      .count      (count)
+  );
 
 endmodule
 

@@ -19,6 +19,10 @@ module pk_rpt_chk (
     input logic        opq_push,
     input logic        opq_in_ready,
     input logic        rpt_drained,
+    input logic        run_push,
+    input logic        run_last_valid,
+    input logic [15:0] run_frame_new,
+    input logic [15:0] run_frame_last,
     input logic        ev_accepted,
     input logic [ 5:0] ev_drop
 );
@@ -64,6 +68,12 @@ module pk_rpt_chk (
   a_drained_pulse :
   assert property (@(posedge clk) disable iff (rst) rpt_drained |=> !rpt_drained);
 
+  // RUN RECORD
+  // The record of six runs reaches back to frame N - 2 only with one run per frame number.
+  a_run_frame_order :
+  assert property (@(posedge clk) disable iff (rst)
+    run_push && run_last_valid |-> (16'(run_frame_new - run_frame_last) inside {[16'd1 : 16'd32767]}));
+
 
   // COVERAGE
   c_rpt_stall :
@@ -84,24 +94,28 @@ module pk_rpt_chk (
 endmodule
 
 bind pk_rpt pk_rpt_chk u_pk_rpt_chk (
-    .clk         (clk),
-    .rst         (rst),
-    .sys_ready   (sys_ready),
-    .s_rpt_tvalid(s_rpt_tvalid),
-    .s_rpt_tready(s_rpt_tready),
-    .s_rpt_tdata (s_rpt_tdata),
-    .sla_rd_en   (sla_rd_en),
-    .sla_rd_addr (sla_rd_addr),
-    .sla_rd_gnt  (sla_rd_gnt),
-    .sla_rd_valid(sla_rd_valid),
-    .lookup_due  (d3_valid_reg && !d3_rsvd_reg && !d3_range_reg),
-    .ctx_op_valid(ctx_op_valid),
-    .ctx_op_ready(ctx_op_ready),
-    .ctx_op_addr (ctx_op_addr),
-    .ctx_op_arg  (ctx_op_arg),
-    .opq_push    (apply),
-    .opq_in_ready(opq_in_ready),
-    .rpt_drained (rpt_drained),
-    .ev_accepted (ev_accepted),
-    .ev_drop     (ev_drop)
+    .clk           (clk),
+    .rst           (rst),
+    .sys_ready     (sys_ready),
+    .s_rpt_tvalid  (s_rpt_tvalid),
+    .s_rpt_tready  (s_rpt_tready),
+    .s_rpt_tdata   (s_rpt_tdata),
+    .sla_rd_en     (sla_rd_en),
+    .sla_rd_addr   (sla_rd_addr),
+    .sla_rd_gnt    (sla_rd_gnt),
+    .sla_rd_valid  (sla_rd_valid),
+    .lookup_due    (d3_valid_reg && !d3_rsvd_reg && !d3_range_reg),
+    .ctx_op_valid  (ctx_op_valid),
+    .ctx_op_ready  (ctx_op_ready),
+    .ctx_op_addr   (ctx_op_addr),
+    .ctx_op_arg    (ctx_op_arg),
+    .opq_push      (apply),
+    .opq_in_ready  (opq_in_ready),
+    .rpt_drained   (rpt_drained),
+    .run_push      (drain_end),
+    .run_last_valid(run_valid_reg[0]),
+    .run_frame_new (cut_frame_reg + 16'd2),
+    .run_frame_last(run_frame_reg[0]),
+    .ev_accepted   (ev_accepted),
+    .ev_drop       (ev_drop)
 );

@@ -175,6 +175,7 @@ package pk_ref_pkg;
     bit [16:0] hist_grant[1024][3];
     bit [2:0] hist_tag[1024][3];
     int unsigned hist_frame[1024][3];  // whole frame number of each entry
+    bit hist_live[1024][3];  // cleared when a swap drops the entry
     bit [5:0] fixed_credit[1024];
     bit [22:0] assured_credit[1024];
     bit [24:0] deficit[1024];
@@ -365,6 +366,7 @@ package pk_ref_pkg;
         hist_grant[i][h] = '0;
         hist_tag[i][h] = '0;
         hist_frame[i][h] = 0;
+        hist_live[i][h] = 0;
       end
       fixed_credit[i] = '0;
       assured_credit[i] = '0;
@@ -641,7 +643,9 @@ package pk_ref_pkg;
     end
 
     // TIMELINE, with ABORT_LEAD doubled to keep 1.5 x DEADLINE whole
-    if (deadline < cutoff + 6000 || deadline > 64000 || abort_lead < 1280 ||
+    // The span counts from the later of CUTOFF and the swap hold, where a swap frame's run starts.
+    if (deadline < ((cutoff > REF_SWAP_HOLD) ? cutoff : REF_SWAP_HOLD) + 6000 || deadline > 64000 ||
+        abort_lead < 1280 ||
         2 * abort_lead > 400000 - 3 * deadline - 2) begin
       reason = 7;
       return;
@@ -741,6 +745,10 @@ package pk_ref_pkg;
   endfunction
 
   function void pk_ref_model::swap_banks();
+    // No entry of a run before the swap counts for a later report. Grant and tag stay for
+    // the read-back, as in the allocation context.
+    foreach (hist_live[a]) for (int h = 0; h < 3; h++) hist_live[a][h] = 0;
+
     if (win_out && !win_disc && onu_active[win_onu] != onu_shadow[win_onu]) window_cancel();
     for (int o = 0; o < 256; o++) begin
       bit [1:0] old_mode = onu_active[o][33:32];
@@ -853,7 +861,7 @@ package pk_ref_pkg;
     sent = cur_frame - 3'(cur_frame[2:0] - tag);
     for (int e = 0; e < 3; e++) begin
       int unsigned d = hist_frame[a][e] - sent;
-      if (d >= 1 && d <= 4) h += hist_grant[a][e];
+      if (hist_live[a][e] && d >= 1 && d <= 4) h += hist_grant[a][e];
     end
     est[a] = (q > h) ? 24'(q - h) : 24'd0;
     last_report[a] = cur_frame[15:0];
@@ -1055,6 +1063,7 @@ package pk_ref_pkg;
         hist_grant[a][t%3] = 17'(tot[a] + pin_words[a]);
         hist_tag[a][t%3] = t[2:0];
         hist_frame[a][t%3] = t;
+        hist_live[a][t%3] = 1;
       end
     end
     share_prev = share;
@@ -1794,7 +1803,7 @@ package pk_ref_pkg;
   function void pk_ref_model::ref_energy(bit [1:0] energy, longint cycle);
     longint pos[2];
     bit two;
-    // an honest ONU may trail the extent end by its drift window
+    // an honest ONU may arrive early or late by its drift window
     longint margin = (longint'(imm_drift_window) + 31) / 32;
     cycle_words(cycle, pos[0], pos[1], two);
     for (int l = 0; l < 2; l++) begin
@@ -1802,7 +1811,7 @@ package pk_ref_pkg;
       if (!energy[l] || (l == 1 && !two)) continue;
       foreach (mon_exp[i]) begin
         longint last = (mon_exp[i].c > mon_exp[i].l) ? mon_exp[i].c : mon_exp[i].l;
-        if (pos[l] >= mon_exp[i].r && pos[l] <= last + margin) covered = 1;
+        if (pos[l] >= mon_exp[i].r - margin && pos[l] <= last + margin) covered = 1;
       end
       if (!covered) begin
         int unsigned f = int'(pos[l] / 100000);

@@ -72,7 +72,9 @@ module pk_sb #(
   int          beat_index;
   bit [63:0]   sent[$];
 
-  ref_strobe_t expected[3][$];
+  // Four queues under a two-bit index. An index that can miss the array makes the
+  // generated code build a spare queue in every cycle. Kind 3 does not occur.
+  ref_strobe_t expected[4][$];
 
   function automatic void fail(string text);
     errors++;
@@ -141,31 +143,34 @@ module pk_sb #(
   function automatic void expect_strobes(ref_map m);
     foreach (m.strobes[i]) begin
       ref_strobe_t s = m.strobes[i];
-      int k = int'(s.kind);
+      bit [1:0] k = 2'(s.kind);
       int at = expected[k].size();
       while (at > 0 && expected[k][at-1].cycle > s.cycle) at--;
       expected[k].insert(at, s);
     end
   endfunction
 
-  function automatic void check_strobe(int k, bit fired, bit lane, bit [1:0] profile);
-    string name = (k == 0) ? "brx_reset" : (k == 1) ? "brx_lock_open" : "brx_lock_close";
+  function automatic string strobe_name(bit [1:0] k);
+    return (k == 0) ? "brx_reset" : (k == 1) ? "brx_lock_open" : "brx_lock_close";
+  endfunction
+
+  function automatic void check_strobe(bit [1:0] k, bit fired, bit lane, bit [1:0] profile);
     while (expected[k].size() != 0 && expected[k][0].cycle < cycle) begin
       ref_strobe_t s = expected[k].pop_front();
-      fail($sformatf("%s of frame %0d word %0d missing at cycle %0d", name, s.frame, s.word,
-                     s.cycle));
+      fail($sformatf("%s of frame %0d word %0d missing at cycle %0d", strobe_name(k), s.frame,
+                     s.word, s.cycle));
     end
     if (!fired) return;
     if (expected[k].size() == 0 || expected[k][0].cycle != cycle) begin
-      fail($sformatf("%s fired unexpectedly (lane %0d)", name, lane));
+      fail($sformatf("%s fired unexpectedly (lane %0d)", strobe_name(k), lane));
       return;
     end
     begin
       ref_strobe_t s = expected[k].pop_front();
       strobes_checked++;
       if (s.lane != lane)
-        fail($sformatf("%s of frame %0d word %0d in lane %0d, expected lane %0d", name, s.frame,
-                       s.word, lane, s.lane));
+        fail($sformatf("%s of frame %0d word %0d in lane %0d, expected lane %0d", strobe_name(k),
+                       s.frame, s.word, lane, s.lane));
       if (k == 0 && s.profile != profile)
         fail($sformatf("brx_profile %0d for frame %0d word %0d, expected %0d", profile, s.frame,
                        s.word, s.profile));
@@ -202,7 +207,9 @@ module pk_sb #(
     if (aligned) begin
       foreach (model.maps[i]) discarded.push_back(model.maps[i]);
       model.ref_slip();
-      for (int k = 0; k < 3; k++) expected[k].delete();
+      expected[0].delete();
+      expected[1].delete();
+      expected[2].delete();
       trailer_at_slip = beat_index != 0 && m_map_tvalid && m_map_tdata[63:60] == 4'hF &&
           !m_map_tdata[59];
     end
@@ -338,7 +345,9 @@ module pk_sb #(
       beat_index = 0;
       discarded.delete();
       sent.delete();
-      for (int k = 0; k < 3; k++) expected[k].delete();
+      expected[0].delete();
+      expected[1].delete();
+      expected[2].delete();
     end else begin
       // time of this cycle
       if (strobe_held) void'(strobe_event(strobe_held_lane));

@@ -267,8 +267,10 @@ module pk_framer_sink (
     if (tb_top.tb_running) tb_top.map_done(slot);
   endfunction
 
+  // A beat in a reset cycle is no transfer. The valid flop holds its start
+  // value until the first edge of rst clears it.
   always @(posedge clk) begin
-    if (tvalid && tready) begin
+    if (tvalid && tready && !tb_top.rst) begin
       beats_seen++;
       if (!in_map) begin
         if (tdata[63:60] != RT_HEADER)

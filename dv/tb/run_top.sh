@@ -1,14 +1,14 @@
 #!/usr/bin/env bash
 # Usage: run_top.sh <build dir> <full|min|gate> <test> <seed>
 set -u
-
 build=${1:?build directory}
 variant=${2:-full}
 test=${3:?test name}
 seed=${4:-1}
 
-root=$(cd "$(dirname "$0")/../.." && pwd)
-cd "$root" || exit 1
+cd "$(dirname "$0")/../.." || exit 1
+root=$(pwd)
+TIMEFORMAT="%U s user, %S s system"
 
 # WATCHDOG FROM THE TEST LIST
 # The test name "build" only builds the simulator.
@@ -21,6 +21,7 @@ fi
 # SOURCES
 checkers="dv/checkers/*.sv"
 netlist=""
+gate_models=""
 case "$variant" in
   full) params="" ;;
   min) params="-GNOTICE_EN=0 -GSTAT_EN=0 -GROGUE_EN=0" ;;
@@ -33,13 +34,18 @@ case "$variant" in
       echo "FAIL $test: no netlist at $netlist (run make synth)"
       exit 1
     fi
-    cells=$(scripts/gate_cells.sh verilator "$netlist") || {
+    gate_cells="$build/obj_gate/cells"
+    cells=$(scripts/gate_cells.sh verilator "$netlist" "$gate_cells") || {
       echo "$cells"
       echo "FAIL $test: cell models"
       exit 1
     }
-    # The flat model is compiled without optimization to keep the gcc time down.
-    params="-DPK_GATE -Wno-SPECIFYIGN -MAKEFLAGS OPT_FAST=-O0 $cells"
+    # Verilator builds the copy of the netlist written next to the models.
+    netlist="$gate_cells/netlist.v"
+    gate_models="$gate_cells/gate_cells.v"
+    # The flat model is compiled at -O1. -O0 builds faster but runs strobe_short
+    # about 2.6 times slower, -O2 builds slower again.
+    params="-DPK_GATE -MAKEFLAGS OPT_FAST=-O1 $cells"
     checkers="dv/checkers/pk_inv_chk.sv"
     ;;
   *)
@@ -47,13 +53,8 @@ case "$variant" in
     exit 1
     ;;
 esac
-if [ -n "$netlist" ]; then
-  rtl_files="$netlist rtl/common/macros/*.v"
-elif [ -f "rtl/pk_$variant.f" ]; then
-  rtl_files="-f rtl/pk_$variant.f"
-else
-  rtl_files="rtl/pk_top.v rtl/units/*.v rtl/common/*.v rtl/common/macros/*.v"
-fi
+rtl_files="-f rtl/pk_$variant.f"
+[ -z "$netlist" ] || rtl_files="$netlist rtl/common/macros/*.v"
 tb_files="dv/model/pk_ref_pkg.sv dv/model/pk_sb.sv dv/tb/pk_tb_pkg.sv dv/tb/pk_axil_bfm.sv dv/tb/pk_stream_src.sv dv/tb/pk_framer_sink.sv
   dv/tb/pk_onu_pop.sv dv/tb/pk_brx_model.sv $checkers dv/tb/tb_top.sv"
 
@@ -65,13 +66,20 @@ binary="$obj/Vtb_top"
 options="--binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps
   --top-module tb_top -Irtl/include -Idv/tests -Idv/tb $params
   --x-initial unique --x-assign unique --output-split-cfuncs 2000"
+# The RTL builds compile every generated file on its own, so that cxx_front.sh
+# can build the files of the test processes without optimization.
+front=ccache
+if [ "$variant" != gate ]; then
+  options="$options --output-groups 0 -MAKEFLAGS OPT_FAST=-O2"
+  front="$root/dv/tb/cxx_front.sh"
+fi
 if [ "${COVERAGE:-0}" = 1 ]; then
   options="$options --coverage-line --coverage-user"
 fi
 mkdir -p "$obj"
 exec 9>"$obj/lock"
 flock 9
-newer=$(find rtl dv/model dv/tb dv/checkers dv/tests $netlist -newer "$binary" -type f \
+newer=$(find rtl dv/model dv/tb dv/checkers dv/tests $netlist $gate_models -newer "$binary" -type f \
   \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null | head -1)
 stamp="$options${netlist:+ $netlist}"
 if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)" != "$stamp" ]; then
@@ -80,11 +88,12 @@ if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)
   # the build is newer than it and is built next time.
   touch "$obj/started"
   if command -v ccache >/dev/null; then
-    export OBJCACHE=ccache
     export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  else
+    [ "$front" = ccache ] && front=""
   fi
-  build_start=$(date +%s)
-  TIMEFORMAT="%U s user, %S s system"
+  export OBJCACHE=$front
+  build_start=$SECONDS
   # shellcheck disable=SC2086
   if ! { time verilator $options -Mdir "$obj" -j "${PK_BUILD_JOBS:-$(nproc)}" $rtl_files $tb_files \
     >"$obj/build.log" 2>&1; } 2>"$obj/build.cpu"; then
@@ -92,7 +101,7 @@ if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)
     echo "FAIL $test: build failed (see $obj/build.log)"
     exit 1
   fi
-  echo "build of $variant: wall time $(($(date +%s) - build_start)) s, cpu time $(cat "$obj/build.cpu")"
+  echo "build of $variant: wall time $((SECONDS - build_start)) s, cpu time $(cat "$obj/build.cpu")"
   touch -r "$obj/started" "$binary"
   echo "$stamp" >"$obj/options"
 fi
@@ -104,29 +113,25 @@ fi
 
 # RUN
 log="$build/${test}_${variant}_${seed}.log"
-start=$(date +%s)
+start=$SECONDS
 coverage=()
 if [ "${COVERAGE:-0}" = 1 ]; then
   mkdir -p "$build/coverage"
   coverage=(+verilator+coverage+file+"$build/coverage/${test}_${variant}_${seed}.dat")
 fi
-TIMEFORMAT="%U s user, %S s system"
 { time "$binary" +TEST="$test" +SEED="$seed" +WATCHDOG="$watchdog" "${coverage[@]}" \
   +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1; } 2>"$log.cpu"
 status=$?
-wall=$(($(date +%s) - start))
 grep -v -E '^(PASS|FAIL) ' "$log" | tail -60
-echo "wall time ${wall} s, cpu time $(cat "$log.cpu")"
+echo "wall time $((SECONDS - start)) s, cpu time $(cat "$log.cpu")"
 result=$(grep -E "^(PASS|FAIL) $test" "$log" | tail -1)
 if [ -z "$result" ]; then
   echo "FAIL $test: simulation ended without a result (exit $status)"
   exit 1
 fi
 echo "$result"
-case "$result" in
-  PASS*) [ "$status" -eq 0 ] || {
-    echo "FAIL $test: exit status $status after PASS"
-    exit 1
-  } ;;
-  *) exit 1 ;;
-esac
+[[ "$result" == PASS* ]] || exit 1
+if [ "$status" -ne 0 ]; then
+  echo "FAIL $test: exit status $status after PASS"
+  exit 1
+fi

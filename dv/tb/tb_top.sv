@@ -937,6 +937,21 @@ module tb_top;
     pop.rtt_bits[o] = 32 * sh_teq - eqd_bits;
   endfunction
 
+  // ONUs 0 to onus - 1 in preset mode with one loaded allocation each, measured and lit.
+  task automatic monitor_population(int onus, output int ready_frame);
+    int sf;
+    pop.place_onus(sh_teq);
+    pop.meas_on = 1'b1;
+    pop.energy_on = 1'b1;
+    onus_preset(0, onus, 1, 0);
+    for (int o = 0; o < onus; o++) begin
+      sla_set(o, 64 * 50, 64 * 400, 20000, 8, o);
+      pop.load[o] = 64 * 300;
+    end
+    commit(1'b1, 0, -1, sf);
+    ready_frame = service_frame(sf, onus);
+  endtask
+
   // Waits until the reference model has the ONU in the given state.
   task automatic wait_onu_state(int o, int state, int frames, string what);
     int limit = tb_frame + frames;
@@ -1036,6 +1051,9 @@ module tb_top;
 `include "commit_range_fit.sv"
 `include "commit_index.sv"
 `include "commit_cutoff.sv"
+`include "swap_deadline.sv"
+`include "swap_move.sv"
+`include "rogue_early.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1050,7 +1068,8 @@ module tb_top;
                            "mon_dense", "range_split", "strobe_short",
                            "range_short", "notice_short",
                            "report_return", "stat_saturate", "notice_expired",
-                           "commit_range_fit", "commit_index", "commit_cutoff"};
+                           "commit_range_fit", "commit_index", "commit_cutoff",
+                           "swap_deadline", "swap_move", "rogue_early"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1104,6 +1123,9 @@ module tb_top;
   `PK_TEST(commit_range_fit)
   `PK_TEST(commit_index)
   `PK_TEST(commit_cutoff)
+  `PK_TEST(swap_deadline)
+  `PK_TEST(swap_move)
+  `PK_TEST(rogue_early)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -13,16 +13,7 @@
 
     start_up();
     reg_write(REG_MISS_LIMIT, 3);
-    pop.place_onus(sh_teq);
-    pop.meas_on = 1'b1;
-    pop.energy_on = 1'b1;
-    onus_preset(0, ONUS, 1, 0);
-    for (int o = 0; o < ONUS; o++) begin
-      sla_set(o, 64 * 50, 64 * 400, 20000, 8, o);
-      pop.load[o] = 64 * 300;
-    end
-    commit(1'b1, 0, -1, sf);
-    ready = service_frame(sf, ONUS);
+    monitor_population(ONUS, ready);
     wait_frame(ready + 2);
     if (sb.model.n_suspend != 0 || sb.model.n_unmatched != 0)
       fail("suspension or unmatched delimiter before any fault");

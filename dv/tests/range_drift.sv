@@ -1,13 +1,23 @@
   // Discovery of a population, ranging at delays spread from 0 to EQD_MAX, then slow drift
-  // of every fourth ONU while the arrival monitor corrects their EqD.
-  task automatic range_drift_run(int onus, int drifters, int drift_frames);
+  // of every fourth ONU while the arrival monitor corrects their EqD. Drifter i moves by
+  // rate_first + i x rate_step millibits a frame, alternately late and early, and has a fixed
+  // grant of drift_fixed words when that is above 0.
+  task automatic range_drift_run(int onus, int drifters, int drift_frames, int rate_first = 1500,
+                                 int rate_step = 500, int drift_fixed = 0);
     localparam int SPREAD = 1000;
     int eqd_max;
     int drifter[] = new[drifters];
+    bit drifts[] = new[onus];
     longint rate[] = new[drifters];
     int ranged_frame;
     int limit;
+    int most_corrections;
     bit [31:0] value;
+
+    for (int i = 0; i < drifters; i++) begin
+      drifter[i] = 3 + 4 * i;
+      drifts[drifter[i]] = 1'b1;
+    end
 
     start_up();
     eqd_max = 32 * sh_teq;
@@ -43,9 +53,12 @@
     for (int o = 0; o < onus; o++) pop.disc_answer[o] = 1'b0;
 
     // ranging of all, one window at a time
+    // An ONU granted from its reports alone is not planned in every frame, because each
+    // report nets out the grants already planned, so a block of 16 samples can take more
+    // than 40 frames. A fixed grant gives a drifter one burst, and one sample, a frame.
     onus_ranging(0, onus, 1, 0);
     for (int o = 0; o < onus; o++) begin
-      sla_set(o, 0, 64 * 300, 20000, 8, o);
+      sla_set(o, drifts[o] ? 64 * drift_fixed : 0, 64 * 300, 20000, 8, o);
       pop.load[o] = 64 * 250;
     end
     commit_ok();
@@ -61,13 +74,15 @@
     // stay within OPEN_LEAD (256 bits) to be matched at all, so the rates stay at a few bits
     // a frame against blocks of 16 samples
     for (int i = 0; i < drifters; i++) begin
-      drifter[i] = 3 + 4 * i;
-      rate[i] = ((i % 2 == 0 || i == drifters - 1) ? 1 : -1) * (1500 + 500 * i);
+      rate[i] = ((i % 2 == 0 || i == drifters - 1) ? 1 : -1) * (rate_first + rate_step * i);
       pop.eqd_check[drifter[i]] = 1'b0;
       pop.set_drift(drifter[i], rate[i]);
     end
     brx.clear_results();
     wait_frame(ranged_frame + drift_frames);
+
+    // Each correction closes a block of 16 samples, and a drifter sends at most one burst a frame.
+    most_corrections = drift_frames / 16 + 1;
 
     $display("ONU  required EqD  drift bits/frame  drifted bits  corrections  worst error bits  last error bits");
     for (int i = 0; i < drifters; i++) begin
@@ -75,10 +90,15 @@
       longint drifted = pop.drift_at(o, cycle_word(cycle, 1'b0));
       $display("%3d  %12d  %16.1f  %12d  %11d  %16d  %15d", o, pop.eqd_req[o], real'(rate[i]) / 1000.0,
                drifted, sb.model.corrections[o], sb.model.max_abs_err[o], sb.model.last_err[o]);
-      if (sb.model.corrections[o] == 0) fail($sformatf("no drift correction for ONU %0d", o));
+      if (sb.model.corrections[o] < 1 || sb.model.corrections[o] > most_corrections)
+        fail($sformatf("%0d drift corrections for ONU %0d, expected 1 to %0d", sb.model.corrections[o], o,
+                       most_corrections));
       if (sb.model.max_abs_err[o] > 512)
         fail($sformatf("ONU %0d left its drift window by %0d bits", o, sb.model.max_abs_err[o]));
     end
+    for (int o = 0; o < onus; o++)
+      if (!drifts[o] && sb.model.corrections[o] != 0)
+        fail($sformatf("%0d drift corrections for ONU %0d, which does not drift", sb.model.corrections[o], o));
     if (sb.model.n_suspend != 0) fail($sformatf("%0d suspensions while drifting", sb.model.n_suspend));
     note($sformatf("rogue words %0d", sb.model.n_rogue));
     if (sb.model.n_rogue != 0) fail("rogue words counted with no rogue transmitter");

@@ -9,15 +9,33 @@
     return last;
   endfunction
 
+  // The allocation is disabled with its ONU and enabled again on its return, because the
+  // commit check refuses an enabled allocation on an ONU in MODE 0 (ALLOC_ONU).
   task automatic rr_onu_mode(int o, int mode, output int swap_frame);
     onu_t e;
+    sla_t s = sh_sla[o];
+    longint unsigned refused = sb.model.count.refused;
+    bit [31:0] value;
+
     e.preset = pop.eqd_req[o];
     e.mode = mode;
     e.prof = 0;
     e.first = o;
     e.count = 1;
     onu_write(o, e);
+    s.en = mode != MODE_OFF;
+    sla_write(o, s);
     commit(1'b1, 0, -1, swap_frame);
+
+    flags_read(value);
+    if (value[FL_REFUSED] || !value[FL_SWAPPED])
+      fail($sformatf("commit of ONU %0d MODE %0d not swapped at frame %0d (REFUSED %0d SWAPPED %0d)", o, mode,
+                     swap_frame, value[FL_REFUSED], value[FL_SWAPPED]));
+    if (sb.model.count.refused != refused) fail($sformatf("model refused the commit of ONU %0d MODE %0d", o, mode));
+    if (sb.model.onu_active[o][33:32] != mode || sb.model.sla_active[o][127] != s.en)
+      fail($sformatf("model active bank holds ONU %0d MODE %0d allocation EN %0d after the swap", o,
+                     sb.model.onu_active[o][33:32], sb.model.sla_active[o][127]));
+    note($sformatf("ONU %0d MODE %0d with allocation EN %0d swapped in at frame %0d", o, mode, s.en, swap_frame));
   endtask
 
   task automatic rr_ctx_expect(int a, string when);
@@ -88,17 +106,20 @@
       wait_frame(sf + 3);
       last = rr_last_planned(0);
       if (last != sf + 1) fail($sformatf("ONU %0d last planned in frame %0d, expected %0d", 0, last, sf + 1));
+      if (sb.model.onu_state[0] == OST_SERVICE) fail("ONU 0 still in service in MODE 0");
+      onu_ctx_expect(0);
       if (k == 2) wait_frame(sf + 8);
       rr_onu_mode(0, MODE_PRESET, r);
       rr_return(0, last, 8 * k + 1);
     end
 
     // OUT THROUGH THE MONITOR FOR 100 FRAMES
-    // The ONU goes silent from frame x and is suspended on its first missing burst before the
-    // cutoff of x, so x + 1 is its last planned frame. MODE 0 and then MODE 2 bring it back.
+    // The ONU goes silent from the map delivered in frame x, which is the map of x + 2. It is
+    // suspended on that missing burst before the cutoff of x + 2, so x + 3 is its last planned
+    // frame and a return swap at x + 101 gives 100 frames. MODE 0 and then MODE 2 bring it back.
     rr_fill(0);
     reg_write(REG_MISS_LIMIT, 1);
-    x = next_superframe() + 5;
+    x = next_superframe() + 3;
     wait_frame(x);
     pop.silent[0] = 1'b1;
     wait_onu_state(0, OST_SUSPENDED, 3, "suspended");
@@ -108,6 +129,7 @@
     last = rr_last_planned(0);
     if ((last + 98) % 8 != 0) fail($sformatf("ONU %0d last planned in frame %0d, no swap frame gives 100 frames", 0, last));
     rr_onu_mode(0, MODE_OFF, sf);
+    onu_ctx_expect(0);
     wait_frame(last + 98 - 7);
     rr_onu_mode(0, MODE_PRESET, sf);
     if (sf != last + 98) fail($sformatf("return swap in frame %0d, expected %0d", sf, last + 98));

@@ -323,26 +323,49 @@ module tb_xcheck;
     end
   endfunction
 
+  // A stream draws when it is idle or its beat was taken, and one draw in period
+  // is a beat. The two words are drawn in the order the beat functions take them.
+  task stream_step;
+    input valid;
+    input ready_seen;
+    input [63:0] data;
+    input integer period;
+    input notice;
+    inout integer rng;
+    inout integer sent;
+    output next_valid;
+    output [63:0] next_data;
+    reg [31:0] low;
+    reg [31:0] high;
+    begin
+      next_valid = valid;
+      next_data = data;
+      if (!valid || ready_seen) begin
+        if (valid) sent = sent + 1;
+        next_valid = $random(rng) % period == 0;
+        if (next_valid) begin
+          low = $random(rng);
+          high = $random(rng);
+          next_data = notice ? notice_beat(low, high) : report_beat(low, high);
+        end
+      end
+    end
+  endtask
+
+  reg rpt_valid;
+  reg [63:0] rpt_data;
+  reg ntc_valid;
+  reg [63:0] ntc_data;
+
   always @(posedge clk) begin
     if (!rst && rst_end_cycle >= 0) begin
-      if (!s_rpt_tvalid || rpt_ready_seen) begin
-        if (s_rpt_tvalid) reports_sent <= reports_sent + 1;
-        if ($random(rpt_rng) % 4 == 0) begin
-          s_rpt_tvalid <= #(DRIVE) 1'b1;
-          s_rpt_tdata <= #(DRIVE) report_beat($random(rpt_rng), $random(rpt_rng));
-        end else begin
-          s_rpt_tvalid <= #(DRIVE) 1'b0;
-        end
-      end
-      if (!s_ntc_tvalid || ntc_ready_seen) begin
-        if (s_ntc_tvalid) notices_sent <= notices_sent + 1;
-        if ($random(ntc_rng) % 8 == 0) begin
-          s_ntc_tvalid <= #(DRIVE) 1'b1;
-          s_ntc_tdata <= #(DRIVE) notice_beat($random(ntc_rng), $random(ntc_rng));
-        end else begin
-          s_ntc_tvalid <= #(DRIVE) 1'b0;
-        end
-      end
+      stream_step(s_rpt_tvalid, rpt_ready_seen, s_rpt_tdata, 4, 1'b0, rpt_rng, reports_sent, rpt_valid, rpt_data);
+      s_rpt_tvalid <= #(DRIVE) rpt_valid;
+      s_rpt_tdata <= #(DRIVE) rpt_data;
+
+      stream_step(s_ntc_tvalid, ntc_ready_seen, s_ntc_tdata, 8, 1'b1, ntc_rng, notices_sent, ntc_valid, ntc_data);
+      s_ntc_tvalid <= #(DRIVE) ntc_valid;
+      s_ntc_tdata <= #(DRIVE) ntc_data;
     end
   end
 

@@ -12,7 +12,8 @@ module fakeregfile_32x46 (
 );
   reg  [45:0] mem_reg  [0:31];
   // Left undriven, so the proof takes it as a free input: the read of a word
-  // written on the same edge returns any data.
+  // written on the same edge returns any data, and so does an edge without a
+  // read, because the liberty does not hold the output.
   wire [45:0] free_data;
 
   always @(posedge wclk) begin
@@ -21,6 +22,6 @@ module fakeregfile_32x46 (
 
   always @(posedge rclk) begin
     if (ren_in && !(wen_in && (waddr_in == raddr_in))) rdata_out <= mem_reg[raddr_in];
-    else if (ren_in) rdata_out <= free_data;
+    else rdata_out <= free_data;
   end
 endmodule

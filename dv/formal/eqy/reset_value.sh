@@ -1,30 +1,23 @@
 #!/usr/bin/env bash
-# Equivalence proof of a mutant that changes the reset value of a register.
 # Usage: reset_value.sh ID TOP BUILD_DIR "NOMATCH ..." [LIBRARY_FILE ...]
 #
-# Both copies start in the state that one reset cycle leaves, so the two
-# differ only in the mutated register. The register and the control logic that decides when it is read
-# are left unmatched, so that each partition that reads it holds both state
-# machines whole. The abc pdr engine then finds the invariant that the two
-# copies agree wherever the register is read. Submodules are black boxes, so
-# their inputs are compared and their outputs are taken as equal.
+# Both copies start in the state that one reset cycle leaves, so they differ
+# only in the mutated register. The register and the control logic that
+# decides when it is read stay unmatched, so that every partition reading it
+# holds both state machines whole and abc pdr can find the invariant that the
+# copies agree wherever it is read. Submodules are black boxes.
 set -u
 id=${1:?mutant id}
 top=${2:?top module}
 work=$(realpath -m "${3:?build directory}")/$id
-nomatch=${4:?unmatched nets}
+nomatch=${4?unmatched nets}
 shift 4
 libraries=("$@")
-# PK_EQY_PREPARE replaces prep, for a module whose output ports are also
-# decoded inside (prep would merge the two, and the cut at the port would then
-# feed the state machine).
-prepare=${PK_EQY_PREPARE:-prep -top $top}
-modules=()
-for library in "${libraries[@]}"; do
-  modules+=("$(basename "$library" .v)")
-done
-
 root=$(cd "$(dirname "$0")/../../.." && pwd)
+# PK_EQY_PREPARE replaces prep for a module whose output ports are also
+# decoded inside, because prep would merge the two and the cut at the port
+# would then feed the state machine.
+prepare=${PK_EQY_PREPARE:-prep -top $top}
 rm -rf "$work"
 
 # GOLD AND GATE COPIES
@@ -37,22 +30,25 @@ if [ "$(basename "$file" .v)" != "$top" ]; then
   exit 1
 fi
 
+design() {
+  for library in "${libraries[@]}"; do
+    echo "read_verilog -sv -lib -I$root/rtl/include $root/$library"
+  done
+  echo "read_verilog -sv -I$root/rtl/include $work/$1/$(basename "$file")"
+  echo "$prepare"
+  echo "memory_map"
+  echo "opt_clean"
+}
+
 # STATE AFTER ONE RESET CYCLE
-# sim cannot step a black box, so the submodule instances are deleted for
-# this step and their outputs read as undefined. The reset values are then
-# set as initial values of the proof's copies. A register without reset keeps
-# an undefined initial value.
+# sim cannot step a black box, so the submodule instances are deleted for this
+# step and their outputs read as undefined. A register without reset keeps an
+# undefined initial value in the proof.
 for side in gold gate; do
   {
+    design "$side"
     for library in "${libraries[@]}"; do
-      echo "read_verilog -sv -lib -I$root/rtl/include $root/$library"
-    done
-    echo "read_verilog -sv -I$root/rtl/include $work/$side/$(basename "$file")"
-    echo "$prepare"
-    echo "memory_map"
-    echo "opt_clean"
-    for module in "${modules[@]}"; do
-      echo "delete $top/t:*$module*"
+      echo "delete $top/t:*$(basename "$library" .v)*"
     done
     echo "sim -clock clk -reset rst -rstlen 1 -n 1 -w $top"
     echo "write_rtlil $work/$side-reset.il"
@@ -64,39 +60,34 @@ for side in gold gate; do
   python3 - "$work/$side-reset.il" "$top" >"$work/$side-init.ys" <<'PY'
 import re, sys
 path, top = sys.argv[1], sys.argv[2]
-module = None
-init = None
+module = init = None
 for line in open(path):
     words = line.split()
     if words[:1] == ["module"]:
         module = words[1].lstrip("\\")
-    elif words[:2] == ["attribute", "\\init"]:
+    if words[:2] == ["attribute", "\\init"]:
         init = words[2]
-    elif words[:1] == ["wire"] and init is not None:
-        name = words[-1].lstrip("\\")
+        continue
+    if words[:1] == ["wire"] and init is not None and module == top:
         width, _, bits = init.partition("'")
         if not bits:
             width, bits = "32", format(int(init), "032b")
-        if module == top and bits and set(bits) <= set("01"):
-            pattern = re.sub(r"[\[\]]", "?", name)
+        pattern = re.sub(r"[\[\]]", "?", words[-1].lstrip("\\"))
+        if set(bits) <= set("01"):
             print(f"setattr -set init {width}'b{bits} {top}/w:{pattern}")
-        init = None
-    else:
-        init = None
+    init = None
 PY
 done
 
 # EQY CONFIGURATION
+# The bits of each signal are joined into one partition, which roughly halves
+# the count and the time. The pdr limit is wall time: the free_words_reg
+# partition of M11 took 150 s to 300 s at a load of 16 to 21, but ran past
+# 1,200 s at a load of 25.
 {
   for side in gold gate; do
     echo "[$side]"
-    for library in "${libraries[@]}"; do
-      echo "read_verilog -sv -lib -I$root/rtl/include $root/$library"
-    done
-    echo "read_verilog -sv -I$root/rtl/include $work/$side/$(basename "$file")"
-    echo "$prepare"
-    echo "memory_map"
-    echo "opt_clean"
+    design "$side"
     echo "script $work/$side-init.ys"
     echo
   done
@@ -104,19 +95,12 @@ done
   for net in $nomatch; do
     echo "gold-nomatch $net"
   done
-  echo
-  echo "[strategy sat]"
-  echo "use sat"
-  echo "depth 5"
-  echo
-  echo "[strategy pdr]"
-  echo "use sby"
-  echo "engine abc pdr"
-  echo "timeout 1200"
+  printf '\n[collect *]\njoin *\n\n[strategy sat]\nuse sat\ndepth 5\n\n'
+  printf '[strategy pdr]\nuse sby\nengine abc pdr\ntimeout 2700\n'
 } >"$work/check.eqy"
 
 # PROOF
-(cd "$work" && timeout 3000 eqy -j 2 -f check.eqy -d eqy) >"$work/eqy.log" 2>&1
+(cd "$work" && timeout 3600 eqy -j 2 -f check.eqy -d eqy) >"$work/eqy.log" 2>&1
 if grep -q "DONE (PASS" "$work/eqy.log" && [ -f "$work/eqy/PASS" ]; then
   echo "PASS $id: equivalent to $top"
   exit 0

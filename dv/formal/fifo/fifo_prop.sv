@@ -45,19 +45,21 @@ module fifo_prop #(
   // MARKED WORD
   // Bit 0 of every word is low except in one push, chosen freely. The word
   // must leave exactly when the words ahead of it have left, and no other
-  // word at the head may carry the mark. The other bits take no part, and
-  // every bit goes through the same logic.
-  reg           track_reg;
-  reg  [CW-1:0] ahead_reg;
-  wire          mark = ref_push && !track_reg && pick;
+  // word at the head may carry the mark. With WORD_DATA the marked word must
+  // also leave with every bit it was pushed with.
+  reg              track_reg;
+  reg  [   CW-1:0] ahead_reg;
+  reg  [WIDTH-1:0] track_data_reg;
+  wire             mark = ref_push && !track_reg && pick;
 
   always @(posedge clk) begin
     if (rst) begin
       track_reg <= 1'b0;
       ahead_reg <= {CW{1'b0}};
     end else if (mark) begin
-      track_reg <= 1'b1;
-      ahead_reg <= ref_count_reg - ref_pop;
+      track_reg      <= 1'b1;
+      ahead_reg      <= ref_count_reg - ref_pop;
+      track_data_reg <= in_data;
     end else if (track_reg && ref_pop) begin
       if (ahead_reg == 0) track_reg <= 1'b0;
       else ahead_reg <= ahead_reg - 1'b1;
@@ -81,6 +83,12 @@ module fifo_prop #(
   wire [1:0] slot2 = dut.g_ram.rd_slot2_reg;
   wire       tile_bit = dut.g_ram.u_ram.g_tile.g_row[0].g_col[0].u_tile.g_32x46.u_macro.rdata_out[0];
   wire       ram_out_bit = dut.g_ram.ram_rd_data[0];
+`ifdef WORD_DATA
+  // The word fills the low bits of the one tile column.
+  wire [WIDTH-1:0] tile_word =
+      dut.g_ram.u_ram.g_tile.g_row[0].g_col[0].u_tile.g_32x46.u_macro.rdata_out[WIDTH-1:0];
+  wire [WIDTH-1:0] ram_out_word = dut.g_ram.ram_rd_data;
+`endif
   integer    k;
   reg  [1:0] slot;
   reg  [PW-1:0] offset;
@@ -115,6 +123,13 @@ module fifo_prop #(
         layout_ok = layout_ok && (tile_bit == (track_reg && (ahead_reg == k)));
       if ((k < slot_used) && stage2 && (slot2 == slot))
         layout_ok = layout_ok && (ram_out_bit == (track_reg && (ahead_reg == k)));
+`ifdef WORD_DATA
+      if ((k < slot_used) && track_reg && (ahead_reg == k)) begin
+        if (!flight) layout_ok = layout_ok && (dut.g_ram.prefetch_reg[slot] == track_data_reg);
+        if (stage1 && (slot1 == slot)) layout_ok = layout_ok && (tile_word == track_data_reg);
+        if (stage2 && (slot2 == slot)) layout_ok = layout_ok && (ram_out_word == track_data_reg);
+      end
+`endif
     end
     for (k = 0; k < DEPTH; k = k + 1) begin
       offset = k - ram_rd_ptr;
@@ -122,11 +137,27 @@ module fifo_prop #(
         layout_ok = layout_ok &&
             (dut.g_ram.u_ram.g_tile.g_row[0].g_col[0].u_tile.g_32x46.u_macro.mem_reg[k][0] ==
              (track_reg && (ahead_reg == slot_used + offset)));
+`ifdef WORD_DATA
+      if ((offset < ram_count) && track_reg && (ahead_reg == slot_used + offset))
+        layout_ok = layout_ok &&
+            (dut.g_ram.u_ram.g_tile.g_row[0].g_col[0].u_tile.g_32x46.u_macro.mem_reg[k][WIDTH-1:0] ==
+             track_data_reg);
+`endif
     end
   end
 
+  // The marked word read out of the tile, for the cover
+  reg via_tile_reg;
+
+  always @(posedge clk) begin
+    if (rst) via_tile_reg <= 1'b0;
+    else if (stage1 && tile_bit && track_reg) via_tile_reg <= 1'b1;
+  end
+
+  wire via_tile_out = via_tile_reg && out_valid && out_ready && out_data[0];
 `else
   wire layout_ok = 1'b1;
+  wire via_tile_out = 1'b0;
 `endif
 
   // PROPERTIES
@@ -134,12 +165,18 @@ module fifo_prop #(
   wire fifo_ok = (count == ref_count_reg) && (in_ready == (ref_count_reg != DEPTH)) &&
       (out_valid == (ref_count_reg != 0)) && (!track_reg || (ahead_reg < ref_count_reg)) &&
       (!out_valid || (out_data[0] == (track_reg && (ahead_reg == 0))));
+`ifdef WORD_DATA
+  wire data_ok = !(track_reg && (ahead_reg == 0)) || (out_data == track_data_reg);
+`else
+  wire data_ok = 1'b1;
+`endif
 
   always @(posedge clk) started_reg <= 1'b1;
 
   always @(*) begin
     if (!started_reg) assume (rst);
     assume (in_data[0] == mark);
-    if (started_reg && !rst) assert (fifo_ok && layout_ok);
+    if (started_reg && !rst) assert (fifo_ok && data_ok && layout_ok);
+    if (started_reg && !rst) cover (via_tile_out);
   end
 endmodule

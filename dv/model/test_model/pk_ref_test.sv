@@ -621,6 +621,18 @@ module pk_ref_test;
     expect_check("TIMELINE, odd deadline", 7, 0);
     model.ref_write_reg(12'h098, 2000);
     model.ref_write_reg(12'h094, 10000);
+    // a swap frame's run starts at frame cycle 2,048 at the earliest
+    model.ref_write_reg(12'h080, 0);
+    model.ref_write_reg(12'h084, 8047);
+    expect_check("TIMELINE from the swap hold", 7, 0);
+    model.ref_write_reg(12'h084, 8048);
+    expect_check("span at its limit from the swap hold", 0, 0);
+    model.ref_write_reg(12'h080, 3000);
+    model.ref_write_reg(12'h084, 8999);
+    expect_check("TIMELINE from CUTOFF above the hold", 7, 0);
+    model.ref_write_reg(12'h084, 9000);
+    expect_check("span at its limit from CUTOFF", 0, 0);
+    model.ref_write_reg(12'h080, 50000);
     model.ref_write_reg(12'h084, 60000);
 
     // 15 + 128 + 1,028 + 256 + 2,304 words before QW_ALLOW
@@ -758,6 +770,89 @@ module pk_ref_test;
     finish_case();
   endtask
 
+  // SWAPS AND THE ROGUE RULE
+  // Allocation 17 moves from ONU 1 to ONU 2 and both blocks change, while ONU 3 keeps its
+  // block. A swap drops the history of all of them. Every allocation gets 100 assured words a
+  // frame.
+  task automatic case_swap_history();
+    ref_map m;
+    int allocs[4] = '{16, 17, 32, 48};
+    int owner[4] = '{1, 1, 2, 3};
+    start_case("history across a swap");
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 2));
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 32, 1));
+    model.ref_write_onu(3, onu_entry(2, 0, 0, 48, 1));
+    foreach (allocs[i]) model.ref_write_sla(allocs[i], sla(1, owner[i], 0, 100 * 64, 1000, 0));
+    bring_up();
+    foreach (allocs[i]) void'(model.ref_report(report(allocs[i], owner[i], 1, 100000), 9, 1000));
+    for (int n = 9; n < 16; n++) begin
+      m = model.ref_run(n);
+      model.ref_map_delivered(n + 2);
+      if (n == 15) begin
+        model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 1));
+        model.ref_write_onu(2, onu_entry(2, 0, 0, 17, 16));
+        model.ref_write_sla(17, sla(1, 2, 0, 100 * 64, 1000, 0));
+        model.ref_commit();
+      end
+      next_frame();
+    end
+
+    // swap frame 16: a report of frame 15 would count the grants planned for 16 and 17
+    check("report 16", model.ref_report(report(16, 1, 7, 1000), 16, 1000), REF_RPT_OK);
+    check("report 17", model.ref_report(report(17, 2, 7, 1000), 16, 1001), REF_RPT_OK);
+    check("report 32", model.ref_report(report(32, 2, 7, 1000), 16, 1002), REF_RPT_OK);
+    check("report 48", model.ref_report(report(48, 3, 7, 1000), 16, 1003), REF_RPT_OK);
+    check("estimate 16, block changed", model.est[16], 1000);
+    check("estimate 17, moved", model.est[17], 1000);
+    check("estimate 32, block changed", model.est[32], 1000);
+    check("estimate 48, block kept", model.est[48], 1000);
+    m = model.ref_run(16);
+    model.ref_map_delivered(18);
+
+    // the entries of the swap frame's run count again
+    next_frame();
+    check("report 17 after the run", model.ref_report(report(17, 2, 0, 1000), 17, 1000), REF_RPT_OK);
+    check("estimate 17 less frame 18", model.est[17], 900);
+    check("report 48 after the run", model.ref_report(report(48, 3, 0, 1000), 17, 1001), REF_RPT_OK);
+    check("estimate 48 less frame 18", model.est[48], 900);
+    finish_case();
+  endtask
+
+  // Energy in word w of frame 8, in the lane and cycle that hold it.
+  function automatic void energy_word(int w);
+    int k = (w % 3 == 2) ? (2 * w - 1) / 3 : 2 * (w - w % 3) / 3;
+    model.ref_energy((w % 3 == 1) ? 2'b10 : 2'b01, cycle0 + k);
+  endfunction
+
+  // R at word 3,000 and L at 3,500 with DRIFT_WINDOW 200 bits, so the margin is 7 words.
+  task automatic case_rogue_margin();
+    ref_expected_t x;
+    start_case("rogue margin at both ends");
+    model.ref_write_reg(12'h0B4, 200);
+    first_frame();
+    x.window = 0;
+    x.onu = 1;
+    x.r = model.word_pos(8, 3000);
+    x.o = model.word_pos(8, 3042);
+    x.c = model.word_pos(8, 3090);
+    x.d = model.word_pos(8, 3050);
+    x.l = model.word_pos(8, 3500);
+    x.miss_cycle = cycle0 + 3000;
+    x.taken = 1;
+    x.decided = 0;
+    model.mon_exp.push_back(x);
+    energy_word(2993);
+    energy_word(3507);
+    check("words inside the margins", model.n_rogue, 0);
+    energy_word(2992);
+    check("word before the start margin", model.n_rogue, 1);
+    energy_word(3508);
+    check("word after the end margin", model.n_rogue, 2);
+    energy_word(2994);
+    check("two-word cycle, lane 1", model.n_rogue, 2);
+    finish_case();
+  endtask
+
   initial begin
     case_crc();
     case_fixed();
@@ -772,6 +867,8 @@ module pk_ref_test;
     case_commit_check();
     case_pinned();
     case_ranging();
+    case_swap_history();
+    case_rogue_margin();
     $display("%0d checks", checks);
     if (failures == 0) begin
       $display("PASS test_model");

@@ -324,8 +324,10 @@ module tb_csr;
 
   // AXI MASTER
   // Signals change on the falling edge; a handshake seen there completes on the next rising edge.
+  // With hold above 0 the master keeps its ready low for that many cycles of a
+  // valid response, which must stay unchanged until the handshake.
   task automatic axi_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                           input int order, output logic [1:0] resp);
+                           input int order, output logic [1:0] resp, input int hold = 0);
     int t;
     bit aw_hs;
     bit w_hs;
@@ -364,7 +366,7 @@ module tb_csr;
         $finish;
       end
     end
-    bready = 1'b1;
+    if (hold == 0) bready = 1'b1;
     while (!bvalid) begin
       @(negedge aclk);
       t++;
@@ -374,12 +376,18 @@ module tb_csr;
       end
     end
     resp = bresp;
+    repeat (hold) begin
+      @(negedge aclk);
+      check(bvalid, "BVALID held while BREADY is low");
+      check_eq(bresp, resp, "BRESP held while BREADY is low");
+    end
+    bready = 1'b1;
     @(negedge aclk);
     bready = 1'b0;
   endtask
 
   task automatic axi_read(input logic [11:0] addr, output logic [31:0] data,
-                          output logic [1:0] resp);
+                          output logic [1:0] resp, input int hold = 0);
     int t;
     bit ar_hs;
     t = 0;
@@ -397,7 +405,7 @@ module tb_csr;
       end
     end
     arvalid = 1'b0;
-    rready  = 1'b1;
+    if (hold == 0) rready = 1'b1;
     while (!rvalid) begin
       @(negedge aclk);
       t++;
@@ -408,6 +416,13 @@ module tb_csr;
     end
     data = rdata;
     resp = rresp;
+    repeat (hold) begin
+      @(negedge aclk);
+      check(rvalid, "RVALID held while RREADY is low");
+      check_eq(rresp, resp, "RRESP held while RREADY is low");
+      check_eq(rdata, data, "RDATA held while RREADY is low");
+    end
+    rready = 1'b1;
     @(negedge aclk);
     rready = 1'b0;
   endtask
@@ -1079,6 +1094,17 @@ module tb_csr;
     wr(R_POLL, 32'h0010_0404);
   endtask
 
+  task automatic span_commit(input int cutoff, input int deadline, input bit admitted);
+    phase = $sformatf("TIMELINE span, CUTOFF %0d DEADLINE %0d", cutoff, deadline);
+    wr(R_CUTOFF, 32'(cutoff));
+    wr(R_DEADLINE, 32'(deadline));
+    if (admitted) begin
+      commit_pass();
+      check_eq(cfg_cutoff, 128'(cutoff), "active cutoff");
+      check_eq(cfg_deadline, 128'(deadline), "active deadline");
+    end else commit_refused(7, 0);
+  endtask
+
   task automatic test_refusals();
     phase = "refusal MODE";
     tbl_write(1, 7, onu_entry(3, 0, 0, 0, 0), OKAY);
@@ -1233,6 +1259,17 @@ module tb_csr;
     check_eq(cfg_abort_lead, 109999, "active abort lead at its bound");
     restore_baseline_globals();
 
+    // The swap frame takes its cutoff at frame cycle 2,048 at the earliest, so a lower CUTOFF
+    // counts as 2,048 in the span.
+    span_commit(0, 8047, 0);
+    span_commit(2047, 8047, 0);
+    span_commit(2048, 8047, 0);
+    span_commit(0, 1000, 0);
+    span_commit(0, 8048, 1);
+    span_commit(3000, 8999, 0);
+    span_commit(3000, 9000, 1);
+    restore_baseline_globals();
+
     phase = "refusal ADMISSION";
     // 4 x 26,000 words of rate alone exceed the frame
     for (int a = 0; a < 4; a++)
@@ -1347,9 +1384,63 @@ module tb_csr;
     tbl_write(1, 101, onu_entry(0, 0, 700, 2, 0), OKAY);
     commit_refused(1, 100);
 
+    for (int o = 100; o < 103; o++) tbl_write(1, o, 0, OKAY);
+
+    // ONU 5 starts where the shorter block of FIRST 300 ends but inside the longer one.
+    phase = "block inside the longer of two at one FIRST";
+    tbl_write(1, 112, onu_entry(1, 0, 300, 10, 0), OKAY);
+    tbl_write(1, 108, onu_entry(2, 0, 300, 3, 0), OKAY);
+    tbl_write(1, 5, onu_entry(2, 0, 303, 2, 0), OKAY);
+    commit_refused(1, 5);
+    tbl_write(1, 112, 0, OKAY);
+    tbl_write(1, 108, 0, OKAY);
+    tbl_write(1, 5, 0, OKAY);
+
+    // The longest of three consecutive ONUs comes last, through the forwarded writes.
+    phase = "longest of three at one FIRST written last";
+    tbl_write(1, 120, onu_entry(2, 0, 400, 2, 0), OKAY);
+    tbl_write(1, 121, onu_entry(2, 0, 400, 2, 0), OKAY);
+    tbl_write(1, 122, onu_entry(2, 0, 400, 6, 0), OKAY);
+    tbl_write(1, 110, onu_entry(2, 0, 405, 1, 0), OKAY);
+    commit_refused(1, 110);
+    phase = "equal longest counts at one FIRST";
+    tbl_write(1, 120, onu_entry(2, 0, 400, 6, 0), OKAY);
+    tbl_write(1, 121, onu_entry(2, 0, 400, 6, 0), OKAY);
+    tbl_write(1, 122, onu_entry(2, 0, 400, 2, 0), OKAY);
+    commit_refused(1, 110);
+    phase = "lowest at one FIRST below a nested block";
+    tbl_write(1, 110, onu_entry(2, 0, 405, 1, 0), OKAY);
+    tbl_write(1, 120, onu_entry(2, 0, 400, 2, 0), OKAY);
+    tbl_write(1, 121, onu_entry(2, 0, 400, 6, 0), OKAY);
+    tbl_write(1, 122, 0, OKAY);
+    tbl_write(1, 125, onu_entry(2, 0, 402, 1, 0), OKAY);
+    commit_refused(1, 110);
+    tbl_write(1, 110, 0, OKAY);
+    commit_refused(1, 120);
+    for (int o = 120; o < 126; o++) tbl_write(1, o, 0, OKAY);
+
+    // Each block of the chain overlaps only its neighbours.
+    phase = "chain of three blocks";
+    tbl_write(1, 50, onu_entry(2, 0, 500, 4, 0), OKAY);
+    tbl_write(1, 40, onu_entry(2, 0, 503, 4, 0), OKAY);
+    tbl_write(1, 30, onu_entry(2, 0, 506, 2, 0), OKAY);
+    commit_refused(1, 30);
+    tbl_write(1, 50, 0, OKAY);
+    tbl_write(1, 40, 0, OKAY);
+    tbl_write(1, 30, 0, OKAY);
+
+    // A block of COUNT 0 holds no allocation, so it overlaps nothing at its FIRST.
+    phase = "empty block at a shared FIRST";
+    tbl_write(1, 7, onu_entry(2, 0, 800, 0, 0), OKAY);
+    tbl_write(1, 9, onu_entry(2, 0, 800, 2, 0), OKAY);
+    tbl_write(1, 20, onu_entry(2, 0, 801, 1, 0), OKAY);
+    commit_refused(1, 9);
+    tbl_write(1, 7, 0, OKAY);
+    tbl_write(1, 9, 0, OKAY);
+    tbl_write(1, 20, 0, OKAY);
+
     // An entry left from the checks above would overlap ONU 103's block and refuse it.
     phase = "start map clean for the next check";
-    for (int o = 100; o < 103; o++) tbl_write(1, o, 0, OKAY);
     tbl_write(1, 103, onu_entry(2, 0, 696, 8, 0), OKAY);
     commit_pass();
     tbl_write(1, 103, 0, OKAY);
@@ -1363,7 +1454,7 @@ module tb_csr;
     clk_reset_pulse(10);
     tbl_write(1, 100, onu_entry(2, 0, 900, 2, 0), OKAY);
     wr(R_CTRL, 32'd1);
-    @(posedge clk iff (dut.u_check.sla_rd_en && dut.u_check.sla_rd_addr == 10'd100));
+    @(posedge clk iff (dut.u_config.u_check.sla_rd_en && dut.u_config.u_check.sla_rd_addr == 10'd100));
     clk_reset_pulse(10);
     rd_check(R_CTRL, 32'd0);
 
@@ -1912,6 +2003,29 @@ module tb_csr;
     wr(R_STAT_INDEX, 32'd0);
   endtask
 
+  // RESPONSE HELD BY THE MASTER
+  // BVALID with BRESP, and RVALID with RRESP and RDATA, stay until their ready is high.
+  task automatic test_response_stall();
+    logic [31:0] saved;
+    logic [31:0] expected;
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    phase = "response stall";
+    rd(R_IRQ_EN, saved);
+
+    axi_write(R_IRQ_EN, ~saved, 4'hF, 0, resp, 7);
+    check_eq(resp, OKAY, "BRESP of the held write");
+    check(!bvalid, "BVALID falls after its handshake");
+    rd(R_IRQ_EN, expected);
+    check(expected != saved, "held write reached IRQ_EN");
+
+    axi_read(R_IRQ_EN, data, resp, 7);
+    check_eq(resp, OKAY, "RRESP of the held read");
+    check_eq(data, expected, "RDATA of the held read");
+    check(!rvalid, "RVALID falls after its handshake");
+    wr(R_IRQ_EN, saved);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1956,6 +2070,7 @@ module tb_csr;
     test_check_map();
     test_check_reset_sweep();
     test_check_pin_order();
+    test_response_stall();
 
     if (errors == 0 && checks > 500) $display("PASS tb_csr (%0d checks)", checks);
     else $display("FAIL tb_csr: %0d errors in %0d checks", errors, checks);

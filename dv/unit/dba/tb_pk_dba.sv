@@ -157,8 +157,8 @@ module tb_pk_dba;
     end
     if (dut.u_pass.e_valid_reg && dut.u_pass.e_act_reg && int'(dut.u_pass.e_alloc_reg) == trace_alloc) begin
       $display("trace: pass %0d take want %0d grant %0d cap %0d opened %0d", dut.pass_reg,
-               dut.u_pass.want_sel, dut.u_pass.take_words, dut.u_pass.cap_reg,
-               dut.u_pass.opened_now);
+               dut.u_pass.u_take.want_sel, dut.u_pass.u_take.take_words, dut.u_pass.u_take.cap_reg,
+               dut.u_pass.u_take.opened_now);
     end
     if (gnt_valid) begin
       beat_t b;

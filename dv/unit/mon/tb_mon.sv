@@ -7,7 +7,7 @@ module tb_mon;
 
   localparam longint FW = 100000;
   localparam int WINDOW = 512;
-  localparam int MARGIN = (WINDOW + 31) / 32;  // words energy may trail an extent
+  localparam int MARGIN = (WINDOW + 31) / 32;  // words energy may lead or trail an extent
   localparam int THRESH = 16;
   localparam int SHIFT = 2;
   localparam int MISS_LIMIT = 3;
@@ -232,7 +232,8 @@ module tb_mon;
   longint window_hits = 0, dropped_fed = 0, crossing_hits = 0;
   longint split_head_hits = 0, split_tail_hits = 0;
   longint carry_pos = 0;  // first word free after a window of two parts
-  longint margin_words = 0;  // energy words covered only by the drift margin
+  longint lead_words = 0;  // energy words covered only by the drift margin
+  longint trail_words = 0;
 
   function automatic int index_of(int onu);
     for (int i = 0; i < NONU; i++) if (onu_id[i] == onu) return i;
@@ -477,15 +478,17 @@ module tb_mon;
   endfunction
 
   function automatic bit rogue_word(longint w);
-    bit trailing = 0;
+    bit leading = 0, trailing = 0;
     while (rogue_from < bursts.size() && bursts[rogue_from].x < w - 5000) rogue_from++;
     for (int k = rogue_from; k < bursts.size() && bursts[k].r <= w + 5000; k++) begin
-      if (bursts[k].dropped || w < bursts[k].r) continue;
-      if (w <= bursts[k].x) return 0;
-      if (w <= bursts[k].x + MARGIN) trailing = 1;
+      if (bursts[k].dropped || w < bursts[k].r - MARGIN) continue;
+      if (w >= bursts[k].r && w <= bursts[k].x) return 0;
+      if (w < bursts[k].r) leading = 1;
+      if (w > bursts[k].x && w <= bursts[k].x + MARGIN) trailing = 1;
     end
-    if (trailing) margin_words++;
-    return !trailing;
+    if (leading) lead_words++;
+    else if (trailing) trail_words++;
+    return !(leading || trailing);
   endfunction
 
   // RELEASES
@@ -827,8 +830,9 @@ module tb_mon;
         split_head_hits == 0 || split_tail_hits == 0)
       fail("a monitor case never happened");
     if (ROGUE_EN != 0 && got_rogue == 0) fail("no rogue word seen");
-    $display("energy words within the drift margin after an extent %0d", margin_words);
-    if (margin_words == 0) fail("no energy word within the drift margin");
+    $display("energy words within the drift margin before an extent %0d, after one %0d", lead_words,
+             trail_words);
+    if (lead_words == 0 || trail_words == 0) fail("no energy word within one side of the margin");
     if (fails == 0) $display("PASS unit_mon");
     else $display("FAIL unit_mon: %0d errors", fails);
     $finish;

@@ -21,6 +21,7 @@ module tb_rpt;
   logic [             1:0] tb_mod3;
   logic [ `PK_NUM_ONU-1:0] onu_active = '0;
   logic [ `PK_NUM_ONU-1:0] grant_en = '0;
+  logic                    cfg_swap = 1'b0;
   logic                    sla_rd_en;
   logic [ `PK_ALLOC_W-1:0] sla_rd_addr;
   logic                    sla_rd_gnt;
@@ -50,6 +51,7 @@ module tb_rpt;
       .tb_mod3      (tb_mod3),
       .onu_active   (onu_active),
       .grant_en     (grant_en),
+      .cfg_swap     (cfg_swap),
       .sla_rd_en    (sla_rd_en),
       .sla_rd_addr  (sla_rd_addr),
       .sla_rd_gnt   (sla_rd_gnt),
@@ -70,26 +72,32 @@ module tb_rpt;
   assign tb_mod3 = 2'(tb_frame % 3);
 
   // RECENT RUNS MODEL
-  // Newest first: the frame each run plans and its grant-enable vector.
+  // Newest first: the frame each run plans, its grant-enable vector and the swaps
+  // before the cycle in which it started. A run older than the last swap counts
+  // only for a report accepted in a frame before the swap frame.
   int unsigned cut_frame = 0;
   int unsigned run_frame_q[$];
   logic [`PK_NUM_ONU-1:0] run_onus_q[$];
+  int unsigned run_swaps_q[$];
+  int unsigned n_swaps = 0;
+  int unsigned n_swaps_prev = 0;  // swaps up to the cycle before
+  logic [15:0] swap_frame = '0;
   int unsigned n_hist_used = 0;
   int unsigned n_hist_aged = 0;
+  int unsigned n_hist_dropped = 0;  // used but for a swap
+  int unsigned n_hist_old = 0;  // used from a run before the swap, by a report before it
 
-  // Which history entries of the report's allocation belong to frames F + 1 to F + 4, with
-  // the tag each must carry: tags in 11:3, use in 2:0.
-  function automatic logic [11:0] hist_use(logic [63:0] beat);
-    logic [15:0] sent = tb_frame[15:0] - 16'(3'(tb_frame[2:0] - beat[26:24]));
+  // Entries 2:0 in use for a report of frame sent and ONU onu, tags in 11:3
+  function automatic logic [11:0] runs_use(logic [15:0] sent, logic [7:0] onu, int swaps,
+                                           bit old_runs);
     logic [11:0] r = '0;
     for (int s = 0; s < 3; s++) begin
       foreach (run_frame_q[i]) begin
-        if (run_onus_q[i][beat[23:16]] && run_frame_q[i] % 3 == s) begin
+        if ((old_runs || run_swaps_q[i] == swaps) && run_onus_q[i][onu] &&
+            run_frame_q[i] % 3 == s) begin
           logic [15:0] age = 16'(run_frame_q[i]) - sent;
           r[s] = age >= 1 && age <= 4;
           r[3+3*s+:3] = 3'(run_frame_q[i]);
-          if (r[s]) n_hist_used++;
-          else n_hist_aged++;
           break;
         end
       end
@@ -97,17 +105,44 @@ module tb_rpt;
     return r;
   endfunction
 
+  // Which history entries of the report's allocation belong to frames F + 1 to F + 4, with
+  // the tag each must carry, for a report accepted in frame frame and looked up after swaps
+  // swaps, the last of them in frame last_swap
+  function automatic logic [11:0] hist_use(logic [63:0] beat, logic [15:0] frame, int swaps,
+                                           logic [15:0] last_swap);
+    logic [15:0] sent = frame - 16'(3'(frame[2:0] - beat[26:24]));
+    logic [15:0] lead = last_swap - frame;
+    logic before_swap = lead != 0 && !lead[15];
+    logic [11:0] r = runs_use(sent, beat[23:16], swaps, before_swap);
+    logic [11:0] unswapped = runs_use(sent, beat[23:16], swaps, 1);
+    logic [11:0] new_runs = runs_use(sent, beat[23:16], swaps, 0);
+    for (int s = 0; s < 3; s++) begin
+      if (r[s] && !new_runs[s]) n_hist_old++;
+      if (r[s]) n_hist_used++;
+      else if (unswapped[s]) n_hist_dropped++;
+      else n_hist_aged++;
+    end
+    return r;
+  endfunction
+
   // SLA TABLE AND PORT MODEL
-  logic [127:0] sla[`PK_NUM_ALLOC];
+  // Two banks as in pk_csr. A lookup reads the bank active in its granted cycle,
+  // and each lookup leaves its entry and the swap count for the outcome check.
+  logic [127:0] sla[2][`PK_NUM_ALLOC];
+  logic bank = 1'b0;
   int unsigned gnt_pct = 60;
   logic gnt_allow = 1'b0;
   logic s1_v = 1'b0, s2_v = 1'b0;
-  logic [`PK_ALLOC_W-1:0] s1_a, s2_a;
+  logic [127:0] s1_d, s2_d;
+  logic [127:0] look_entry_q[$];
+  int unsigned look_swaps_q[$];
+  logic [15:0] look_swap_frame_q[$];
 
   assign sla_rd_gnt = sla_rd_en && gnt_allow;
 
   // EXPECTED OUTCOMES
   logic [63:0] sent_q[$];
+  logic [15:0] sent_frame_q[$];  // frame of acceptance
   int unsigned epoch_q[$];  // cutoffs seen when the beat was taken
   int unsigned n_cut = 0;
   int unsigned n_at_cut = 0;  // beats taken in the cutoff cycle itself
@@ -132,22 +167,22 @@ module tb_rpt;
   endtask
 
   // Expected drop cause per the report format, -1 when applied
-  function automatic int expect_cause(logic [63:0] beat);
-    logic [127:0] e;
-    logic [  2:0] age;
+  function automatic int expect_cause(logic [63:0] beat, logic [15:0] frame, logic [127:0] e);
+    logic [2:0] age;
     if ((beat & `PK_RPT_RSVD_MASK) != 0) return `PK_DROP_RSVD;
     if (beat[11:0] >= 12'd1024) return `PK_DROP_RANGE;
-    e = sla[beat[9:0]];
     if (!e[127]) return `PK_DROP_DISABLED;
     if (e[103:96] != beat[23:16]) return `PK_DROP_ONU;
     if (!onu_active[beat[23:16]]) return `PK_DROP_INACTIVE;
-    age = tb_frame[2:0] - beat[26:24];
+    age = frame[2:0] - beat[26:24];
     if (age > 3'd3) return `PK_DROP_TAG;
     return -1;
   endfunction
 
   // STIMULUS STATE
   bit src_en = 0;
+  int unsigned swap_cyc = 0;  // cycle of the next swap, none when past
+  int unsigned frame_steps = 0;  // frame steps asked for by the sequence
   int unsigned src_pct = 70;
   int unsigned src_mode = 0;  // 0 mixed, 1 all valid
 
@@ -157,7 +192,7 @@ module tb_rpt;
     b = '0;
     a = 10'($urandom_range(0, 63));
     b[11:0] = {2'b00, a};
-    b[23:16] = sla[a][103:96];
+    b[23:16] = sla[bank][a][103:96];
     b[26:24] = tb_frame[2:0] - 3'($urandom_range(0, 3));
     b[55:32] = 24'($urandom);
     if (src_mode == 0) begin
@@ -182,23 +217,50 @@ module tb_rpt;
   // PER-CYCLE MODEL
   always @(posedge clk) begin
     int cause;
+    logic [127:0] entry;
     cyc <= cyc + 1;
     if (cyc > WATCHDOG) fail("watchdog");
 
     // SLA port: data three cycles after the granted cycle, junk otherwise
     s1_v <= sla_rd_en && sla_rd_gnt;
-    s1_a <= sla_rd_addr;
+    s1_d <= sla[bank][sla_rd_addr];
     s2_v <= s1_v;
-    s2_a <= s1_a;
+    s2_d <= s1_d;
     sla_rd_valid <= s2_v;
-    sla_rd_data <= s2_v ? sla[s2_a] : {$urandom, $urandom, $urandom, $urandom};
+    sla_rd_data <= s2_v ? s2_d : {$urandom, $urandom, $urandom, $urandom};
     gnt_allow <= ($urandom_range(0, 99) < gnt_pct);
 
     if (!rst) begin
+      if (tb_cutoff) cut_frame = tb_frame;
+
+      // runs and swaps in the order pk_rpt sees them: a run that starts in a
+      // swap cycle is old, and a lookup granted in a swap cycle sees the swap
+      if (rpt_drained) begin
+        run_frame_q.push_front(cut_frame + 2);
+        run_onus_q.push_front(grant_en);
+        run_swaps_q.push_front(n_swaps_prev);
+        if (run_frame_q.size() > 6) begin
+          void'(run_frame_q.pop_back());
+          void'(run_onus_q.pop_back());
+          void'(run_swaps_q.pop_back());
+        end
+      end
+      n_swaps_prev = n_swaps;
+      if (cfg_swap) begin
+        n_swaps++;
+        swap_frame = tb_frame[15:0];
+      end
+      if (sla_rd_en && sla_rd_gnt) begin
+        look_entry_q.push_back(sla[bank][sla_rd_addr]);
+        look_swaps_q.push_back(n_swaps);
+        look_swap_frame_q.push_back(swap_frame);
+      end
+
       // beats taken
       if (s_rpt_tvalid && s_rpt_tready) begin
         if (!sys_ready) fail("beat taken while not ready");
         sent_q.push_back(s_rpt_tdata);
+        sent_frame_q.push_back(tb_frame[15:0]);
         epoch_q.push_back(n_cut);
         if (tb_cutoff) n_at_cut++;
         n_sent++;
@@ -211,7 +273,12 @@ module tb_rpt;
         if (ev_accepted && ev_drop != 0) fail("accepted and dropped together");
         if (!$onehot0(ev_drop)) fail($sformatf("drop causes not one-hot: %b", ev_drop));
         if (held && epoch_q[0] == n_cut) fail("report after the mark applied before dba_done");
-        cause = expect_cause(sent_q[0]);
+        entry = '0;
+        if ((sent_q[0] & `PK_RPT_RSVD_MASK) == 0 && sent_q[0][11:10] == 2'd0) begin
+          if (look_entry_q.size() == 0) fail("report outcome without a lookup");
+          entry = look_entry_q[0];
+        end
+        cause = expect_cause(sent_q[0], sent_frame_q[0], entry);
         if (cause < 0 && !ev_accepted)
           fail($sformatf("report %h dropped (%b), expected applied", sent_q[0], ev_drop));
         if (cause >= 0 && !ev_drop[cause])
@@ -224,10 +291,23 @@ module tb_rpt;
                ));
         if (cause < 0) begin
           op_addr_q.push_back(sent_q[0][9:0]);
-          op_q.push_back({4'd0, hist_use(sent_q[0]), tb_frame[15:0], 5'd0, sent_q[0][26:24], sent_q[0][55:32]});
+          op_q.push_back({
+            4'd0,
+            hist_use(sent_q[0], sent_frame_q[0], look_swaps_q[0], look_swap_frame_q[0]),
+            sent_frame_q[0],
+            5'd0,
+            sent_q[0][26:24],
+            sent_q[0][55:32]
+          });
           n_acc++;
         end else n_cause[cause]++;
+        if ((sent_q[0] & `PK_RPT_RSVD_MASK) == 0 && sent_q[0][11:10] == 2'd0) begin
+          void'(look_entry_q.pop_front());
+          void'(look_swaps_q.pop_front());
+          void'(look_swap_frame_q.pop_front());
+        end
         void'(sent_q.pop_front());
+        void'(sent_frame_q.pop_front());
         void'(epoch_q.pop_front());
       end
 
@@ -263,12 +343,6 @@ module tb_rpt;
           fail("drained late after the last op and the last report outcome");
         n_drained++;
         drained_cyc = cyc;
-        run_frame_q.push_front(cut_frame + 2);
-        run_onus_q.push_front(grant_en);
-        if (run_frame_q.size() > 6) begin
-          void'(run_frame_q.pop_back());
-          void'(run_onus_q.pop_back());
-        end
       end
     end
 
@@ -283,12 +357,30 @@ module tb_rpt;
 
     ctx_op_ready <= ($urandom_range(0, 99) < ctx_pct);
 
+    // swap one cycle after a frame start: some allocations move to another ONU,
+    // some change EN
+    cfg_swap <= 1'b0;
+    // frame number, from this block alone
+    tb_frame <= tb_frame + frame_steps + ((!rst && cyc + 1 == swap_cyc) ? 1 : 0);
+    frame_steps = 0;
+    if (!rst && cyc == swap_cyc) begin
+      foreach (sla[0][i]) sla[!bank][i] = sla[bank][i];
+      for (int i = 0; i < 64; i++) begin
+        case ($urandom_range(0, 7))
+          0: sla[!bank][i][103:96] = 8'($urandom);
+          1: sla[!bank][i][127] = !sla[bank][i][127];
+          default: ;
+        endcase
+      end
+      cfg_swap <= 1'b1;
+      bank <= !bank;
+    end
+
     // cutoff pulse on request
     tb_cutoff <= 1'b0;
     if (cut_req) begin
       cut_req = 0;
       tb_cutoff <= 1'b1;
-      cut_frame = tb_frame;
       held = 1;
       cut_cyc = cyc;
       n_cut++;
@@ -307,11 +399,26 @@ module tb_rpt;
   endtask
 
   task automatic new_frame(int step);
-    tb_frame <= tb_frame + step;
-    for (int i = 0; i < `PK_NUM_ONU; i++) onu_active[i] <= ($urandom_range(0, 5) != 0);
-    // blocking, because pk_rpt samples the vector only at a run start
-    for (int i = 0; i < `PK_NUM_ONU; i++) grant_en[i] = ($urandom_range(0, 3) != 0);
+    logic [`PK_NUM_ONU-1:0] active, enabled;
+    for (int i = 0; i < `PK_NUM_ONU; i++) begin
+      active[i]  = ($urandom_range(0, 5) != 0);
+      enabled[i] = ($urandom_range(0, 3) != 0);
+    end
+    // Whole vectors only: Verilator 5.052 applied a non-blocking assignment to
+    // an element indexed by this loop for the last index alone.
+    frame_steps += step;
+    onu_active <= active;
+    grant_en   <= enabled;
     @(posedge clk);
+  endtask
+
+  // dba_done, and the next frame before the next cutoff
+  task automatic end_run();
+    dba_done <= 1'b1;
+    held = 0;
+    frame_steps += 1;
+    @(posedge clk);
+    dba_done <= 1'b0;
   endtask
 
   task automatic run_cutoff(int unsigned lead, int unsigned hold_cycles);
@@ -331,10 +438,7 @@ module tb_rpt;
     repeat (hold_cycles) @(posedge clk);
     if (n_drained != 1) fail("drained pulse count");
     if (epoch_q.size() != 0 && epoch_q[0] != n_cut) fail("report before the mark still waiting");
-    dba_done <= 1'b1;
-    held = 0;
-    @(posedge clk);
-    dba_done <= 1'b0;
+    end_run();
   endtask
 
   initial begin
@@ -342,9 +446,9 @@ module tb_rpt;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     foreach (n_cause[i]) n_cause[i] = 0;
-    foreach (sla[i]) begin
-      sla[i] = {$urandom, $urandom, $urandom, $urandom};
-      sla[i][127] = (i < 64) ? ($urandom_range(0, 7) != 0) : 1'($urandom);
+    foreach (sla[0][i]) begin
+      sla[0][i] = {$urandom, $urandom, $urandom, $urandom};
+      sla[0][i][127] = (i < 64) ? ($urandom_range(0, 7) != 0) : 1'($urandom);
     end
     for (int i = 0; i < `PK_NUM_ONU; i++) onu_active[i] = ($urandom_range(0, 5) != 0);
     for (int i = 0; i < `PK_NUM_ONU; i++) grant_en[i] = ($urandom_range(0, 3) != 0);
@@ -386,10 +490,14 @@ module tb_rpt;
     gnt_pct  = 60;
     ctx_pct  = 85;
 
-    // cutoffs with the stream running, beats at the cutoff cycle included
-    for (int k = 0; k < 12; k++) begin
+    // cutoffs with the stream running, beats at the cutoff cycle included, and
+    // after 12 rounds swaps in the stream, the drain and the run
+    for (int k = 0; k < 28; k++) begin
+      int unsigned lead = $urandom_range(5, 300);
+      int unsigned hold = $urandom_range(1, 400);
+      if (k >= 12 && cyc >= swap_cyc) swap_cyc = cyc + 2 + $urandom_range(0, lead + hold + 40);
       if (k % 3 == 0) src_mode = 1;
-      run_cutoff($urandom_range(5, 300), $urandom_range(1, 400));
+      run_cutoff(lead, hold);
       src_mode = 0;
       if (k % 4 == 3) begin
         quiesce();
@@ -405,10 +513,7 @@ module tb_rpt;
     while (n_drained == 0) @(posedge clk);
     if (cyc - t0 > 30) fail("drain of an empty FIFO took too long");
     repeat (5) @(posedge clk);
-    dba_done <= 1'b1;
-    held = 0;
-    @(posedge clk);
-    dba_done <= 1'b0;
+    end_run();
 
     // full FIFO while held: exactly 512 beats taken, none lost
     n_drained = 0;
@@ -423,23 +528,28 @@ module tb_rpt;
     if (s_rpt_tready) fail("tready high with a full FIFO");
     src_en = 0;
     @(posedge clk);
-    dba_done <= 1'b1;
-    held = 0;
-    @(posedge clk);
-    dba_done <= 1'b0;
+    end_run();
     quiesce();
     src_mode = 0;
 
     if (n_at_cut < 3) fail($sformatf("only %0d beats taken in a cutoff cycle", n_at_cut));
     if (n_acc < 1000 || n_ops != n_acc) fail($sformatf("applied %0d ops %0d", n_acc, n_ops));
-    if (n_hist_used < 100 || n_hist_aged < 100)
-      fail($sformatf("history entries used %0d and aged %0d", n_hist_used, n_hist_aged));
+    if (n_hist_used < 100 || n_hist_aged < 100 || n_hist_dropped < 20)
+      fail($sformatf(
+           "history entries used %0d, aged %0d and dropped by a swap %0d",
+           n_hist_used,
+           n_hist_aged,
+           n_hist_dropped
+           ));
+    if (n_swaps < 10) fail($sformatf("only %0d swaps", n_swaps));
     foreach (n_cause[i])
     if (n_cause[i] < 20) fail($sformatf("drop cause %0d seen %0d times", i, n_cause[i]));
     $display(
         "rpt: beats %0d, applied %0d, drops range %0d disabled %0d onu %0d inactive %0d rsvd %0d tag %0d",
         n_sent, n_acc, n_cause[0], n_cause[1], n_cause[2], n_cause[3], n_cause[4], n_cause[5]);
-    $display("rpt: history entries used %0d, aged %0d", n_hist_used, n_hist_aged);
+    $display(
+        "rpt: history entries used %0d (%0d from before a swap), aged %0d, dropped by a swap %0d, swaps %0d",
+        n_hist_used, n_hist_old, n_hist_aged, n_hist_dropped, n_swaps);
     $display("PASS rpt");
     $finish;
   end

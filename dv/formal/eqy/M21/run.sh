@@ -2,8 +2,8 @@
 # Usage: run.sh <build dir>
 set -u
 id=M21
-top=pk_csr_check
-source_file=rtl/units/pk_csr_check.v
+top=pk_csr_check_profile
+source_file=rtl/units/pk_csr_check_profile.v
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../../.." && pwd)
@@ -22,19 +22,20 @@ fi
 
 # EQY CONFIGURATION
 # The mutated minimum search is combinational, so the module is compared as it
-# stands, every register matched by name. The RAM is read as a black box on
-# both sides, because its inputs are compared and its outputs are taken as
-# equal. The yosys SAT strategy is used, because the module splits into more
-# than 2,000 partitions and an sby run for each of them takes half an hour.
+# stands, every register matched by name. The bits of each signal are joined
+# into one partition, and each is proved with the yosys SAT strategy, because
+# an sby run per partition would start a process chain for every one of them.
 {
   for side in gold gate; do
     echo "[$side]"
-    echo "read_verilog -sv -lib $root/rtl/common/pk_ram_1r1w.v"
     echo "read_verilog -sv -I$root/rtl/include $work/$side/$(basename "$file")"
     echo "prep -top $top"
     echo "memory_map"
     echo
   done
+  echo "[collect *]"
+  echo "join *"
+  echo
   echo "[strategy sat]"
   echo "use sat"
   echo "depth 2"
