@@ -1,20 +1,19 @@
 #!/usr/bin/env bash
-# Runs the CI list with coverage and reports it: coverage.sh BUILD_DIR [run|report]
+# Usage: coverage.sh BUILD_DIR [run|report]
 set -uo pipefail
 dir=${1:?build directory}
 mode=${2:-run}
 builds=full,min
 cd "$(dirname "$0")/.." || exit 1
-case "$mode" in
-  run | report) ;;
-  *)
-    echo "FAIL coverage: unknown mode $mode"
-    exit 1
-    ;;
-esac
 
-for tool in verilator_coverage python3; do
-  command -v "$tool" >/dev/null || { echo "FAIL coverage: $tool not found"; exit 1; }
+fail() {
+  echo "FAIL coverage: $1"
+  exit 1
+}
+
+[ "$mode" = run ] || [ "$mode" = report ] || fail "unknown mode $mode"
+for tool in verilator_coverage lcov python3; do
+  command -v "$tool" >/dev/null || fail "$tool not found"
 done
 
 # INSTRUMENTED RUN
@@ -26,20 +25,23 @@ if [ "$mode" = run ]; then
   test_rc=$?
 fi
 
-# MERGE
+# MERGE AND ANNOTATE
 mapfile -t data < <(find "$dir" -path '*/coverage/*.dat' | LC_ALL=C sort)
-if [ ${#data[@]} -eq 0 ]; then
-  echo "FAIL coverage: no data files under $dir"
-  exit 1
-fi
-merged="$dir/coverage.dat"
-verilator_coverage --write "$merged" "${data[@]}" || { echo "FAIL coverage: merge failed"; exit 1; }
+[ ${#data[@]} -gt 0 ] || fail "no data files under $dir"
+merged=$dir/coverage.dat
+verilator_coverage --write "$merged" "${data[@]}" || fail "merge failed"
 rm -rf "$dir/annotated"
 verilator_coverage --annotate "$dir/annotated" --annotate-min 1 --annotate-points "$merged" >/dev/null ||
-  { echo "FAIL coverage: annotation failed"; exit 1; }
+  fail "annotation failed"
+verilator_coverage --write-info "$dir/coverage.info" "$merged" || fail "no trace file"
+verilator_coverage --filter-type user --write-info "$dir/cover_points.info" "$merged" || fail "no cover point trace file"
 echo "merged ${#data[@]} data files, annotated sources in $dir/annotated"
 
-python3 -B scripts/coverage_report.py "$dir" "$builds" "$merged"
+# REPORT
+python3 -B scripts/coverage_report.py "$dir" "$builds"
 report_rc=$?
+lcov_options=(--rc branch_coverage=1)
+lcov --list "$dir/rtl.info" "${lcov_options[@]}" && lcov --summary "$dir/rtl.info" "${lcov_options[@]}" || report_rc=1
+
 [ $test_rc -eq 0 ] || echo "FAIL coverage: the instrumented test run failed"
 [ $test_rc -eq 0 ] && [ $report_rc -eq 0 ]

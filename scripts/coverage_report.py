@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Line, branch and cover point figures of a merged Verilator coverage run."""
 import glob
 import os
 import re
@@ -19,140 +18,171 @@ def fail(text):
     print(f"FAIL coverage: {text}")
 
 
-# EXPECTED DATA FILES
-def expected_files(builddir, builds):
-    units = {}
-    with open("dv/unit/units.list") as handle:
-        for line in handle:
-            if not line.strip() or line.lstrip().startswith("#"):
-                continue
-            fields = line.split()
-            units.setdefault(fields[0], []).append(fields)
-    files = []
-    with open("dv/ci.list") as handle:
-        for line in handle:
-            fields = line.split()
-            if not fields or fields[0].startswith("#"):
-                continue
-            name, seed, lists, listed = fields[:4]
-            if "ci" not in lists.split(","):
-                continue
-            for build in builds:
-                if build not in listed.split(","):
-                    continue
-                if name not in units:
-                    files.append(f"{builddir}/top-{build}/coverage/{name}_{build}_{seed}.dat")
-                    continue
-                # unit.sh numbers every line of a test, lint and script lines too
-                for index, fields in enumerate(units[name], start=1):
-                    if fields[1] == "sim":
-                        for result in fields[3].split(","):
-                            files.append(f"{builddir}/{name}/coverage/{index}-{result}.dat")
-    return sorted(set(files))
-
-
-# EXCLUSIONS
-def read_exclusions():
-    rules = []
-    with open(EXCLUSIONS) as handle:
-        for number, line in enumerate(handle, start=1):
-            text = line.strip()
-            if not text or text.startswith("#"):
-                continue
-            match = re.match(r'^(\S+)\s+("[^"]+"|function:\w+|all|\d+(?:-\d+)?)\s+(\S.*)$', text)
-            if not match or not os.path.isfile(match.group(1)):
-                fail(f"{EXCLUSIONS}:{number}: unparsed line: {text}")
-                continue
-            path, selector, reason = match.groups()
-            with open(path) as source:
-                text_lines = source.read().splitlines()
-            if selector.startswith('"'):
-                lines = {n for n, s in enumerate(text_lines, start=1) if selector[1:-1] in s}
-            elif selector == "all":
-                lines = set(range(1, len(text_lines) + 1))
-            elif selector.startswith("function:"):
-                lines = set()
-                inside = False
-                for n, s in enumerate(text_lines, start=1):
-                    if re.match(rf"^\s*function\b.*\b{selector[9:]}\s*;", s):
-                        inside = True
-                    if inside:
-                        lines.add(n)
-                    if inside and re.match(r"^\s*endfunction\b", s):
-                        inside = False
-            else:
-                first, _, last = selector.partition("-")
-                lines = set(range(int(first), int(last or first) + 1))
-            rules.append({"where": f"{EXCLUSIONS}:{number}", "path": path, "lines": lines,
-                          "reason": reason, "used": 0, "whole": selector == "all"})
-    return rules
-
-
-# KNOWN MISSES
-def read_known():
-    known = {}
-    with open(KNOWN) as handle:
+def records(path):
+    with open(path) as handle:
         for number, line in enumerate(handle, start=1):
             fields = line.split()
-            if not fields or fields[0] != "coverage":
-                continue
-            match = re.match(r"^coverage\s+(\S+)\s+(?:lines\s+([\d.]+)\s+branches\s+([\d.]+)|(missed))\s+\S", line)
-            if not match:
-                fail(f"{KNOWN}:{number}: unparsed coverage line: {line.strip()}")
-                continue
-            name, lines, branches, missed = match.groups()
-            known[name] = "missed" if missed else (float(lines), float(branches))
-    return known
+            if fields and not fields[0].startswith("#"):
+                yield number, line.strip(), fields
 
 
-# POINTS OF THE MERGED DATA
-# A point is merged over instances and parameter sets by file, line, column
-# and kind. A source line counts as hit when a hit line or branch point spans
-# it, as in the annotated sources of verilator_coverage.
-def read_points(path):
-    points = {}
-    with open(path, encoding="latin-1") as handle:
-        for number, line in enumerate(handle, start=1):
-            if number == 1 and line.startswith("# SystemC::Coverage"):
-                continue
-            match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
-            if not match:
-                fail(f"{path}:{number}: unparsed line")
-                continue
-            keys = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
-            if keys.get("t") not in ("line", "branch", "user") or "f" not in keys or "l" not in keys:
-                fail(f"{path}:{number}: unparsed point")
-                continue
-            key = (keys["f"], int(keys["l"]), keys.get("n", ""), keys["t"], keys.get("o", ""))
-            entry = points.setdefault(key, {"count": 0, "span": keys.get("S", "")})
-            entry["count"] += int(match.group(2))
-    return points
-
-
-def span_lines(span):
-    lines = set()
-    for part in filter(None, span.split(",")):
-        first, _, last = part.partition("-")
-        lines |= set(range(int(first), int(last or first) + 1))
-    return lines
-
-
-def file_figures(points):
-    files = {}
-    for (path, lnum, _, kind, _), entry in points.items():
-        data = files.setdefault(path, {"lines": {}, "branches": []})
-        if kind == "user":
+# DATA FILES OF THE LIST
+# unit.sh numbers its data files by the line of the test in units.list, and a
+# failing test ends in $fatal before Verilator writes its file.
+def check_data_files(builddir, builds):
+    unit_lines = {}
+    for _, _, fields in records("dv/unit/units.list"):
+        unit_lines.setdefault(fields[0], []).append(fields)
+    failing = {fields[0] for _, _, fields in records(KNOWN) if fields[0] != "coverage"}
+    for _, _, (name, seed, lists, listed, *_) in records("dv/ci.list"):
+        if "ci" not in lists.split(","):
             continue
-        for number in span_lines(entry["span"] or str(lnum)) if kind == "line" else span_lines(entry["span"]):
-            data["lines"][number] = data["lines"].get(number, 0) + entry["count"]
-        if kind == "branch":
-            data["branches"].append((lnum, entry["count"]))
+        for build in set(builds) & set(listed.split(",")):
+            if name in unit_lines:
+                paths = [f"{builddir}/{name}/coverage/{index}-{result}.dat"
+                         for index, fields in enumerate(unit_lines[name], start=1) if fields[1] == "sim"
+                         for result in fields[3].split(",")]
+            else:
+                paths = [f"{builddir}/top-{build}/coverage/{name}_{build}_{seed}.dat"]
+            for path in paths:
+                if os.path.isfile(path):
+                    continue
+                if name in failing:
+                    print(f"no data file {path}, {name} is a known failure")
+                else:
+                    fail(f"missing data file {path}")
+
+
+# LCOV TRACE FILE
+def read_info(path):
+    files = {}
+    current = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, start=1):
+            key, _, value = line.strip().partition(":")
+            items = value.split(",")
+            if key == "SF":
+                current = files.setdefault(value, {"lines": {}, "branches": {}})
+            elif key == "DA" and current is not None and len(items) >= 2:
+                line_number, count = int(items[0]), int(items[1])
+                current["lines"][line_number] = max(count, current["lines"].get(line_number, 0))
+            elif key == "BRDA" and current is not None and len(items) == 4:
+                count = 0 if items[3] == "-" else int(items[3])
+                branch = (int(items[0]), items[1], items[2])
+                current["branches"][branch] = max(count, current["branches"].get(branch, 0))
+            elif key == "end_of_record":
+                current = None
+            elif key not in ("TN", "BRF", "BRH", "LF", "LH"):
+                fail(f"{path}:{number}: unparsed line")
     return files
 
 
+# EXCLUSIONS
+def excluded_lines(path, selector):
+    with open(path) as source:
+        text = source.read().splitlines()
+    if selector == "all":
+        return set(range(1, len(text) + 1))
+    if selector.startswith('"'):
+        return {number for number, line in enumerate(text, start=1) if selector[1:-1] in line}
+    lines, inside = set(), False
+    for number, line in enumerate(text, start=1):
+        inside = inside or re.match(rf"^\s*function\b.*\b{selector[9:]}\s*;", line) is not None
+        if inside:
+            lines.add(number)
+            inside = re.match(r"^\s*endfunction\b", line) is None
+    return lines
+
+
+def read_exclusions():
+    rules = []
+    for number, text, _ in records(EXCLUSIONS):
+        match = re.match(r'^(\S+)\s+("[^"]+"|function:\w+|all)\s+(\S.*)$', text)
+        if not match or not os.path.isfile(match.group(1)):
+            fail(f"{EXCLUSIONS}:{number}: unparsed line")
+            continue
+        path, selector, _ = match.groups()
+        rules.append({"where": f"{EXCLUSIONS}:{number}", "path": path, "whole": selector == "all",
+                      "lines": excluded_lines(path, selector), "used": False})
+    return rules
+
+
+def read_known():
+    known = {}
+    for number, text, fields in records(KNOWN):
+        if fields[0] != "coverage":
+            continue
+        match = re.match(r"^coverage\s+(\S+)\s+(?:lines\s+([\d.]+)\s+branches\s+([\d.]+)|(missed))\s+\S", text)
+        if not match:
+            fail(f"{KNOWN}:{number}: unparsed coverage line")
+            continue
+        name, lines, branches, missed = match.groups()
+        known[name] = "missed" if missed else (float(lines), float(branches))
+    return known
+
+
+def percent(hit, found):
+    return 100.0 * hit / found if found else 100.0
+
+
+# LINES AND BRANCHES PER FILE
+# The filtered trace file goes to lcov for the table and the total.
+def check_rtl(info, rules, known, output):
+    figures = {}
+    for path in RTL_FILES + sorted(p for p in info if p.startswith("rtl/") and p not in RTL_FILES
+                                   and not p.startswith("rtl/common/macros/")):
+        mine = [rule for rule in rules if rule["path"] == path]
+        whole = [rule for rule in mine if rule["whole"]]
+        if path not in info:
+            if whole:
+                whole[0]["used"] = True
+            else:
+                fail(f"no coverage data for {path}")
+            continue
+        if whole:
+            fail(f"{whole[0]['where']}: {path} is excluded whole but has coverage points")
+        data = info[path]
+        points = set(data["lines"]) | {branch[0] for branch in data["branches"]}
+        skip = set()
+        for rule in mine:
+            if rule["lines"] & points:
+                rule["used"] = True
+                skip |= rule["lines"]
+        lines = {number: count for number, count in data["lines"].items() if number not in skip}
+        branches = {branch: count for branch, count in data["branches"].items() if branch[0] not in skip}
+        if lines or branches:
+            output.write(f"SF:{path}\n")
+            output.writelines(f"DA:{number},{count}\n" for number, count in sorted(lines.items()))
+            output.writelines(f"BRDA:{n},{block},{name},{count}\n"
+                              for (n, block, name), count in sorted(branches.items()))
+            output.write("end_of_record\n")
+        figures[path] = (sum(1 for c in lines.values() if c), len(lines),
+                         sum(1 for c in branches.values() if c), len(branches))
+    figures["total"] = tuple(sum(column) for column in zip(*figures.values())) or (0, 0, 0, 0)
+
+    for rule in rules:
+        if not rule["used"]:
+            fail(f"{rule['where']}: exclusion matches no coverage point")
+    for path, (line_hit, line_found, branch_hit, branch_found) in figures.items():
+        line_pct, branch_pct = percent(line_hit, line_found), percent(branch_hit, branch_found)
+        floor = known.get(path)
+        text = (f"{path}: lines {line_pct:.1f}% ({line_hit} of {line_found}), "
+                f"branches {branch_pct:.1f}% ({branch_hit} of {branch_found})")
+        if min(line_pct, branch_pct) >= TARGET:
+            if floor:
+                print(f"met, known miss can go: {text}")
+        elif isinstance(floor, tuple) and line_pct >= floor[0] - 0.05 and branch_pct >= floor[1] - 0.05:
+            print(f"UNMET, known: {text}")
+        else:
+            fail(f"UNMET {text}, not at the known figures")
+    print(f"{len(figures) - 1} RTL files with coverage points")
+
+
+# COVER POINTS
+# A point marks every line of its cover statement, and the label stands on
+# the first line or the one before it.
 def plan_points():
-    names = []
-    section = False
+    names, section = [], False
     with open(PLAN) as handle:
         lines = handle.read().splitlines()
     for index, line in enumerate(lines):
@@ -164,117 +194,41 @@ def plan_points():
     return names
 
 
-def percent(hit, found):
-    return 100.0 * hit / found if found else 100.0
+def check_cover_points(info, known):
+    counts = {}
+    for path, data in info.items():
+        with open(path) as source:
+            text = source.read().splitlines()
+        for number, count in data["lines"].items():
+            labels = re.findall(r"\b(c_\w+)\s*:\s*cover\b", " ".join(text[max(number - 5, 0):number]))
+            if not labels:
+                fail(f"cover point at {path}:{number} has no label")
+                continue
+            counts[labels[-1]] = max(count, counts.get(labels[-1], 0))
+    names = plan_points()
+    if not names:
+        fail(f"no cover points in {PLAN}")
+    for name in names:
+        if name not in counts:
+            fail(f"cover point {name} is not in the coverage data")
+        elif counts[name]:
+            print(f"hit    {name:30} {counts[name]:10}{', known miss can go' if name in known else ''}")
+        elif known.get(name) == "missed":
+            print(f"MISSED {name:30} known")
+        else:
+            fail(f"MISSED {name}: not hit and not a known miss")
+    for name in sorted(set(counts) - set(names)):
+        fail(f"cover point {name} is not in the test plan")
+    print(f"{sum(1 for name in names if counts.get(name))} of {len(names)} cover points hit")
 
 
 def main():
-    if len(sys.argv) != 4:
-        print("FAIL coverage: usage coverage_report.py BUILD_DIR BUILDS MERGED_DAT")
-        return 1
-    builddir, builds, merged = sys.argv[1], sys.argv[2].split(","), sys.argv[3]
-
-    for path in expected_files(builddir, builds):
-        if not os.path.isfile(path):
-            fail(f"missing data file {path}")
-
-    rules = read_exclusions()
+    builddir, builds = sys.argv[1], sys.argv[2].split(",")
+    check_data_files(builddir, builds)
     known = read_known()
-    points = read_points(merged)
-    files = file_figures(points)
-
-    # LINES AND BRANCHES PER FILE
-    rows = []
-    total = [0, 0, 0, 0]
-    for path in RTL_FILES + sorted(p for p in files if p.startswith("rtl/") and p not in RTL_FILES
-                                   and not p.startswith("rtl/common/macros/")):
-        if path not in files:
-            whole = [rule for rule in rules if rule["path"] == path and rule["whole"]]
-            if whole:
-                whole[0]["used"] += 1
-                print(f"{path:34} no coverage points, excluded whole")
-            else:
-                fail(f"no coverage data for {path}")
-            continue
-        data = files[path]
-        excluded = set()
-        for rule in rules:
-            if rule["path"] == path:
-                hits = rule["lines"] & (set(data["lines"]) | {lnum for lnum, _ in data["branches"]})
-                rule["used"] += len(hits)
-                excluded |= hits
-        lines = [count for lnum, count in data["lines"].items() if lnum not in excluded]
-        branches = [count for lnum, count in data["branches"] if lnum not in excluded]
-        figures = [sum(1 for c in lines if c), len(lines), sum(1 for c in branches if c), len(branches)]
-        total = [a + b for a, b in zip(total, figures)]
-        rows.append((path, figures, len(excluded)))
-    rows.append(("total", total, sum(r[2] for r in rows)))
-
-    for rule in rules:
-        if not rule["used"]:
-            fail(f"{rule['where']}: exclusion matches no coverage point")
-
-    print(f"{'file':34} {'lines':>15} {'branches':>15} {'excluded':>8}  verdict")
-    unmet = []
-    for path, (lhit, lfound, bhit, bfound), nexcl in rows:
-        line_pct, branch_pct = percent(lhit, lfound), percent(bhit, bfound)
-        verdict = "met"
-        if min(line_pct, branch_pct) < TARGET:
-            floor = known.get(path)
-            figures = f"lines {line_pct:.1f} branches {branch_pct:.1f}"
-            if isinstance(floor, tuple) and line_pct >= floor[0] - 0.05 and branch_pct >= floor[1] - 0.05:
-                verdict = "UNMET, known"
-                unmet.append((path, f"{figures}, a known miss in {KNOWN}", False))
-            elif isinstance(floor, tuple):
-                verdict = "UNMET, below the known figures"
-                unmet.append((path, f"{figures}, under the known {floor[0]:.1f} and {floor[1]:.1f}", True))
-            else:
-                verdict = "UNMET"
-                unmet.append((path, f"{figures}, not a known miss", True))
-        elif path in known:
-            verdict = "met, known miss can go"
-        print(f"{path:34} {line_pct:5.1f}% {lhit:4}/{lfound:<4} {branch_pct:5.1f}% {bhit:4}/{bfound:<4} "
-              f"{nexcl:8}  {verdict}")
-    for path, text, failing in unmet:
-        if failing:
-            fail(f"UNMET {path}: {text}")
-        else:
-            print(f"UNMET {path}: {text}")
-
-    # COVER POINTS
-    user = {}
-    for (path, lnum, _, kind, label), entry in points.items():
-        if kind == "user":
-            item = user.setdefault(label, {"count": 0, "where": set()})
-            item["count"] += entry["count"]
-            item["where"].add(f"{path}:{lnum}")
-    names = plan_points()
-    missed = []
-    if not names:
-        fail(f"no cover points found in {PLAN}")
-    print()
-    print(f"{'cover point':34} {'count':>10}  verdict")
-    for name in names:
-        if name not in user:
-            fail(f"cover point {name} is not in the coverage data")
-            continue
-        count = user[name]["count"]
-        verdict = "hit"
-        if not count:
-            verdict = "MISSED, known" if known.get(name) == "missed" else "MISSED"
-            missed.append((name, verdict == "MISSED"))
-        elif known.get(name) == "missed":
-            verdict = "hit, known miss can go"
-        print(f"{name:34} {count:10}  {verdict}")
-    for name, failing in missed:
-        if failing:
-            fail(f"MISSED {name}: not hit and not a known miss")
-        else:
-            print(f"MISSED {name}: a known miss in {KNOWN}")
-    for name in sorted(set(user) - set(names)):
-        where = ", ".join(sorted(user[name]["where"]))
-        fail(f"cover point {name or '(no label)'} at {where} is not in the test plan")
-
+    with open(f"{builddir}/rtl.info", "w") as output:
+        check_rtl(read_info(f"{builddir}/coverage.info"), read_exclusions(), known, output)
+    check_cover_points(read_info(f"{builddir}/cover_points.info"), known)
     if errors:
         print(f"FAIL coverage: {len(errors)} problems")
         return 1

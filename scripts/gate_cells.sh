@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Usage: gate_cells.sh <verilator|icarus> <netlist>
+# Usage: gate_cells.sh <verilator|icarus> <netlist> [model folder, Verilator only]
 # Prints the cell model files and defines that a simulator needs for the netlist,
 # after checking that every cell and macro of the netlist has a model.
 set -euo pipefail
 
 sim=${1:?simulator}
 netlist=${2:?netlist}
+folder=${3:-}
 repo=$(cd "$(dirname "$0")/.." && pwd)
 
 fail() {
@@ -32,16 +33,33 @@ other=$(echo "$cells" | grep -v '_ASAP7_75t_R$' || true)
 # MODEL FILES
 comb="$models/asap7sc7p5t_AO_RVT_TT_201020.v $models/asap7sc7p5t_INVBUF_RVT_TT_201020.v
   $models/asap7sc7p5t_OA_RVT_TT_201020.v $models/asap7sc7p5t_SIMPLE_RVT_TT_201020.v"
+for f in $comb; do
+  [ -s "$f" ] || fail "cell model $f is missing"
+done
 case "$sim" in
-  # Verilator takes no UDP tables. Their guard macros keep them out of the
-  # combinational files, and plain flop models replace the sequential file.
+  # Verilator takes no UDP tables, and the gate primitives of the PDK models
+  # swell the flat model, so gate_models.py writes each combinational cell of
+  # the netlist as one assignment per output, checked against the truth table
+  # of the PDK model. Plain flop models replace the sequential file. It also
+  # writes the netlist copy that Verilator builds, with each cell type spread
+  # over copies of its model, because Verilator's inliner slows down with the
+  # square of the instances of one module.
   verilator)
-    files="$comb $models/dff.v $repo/dv/tb/gate_flops.v"
-    defines=""
-    for udp in dff_ dff_err_ dff_r_ dff_r_err_ dff_s_ dff_s_err_ dff_sr_0 dff_sr_1 dff_sr_err_ \
-      latch_ latch_r_ latch_s_ latch_sr_0 latch_sr_1; do
-      defines="$defines +define+_udp_def_altos_$udp"
+    [ -n "$folder" ] || fail "no folder for the generated Verilator models"
+    mkdir -p "$folder"
+    flops="$models/dff.v $repo/dv/tb/gate_flops.v"
+    # shellcheck disable=SC2086
+    awk '$1 == "module" { sub(/[ (;#].*/, "", $2); print $2 }' $comb | sort -u >"$folder/pdk_cells.txt"
+    comm -12 <(echo "$cells") "$folder/pdk_cells.txt" >"$folder/used_cells.txt"
+    for f in $flops; do
+      [ -s "$f" ] || fail "cell model $f is missing"
     done
+    # shellcheck disable=SC2086
+    python3 "$repo/scripts/gate_models.py" --out "$folder/gate_cells.v" --cells "$folder/used_cells.txt" \
+      --netlist "$netlist" --netlist-out "$folder/netlist.v" --copy "$models/dff.v" --copy "$repo/dv/tb/gate_flops.v" $comb >&2 ||
+      fail "no functional models for the cells of $netlist"
+    files="$folder/gate_cells.v $flops"
+    defines=""
     ;;
   icarus)
     files="$comb $models/asap7sc7p5t_SEQ_RVT_TT_220101.v"

@@ -75,18 +75,21 @@ if [ "${SYNTH_HIERARCHICAL:-0}" = 1 ]; then
 fi
 
 # SUMMARY
-# One row per clock, corner and check, so both clocks at both corners, setup
-# and hold, must be present. Hold is only reported here, because the ideal
-# clocks and missing wires of an unplaced netlist leave flop to macro paths a
-# few picoseconds short, and the layout adds the hold buffers (make pnr fails
-# on any hold violation).
-rows=$(awk '($1 == "clk" || $1 == "s_axil_aclk") && ($2 == "WC" || $2 == "BC") && ($3 == "setup" || $3 == "hold") && $4 ~ /^-?[0-9.]+$/' "$build/sta.log" | wc -l)
+# The worst slack into each clock at each corner, setup and hold, must be
+# present. Hold is only reported here, because the ideal clocks and missing
+# wires of an unplaced netlist leave flop to macro paths a few picoseconds
+# short, and the layout adds the hold buffers (make pnr fails on any hold
+# violation).
+awk '/^slack (WC|BC) (setup|hold) / { key = $4 " " $2 " " $3; rows = 0; next }
+  /^-+$/ { rows = 1; next }
+  /^$/ { rows = 0; key = "" }
+  rows && key != "" && (!(key in worst) || $NF + 0 < worst[key]) { worst[key] = $NF + 0 }
+  END { for (key in worst) printf "%s %.1f\n", key, worst[key] }' "$build/sta.log" | sort >"$build/slack.txt"
+cat "$build/slack.txt"
+rows=$(awk '$1 == "clk" || $1 == "s_axil_aclk"' "$build/slack.txt" | wc -l)
 [ "$rows" -eq 8 ] || fail "expected 8 slack rows (2 clocks, 2 corners, setup and hold), found $rows"
-wns=$(awk '$1 == "clk" && $2 == "WC" && $3 == "setup" { print $4 }' "$build/sta.log")
-whs=$(awk '$1 == "clk" && $2 == "BC" && $3 == "hold" { print $4 }' "$build/sta.log")
-negative=$(awk '($1 == "clk" || $1 == "s_axil_aclk") && ($2 == "WC" || $2 == "BC") && $3 == "setup" && $4 ~ /^-/ { n++ } END { print n + 0 }' "$build/sta.log")
-if [ "$negative" -gt 0 ]; then
-  echo "FAIL synth: negative setup slack in $negative of the 4 setup rows (clk worst $wns ps at WC)"
-  exit 1
-fi
+wns=$(awk '$1 == "clk" && $2 == "WC" && $3 == "setup" { print $4 }' "$build/slack.txt")
+whs=$(awk '$1 == "clk" && $2 == "BC" && $3 == "hold" { print $4 }' "$build/slack.txt")
+negative=$(awk '$3 == "setup" && $4 < 0' "$build/slack.txt" | wc -l)
+[ "$negative" -eq 0 ] || fail "negative setup slack in $negative of the 4 setup rows (clk worst $wns ps at WC)"
 echo "PASS synth: clk worst setup slack $wns ps at WC, worst hold slack before placement $whs ps at BC"

@@ -52,8 +52,10 @@ fi
 # SCHEDULE
 # The simulator of each build is built first, with all jobs, while the unit
 # tests start beside it on one core each. Top-level tests wait for their build
-# under its lock, so they are queued last, the longest first (by watchdog) so
-# that the tail of the run stays short.
+# under its lock, so they are queued last, the longest first so that the tail
+# of the run stays short. The tests below took the most CPU time in the last
+# measured run and lead in this order. The others follow by watchdog.
+slowest="range_short poll_zero strobe_cross surplus_capped"
 queue=()
 units=()
 tops=()
@@ -75,7 +77,13 @@ for build in ${builds//,/ }; do
 done
 mapfile -t tops < <(for entry in "${tops[@]}"; do
   set -- $entry
-  echo "$(awk -v t="$2" '$1 == t { print $3 }' dv/tests.list) $entry"
+  rank=$(awk -v t="$2" '$1 == t { print $3 }' dv/tests.list)
+  lead=1000000000
+  for name in $slowest; do
+    lead=$((lead - 1))
+    [ "$name" = "$2" ] && rank=$lead
+  done
+  echo "$rank $entry"
 done | sort -k1,1nr | cut -d' ' -f2-)
 queue+=("${units[@]}" "${tops[@]}")
 

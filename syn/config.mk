@@ -12,6 +12,22 @@ ifeq ($(UNIT),pk_plan)
 export VERILOG_TOP_PARAMS = PIN_WAIT 1
 endif
 
+# REDUCED UNIT RUNS
+# pk_range is laid out for 48 ONUs, because at 256 it synthesizes to about
+# 50,000 cells. The count must be a multiple of 16 for the window search. Below
+# 187 ONUs the EqD value RAM, and below 65 the two update queues, fall under
+# the flop limits of the RAM wrappers and are built from flops.
+ifeq ($(UNIT),pk_range)
+export VERILOG_DEFINES = -D PK_UNIT_ONUS=48
+endif
+
+# pk_mon is laid out with an expected-burst list of 8 entries instead of 64,
+# the largest power of two that keeps it under 35,000 cells. A dense burst
+# pattern needs more than 8, so this run is for area and timing only.
+ifeq ($(UNIT),pk_mon)
+export VERILOG_TOP_PARAMS = DEPTH 8
+endif
+
 # The macro models are only for simulation. Synthesis takes the liberty view.
 RTL_FILES := $(shell grep -v '^[-+]' $(REPO_DIR)/rtl/pk_full.f)
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out rtl/common/macros/%,$(RTL_FILES)))
@@ -37,7 +53,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export MACRO_PLACE_HALO = 2 2
+# pk_stat's first layout left six cells between two register-file tiles in
+# detailed placement (DPL-0036), so its macros keep a wider halo and the core
+# is larger. A halo of 6 found no macro tiling (MPL-0003).
+HALO_pk_stat = 4 4
+export MACRO_PLACE_HALO = $(or $(HALO_$(UNIT)),2 2)
 
 # Core utilization (%) and placement density per top. Units with many macros
 # get a lower utilization to leave channels between them.
@@ -45,7 +65,7 @@ UTILIZATION_pk_top = 40
 UTILIZATION_pk_tbase = 40
 UTILIZATION_pk_rpt = 40
 UTILIZATION_pk_ctx = 30
-UTILIZATION_pk_stat = 30
+UTILIZATION_pk_stat = 25
 UTILIZATION_pk_notice = 40
 UTILIZATION_pk_map = 25
 UTILIZATION_pk_plan = 35
@@ -65,6 +85,13 @@ DENSITY_pk_dba = 0.60
 
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY = $(or $(DENSITY_$(UNIT)),0.60)
+
+# TIMING REPAIR
+# Hold is repaired to 10 ps rather than to zero, because the incremental
+# global route and detailed placement after the repair can give a few
+# picoseconds back (pk_rpt left global route at -2.5 ps on a macro write data
+# pin at BC).
+export HOLD_SLACK_MARGIN = 10
 
 # REPORTS
 # Worst setup and hold slack of each corner, and the unrouted nets.

@@ -53,21 +53,45 @@ if {[current_design] eq "pk_top"} {
 set axi_port_max 1500
 set axi_port_min 100
 
+# The ports of a unit meet flops of its neighbours on the same clock tree, so
+# unit port delays start at the clock pin of one of its own flops and carry
+# the insertion delay once the tree is built. Taken from the bare clock edge,
+# the 20 ps minimum left every input of pk_rpt 170 to 300 ps short of hold
+# after CTS. Before CTS the clocks are ideal and the pin adds nothing. Block
+# ports meet the outside and stay on the clock edge.
+proc port_reference {clock_name} {
+  if {[current_design] eq "pk_top"} {
+    return {}
+  }
+  foreach pin [all_registers -clock_pins -edge_triggered -clock [get_clocks $clock_name]] {
+    if {![string match "fake*" [get_property [get_cells -of_objects $pin] ref_name]]} {
+      return [list -reference_pin $pin]
+    }
+  }
+  return {}
+}
+
+if {[llength $clk_inputs] + [llength $clk_outputs] > 0} {
+  set reference [port_reference clk]
+}
 if {[llength $clk_inputs] > 0} {
-  set_input_delay -max $clk_port_max -clock clk $clk_inputs
-  set_input_delay -min $clk_port_min -clock clk $clk_inputs
+  set_input_delay -max $clk_port_max -clock clk {*}$reference $clk_inputs
+  set_input_delay -min $clk_port_min -clock clk {*}$reference $clk_inputs
 }
 if {[llength $clk_outputs] > 0} {
-  set_output_delay -max $clk_port_max -clock clk $clk_outputs
-  set_output_delay -min $clk_port_min -clock clk $clk_outputs
+  set_output_delay -max $clk_port_max -clock clk {*}$reference $clk_outputs
+  set_output_delay -min $clk_port_min -clock clk {*}$reference $clk_outputs
+}
+if {[llength $axi_inputs] + [llength $axi_outputs] > 0} {
+  set reference [port_reference s_axil_aclk]
 }
 if {[llength $axi_inputs] > 0} {
-  set_input_delay -max $axi_port_max -clock s_axil_aclk $axi_inputs
-  set_input_delay -min $axi_port_min -clock s_axil_aclk $axi_inputs
+  set_input_delay -max $axi_port_max -clock s_axil_aclk {*}$reference $axi_inputs
+  set_input_delay -min $axi_port_min -clock s_axil_aclk {*}$reference $axi_inputs
 }
 if {[llength $axi_outputs] > 0} {
-  set_output_delay -max $axi_port_max -clock s_axil_aclk $axi_outputs
-  set_output_delay -min $axi_port_min -clock s_axil_aclk $axi_outputs
+  set_output_delay -max $axi_port_max -clock s_axil_aclk {*}$reference $axi_outputs
+  set_output_delay -min $axi_port_min -clock s_axil_aclk {*}$reference $axi_outputs
 }
 
 # CLOCK CROSSINGS
