@@ -292,7 +292,23 @@ report's ONU is the run that wrote the entry, and the entry is marked when
 that run's frame lies 1 to 4 frames after the report's own frame. An entry
 whose run has left the record is older than every frame a report can reach,
 so the estimate stays exact after any time out of service. Six runs cover the
-frames N - 2 to N + 2 with one to spare. No run starts between the validation
+frames N - 2 to N + 2 with one to spare, because pk_tbase takes at most one
+cutoff per frame number. The pk_rpt checker asserts that every run plans a
+later frame than the one before it.
+
+The grant-enable vectors tell which runs visited an allocation only while its
+SLA entry keeps its EN and ONU, and a swap can change both. At ``cfg_swap``
+pk_rpt therefore marks every recorded run old, also one that starts in that
+cycle, and keeps the frame number of that cycle as the swap frame S. The search
+leaves the old runs out for a report accepted in frame S or later, so only a run
+that read the new tables can mark an entry for it. A report accepted before S
+searches all six runs, as the old tables were in force when it was sent. Its
+lookup can still come after the swap, and it is then validated with the new
+tables. That outcome differs only for an allocation the swap changed. The
+report frame is compared with S modulo 65,536, which is safe because the old
+runs leave the record within six runs.
+
+No run starts between the validation
 of a report and its op reaching the RAM, because a run starts only once pk_rpt
 has drained. Ops on one entry in consecutive cycles see each other through
 forwarding. An op taken in cycle t has reached the RAM by cycle t + 8.
@@ -534,12 +550,17 @@ the feed needs no reader of its own and leaves the strobe timing alone. There
 is no backpressure.
 
 pk_mon converts the offsets into frame tag and word and keeps the bursts in a
-list of 64 entries in flops, in time order. Each entry holds the reset, lock
-open, lock close, delimiter, decision (close plus 384 words) and extent end
-times with the ONU, frame tag, slot, grant list and kind. The list relies on
-the commit check for its order: the reset, close and extent end times of
-successive bursts never decrease, so entries are decided and retired only at
-the two ends.
+list of 64 entries, in time order. The reset, lock open, lock close and extent
+end times, the ONU and the kind of each entry are held in flops, because every
+entry compares them in every cycle. The delimiter time, frame tag, slot, grant
+list and a copy of the ONU only leave the list with a match, so they are placed
+in a 64x64 register file. It is read at the picked entry and gives these fields
+in the next cycle, the cycle in which the received-burst event and the error
+stage need them. The decision point is the lock close plus 384 words and is
+not stored: the oldest undecided entry compares its close with the time less
+384 words. The list relies on the commit check for its order: the reset, close
+and extent end times of successive bursts never decrease, so entries are
+decided and retired only at the two ends.
 
 The list size and the feed come from the monitor rule of the commit check. We
 count in bursts, each at least M + 1 words long, so any n successive
@@ -559,14 +580,31 @@ delimiters span at least n x (M + 1) words, whatever the profiles.
   second line of the rule keeps these entries at 41 or fewer, so 64 entries hold
   every table that the commit check accepts. mon_dense fills the list to the
   figure it prints on the shortest profile the rule takes.
+- Compares. Every entry compares in parallel. A window of a few entries at
+  the head would not hold every table the rule accepts, because bursts do not
+  overlap but their lock windows and decisions do. A delimiter reported 256
+  cycles late can belong to an entry behind all those closed in the 384 words
+  before it, and energy can belong to an entry behind all those whose extent
+  has ended and that wait for their decision. With bursts of 11 words both
+  are about 35 entries, and a window would need the 41 open entries.
 
-Energy may trail an extent by the drift margin ``ceil(DRIFT_WINDOW / 32)``
-words. Each entry compares the energy word less the margin with its extent end,
-so the margin costs one subtract per lane and no extra list entries. Once an
-entry retires, its extent end is kept in one register, which covers the words
-after it because extents never decrease. The register is dropped two frames
-later, before its frame tag could wrap. In the cycle an entry retires it has
-left the live mask, so its own extent end is compared in that cycle as well.
+An honest ONU can be up to DRIFT_WINDOW bits early or late, so its energy may
+lead or trail an extent by the drift margin ``m = ceil(DRIFT_WINDOW / 32)``
+words. Each entry compares the energy word plus m with its reset time and the
+energy word less m with its extent end, so the margin costs one add and one
+subtract per lane and no extra list entries. Lane 1 always holds the word after
+lane 0 (see Time), so its compares reuse those of lane 0 with one equality
+each: the reset may also equal the lane-1 word plus m, and the extent end must
+differ from the lane-0 word less m. Once an entry retires, its extent
+end is kept in one register, which covers the words after it because extents
+never decrease. The register is dropped two frames later, before its frame tag
+could wrap. In the cycle an entry retires it has left the live mask, so its
+own extent end is compared in that cycle as well.
+
+The leading margin only counts once the entry is live. By the look-ahead above
+an entry is live at least ``16 x (M + 1) - (RL_max - OL_min) - 32`` words
+before its reset word, so energy up to m words early is inside the widened
+extent whenever m is at most that figure.
 
 Measurement and energy pass one pipeline, one input a cycle:
 
@@ -582,10 +620,14 @@ Measurement and energy pass one pipeline, one input a cycle:
 
 A missing burst and a received burst decided in the same cycle are queued as
 ONU context ops in that order (the missing one is the earlier burst). The op,
-reset and suspension queues (``pk_mon_queue``, two pushes a cycle, in flops)
-hold 64, 32 and 64 entries, sized from the bound under Event queues in the
-specification. They cost about 2,200 flops more than the 16, 8 and 4 entries
-they had before the monitor rule bounded the burst rate. The
+reset and suspension queues (``pk_mon_queue``, two pushes a cycle) hold 64, 32
+and 64 entries, sized from the bound under Event queues in the specification.
+The reset queue is in flops. The op and suspension queues keep their even and
+odd entries in two 32x46 register files, so the two pushes of a cycle always
+go to different files. Both files read the row of the next head in every
+cycle, so the head is on their outputs when it is needed. A push into the next
+head is read in the cycle of its own write, which the register file leaves
+undefined, so that entry is given from a register for one cycle. The
 monitor keeps its per-ONU state in the ONU context through ``pk_ctx_arb``,
 which merges its ops with those of pk_range onto the one op port of pk_ctx in
 round robin and routes each answer back in order.
@@ -681,9 +723,36 @@ with the timeline rule and the admission and record sums. Each rule keeps its
 first failure as the entries stream by, and the verdict picks the rule of
 highest priority at the end.
 
+pk_csr_check holds the sequence, the read ports and the verdict. The rules sit
+in four blocks of their own, each stepped by a one-hot decode of the sequence
+state:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Rules
+     - Results used by the other blocks
+   * - pk_csr_check_profile
+     - PROFILE, MONITOR
+     - overhead of each profile, OVH_MAX
+   * - pk_csr_check_table
+     - MODE, ALLOC_RANGE, ALLOC_ONU, RATE
+     - rate, overhead and record sums, the lowest ONU with MODE 1, each SLA
+       entry as it passes
+   * - pk_csr_check_pin
+     - PIN_FRAME, PIN_OVERLAP
+     - pinned slot count and burst sum, the pin order
+   * - pk_csr_check_budget
+     - TIMELINE, ADMISSION, RECORDS, RANGE_FIT
+     - end of the split and poll sums, ABORT_LEAD
+
 The start map is a 1,024 x 17 ``pk_ram_1r1w`` indexed by allocation. The entry
 at a marked ONU's FIRST holds a start bit, a duplicate bit, and the COUNT, ONU
-and profile of the lowest-numbered ONU whose block begins there. The ONU pass
+and profile of the longest block that begins there (the lowest ONU on equal
+counts), so the walk measures overlaps against the furthest end. The lowest ONU
+at a shared FIRST is the one that wrote the entry first, and it is flagged for
+ALLOC_RANGE one stage after the second write. The ONU pass
 reads the entry at each ONU's FIRST one stage after the ONU entry arrives and
 writes it back two stages later. The two writes still in flight are forwarded to the read,
 because the wrapper returns no data for a read beside a write of the same
@@ -749,7 +818,8 @@ formed again on the second walk.
 
 The figures below are from Yosys on pk_csr_check alone (``read_slang`` of the
 unit and the RAM wrapper with the macros as black boxes, ``synth -top
-pk_csr_check``, ``stat``). Cells are Yosys generic gates.
+pk_csr_check``, ``stat``). Cells are Yosys generic gates. Both were measured
+while the check was still one module, before its rule blocks were split off.
 
 .. list-table::
    :header-rows: 1

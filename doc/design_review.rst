@@ -230,9 +230,9 @@ the reference model together.
      - REFUSE.INDEX was not exact for a table with several overlaps.
      - minor
      - The specification gives one rule per reason, and the model follows
-       it. The commit check still misses an ONU whose block starts inside a
-       longer block at a shared FIRST.
-     - commit_index (fails, in the known issues), unit_csr, model
+       it. The start map of the commit check keeps the longest block at a
+       shared FIRST, so a block that starts inside it is found.
+     - commit_index (both builds), unit_csr (six overlap shapes), model
    * - V8
      - History entries carried a 3-bit frame tag, so an ONU back after more
        than 8 frames out of service had its estimate reduced by old grants.
@@ -240,8 +240,8 @@ the reference model together.
      - pk_rpt keeps the frame, history slot and grant-enable vector of the
        last six runs and marks the entries a report may use. pk_ctx
        subtracts only marked entries with the expected tag.
-     - unit_rpt, unit_ctx. report_return (9, 17 and 100 frames out) fails
-       on its own commits and is in the known issues.
+     - report_return (ONU 0 out for exactly 9, 17 and 100 frames, every
+       estimate on its return against the model), unit_rpt, unit_ctx
    * - V9
      - ``s_ntc_tready`` followed a 17-bit compare of the frame cycle into
        the port.
@@ -256,6 +256,37 @@ the reference model together.
      - The record RAM registers its requests at the tiles and drops its
        read-data register, so a read still takes two cycles.
      - unit_common (registered-request harnesses), unit_map, the map tests
+   * - V11
+     - A swap frame holds its cutoff until frame cycle 2,048, but the commit
+       check admitted CUTOFF 0 with DEADLINE 6,000. A complete map takes about
+       4,660 cycles from the cutoff, so the map planned in every swap frame
+       missed the deadline.
+     - medium
+     - The TIMELINE rule measures the span from the later of CUTOFF and
+       2,048 (DEADLINE - max(CUTOFF, 2,048) of at least 6,000).
+     - swap_deadline (8,047 refused, 8,048 with 512 records in two swap
+       frames, both builds), unit_csr
+   * - V12
+     - pk_rpt judged which run wrote a history entry from the report's
+       current ONU. After a commit that moved an allocation to another ONU,
+       or changed FIRST or COUNT of its ONU, a report could subtract grants
+       planned under the old table, and the estimate and the grant were
+       wrong for a few frames.
+     - medium
+     - A swap drops the history of every allocation: an entry written by a
+       run that started before the swap counts only for a report accepted
+       before the swap frame.
+     - swap_move (two moved allocations and a moved block, every estimate
+       against the model, both builds), unit_rpt
+   * - V13
+     - The rogue rule widened each extent at its end only. An honest ONU
+       early by DRIFT_WINDOW counted rogue words unless RESET_LEAD was at
+       least PREAMBLE + ceil(DRIFT_WINDOW / 32), which the commit check
+       cannot enforce because DRIFT_WINDOW is live.
+     - medium
+     - The extent is widened at its start by the same drift margin.
+     - rogue_early (ONUs a whole drift window early and late with
+       RESET_LEAD equal to PREAMBLE), drift_window, unit_mon
 
 Budgets checked by the review
 -----------------------------

@@ -161,7 +161,8 @@ build only. The runs below are the ones we made.
      - 70,000 ``clk``, 26,249 ``s_axil_aclk``
      - pass
    * - ``make xcheck-gate``
-     - netlist of ``make synth``
+     - netlist of ``make synth``, RTL before the start-map change of the
+       commit check
      - 4,000 ``clk``, 1,499 ``s_axil_aclk``
      - pass
 
@@ -177,6 +178,11 @@ which 121 register accesses, 734 reports and 357 notices were accepted and
 ``irq`` was raised by the flags. The RTL run of the same length accepted
 exactly the same traffic. Icarus runs the netlist at under 10 cycles for each
 second of processor time, so the netlist run is kept short.
+
+``make gate`` runs the netlist of the current RTL in Verilator under
+strobe_short, two-state, with every flop starting at a random value and
+``rst`` held at the start. Every map record and receiver strobe matched the
+reference model. It checks reset from a random start, not from X.
 
 The RTL in Icarus is optimistic about X (an ``if`` on an unknown condition
 takes the ``else`` branch), so the netlist run, with the UDP flops of the cell
@@ -304,8 +310,10 @@ every unit must plan the swap frame's run from the new tables alone. The frame
 before the swap frame still uses the old CUTOFF, so a commit that raises CUTOFF
 from 0 gives that frame its cutoff in frame cycle 0 and the swap frame its
 cutoff at the new CUTOFF. With a CUTOFF below 2,048 the swap frame's run ends
-up to 2,048 cycles later than in the other frames, so DEADLINE - CUTOFF should
-then be at least 8,048 to keep the DEADLINE flag clear in that frame.
+up to 2,048 cycles later than in the other frames. The commit check therefore
+measures the deadline span from ``max(CUTOFF, 2,048)``, and the swap frame
+keeps at least 6,000 cycles between its cutoff and DEADLINE like every other
+frame.
 
 A report counts in the map for N+2 exactly when its transfer was accepted on the
 report port in frame N before the cycle of frame N's cutoff (or in an earlier
@@ -892,6 +900,13 @@ allocation, that is a run whose grant-enable vector held the allocation's ONU.
   16 bits of N as the allocation's last report frame. Reports are applied in
   acceptance order, those accepted before a cutoff before that cutoff's run,
   and the others after the run ends.
+- A swap drops the history for the reports that follow it. With S the frame of
+  the last swap, an entry of frame T counts only when T is at least S + 2 or the
+  report was accepted before frame S. The entries of the runs after the swap
+  therefore count as usual, and the entries in the RAM are not cleared. We drop
+  every allocation's history because a swap can move an allocation to another
+  ONU or enable it again, and the block keeps no copy of the old tables to tell
+  which allocations changed.
 - Each DBA run subtracts the frame's grant from the estimate (see DBA run).
 - Two reports for one allocation are applied in acceptance order; the later one
   wins.
@@ -1046,8 +1061,8 @@ entry in REFUSE.INDEX (0 for a rule that names no entry):
        number, that begins before the end of a burst ahead of it
    * - 7
      - TIMELINE
-     - DEADLINE - CUTOFF is at least 6,000, DEADLINE is at most 64,000, and
-       ABORT_LEAD is within its bounds (Frame timeline)
+     - DEADLINE - max(CUTOFF, 2,048) is at least 6,000, DEADLINE is at most
+       64,000, and ABORT_LEAD is within its bounds (Frame timeline)
    * - 8
      - ADMISSION
      - the admission sum is at most 100,000 words
@@ -1290,8 +1305,9 @@ expected burst known at that time, and only frames planned after the slip are
 monitored again.
 
 For every table that the commit check accepts, each expected burst is known to
-the monitor before its word R and before its word O, and no expected burst is
-lost for want of room. The monitor holds 64 expected bursts. It learns each
+the monitor before its word O and at least
+``16 x (M + 1) - (RL_max - OL_min) - 32`` words before its word R (1,960 with
+the reset values), and no expected burst is lost for want of room. The monitor holds 64 expected bursts. It learns each
 one soon after the lock open of the burst 17 places earlier and keeps it until
 the later of its decision (below) and its last extent word. The arrival monitor
 rule of the commit check bounds both spans in bursts of at least M + 1 words.
@@ -1415,11 +1431,12 @@ Rogue energy
 
 ``phy_energy[l]`` high reports energy in the word of lane l of the same
 cycle, lane 0 first. In a one-word cycle ``phy_energy[1]`` is not used. An
-honest ONU that answers up to DRIFT_WINDOW bits late sends its last words
-after the extent, so the extent is widened at its end by the **drift margin**
-``m = ceil(DRIFT_WINDOW / 32)`` words, with DRIFT_WINDOW as it is in the cycle
-of the word. A word with energy is **rogue** when it lies outside the words R
-to the later of C and L plus m of every expected burst. A burst dropped by a
+honest ONU that answers up to DRIFT_WINDOW bits early or late starts its
+preamble before the extent or sends its last words after it, so the extent is
+widened at both ends by the **drift margin** ``m = ceil(DRIFT_WINDOW / 32)``
+words, with DRIFT_WINDOW as it is in the cycle of the word. A word with energy
+is **rogue** when it lies outside the words R - m to the later of C and L plus
+m of every expected burst. A burst dropped by a
 slip is dropped with its margin. Each rogue word counts in ROGUE_TOTAL (so it may step by 2 in
 one cycle) and sets the ROGUE flag. ROGUE_FRAME holds the rogue words of the
 last complete frame. It is loaded when word 0 of the next frame passes, with
@@ -1427,10 +1444,10 @@ the words 0 to 99,999 of that frame, and is 0 until the first frame has
 completed. With ``ROGUE_EN = 0`` none of this is built: ROGUE_TOTAL and
 ROGUE_FRAME read 0 and the ROGUE flag is never set.
 
-The start of the extent is not widened. An ONU early by up to DRIFT_WINDOW
-bits starts its preamble inside the extent when RESET_LEAD(p) is at least
-PREAMBLE(p) + m, which firmware must ensure for a profile in use (the reset
-values give 80 against 64 + 16).
+The margin at the start lets a profile use a RESET_LEAD as short as its
+PREAMBLE. Without it an ONU early by DRIFT_WINDOW bits would count rogue words
+unless RESET_LEAD(p) were at least PREAMBLE(p) + m, which the commit check
+cannot enforce because DRIFT_WINDOW is a live register.
 
 Monitor registers
 ~~~~~~~~~~~~~~~~~
@@ -2011,6 +2028,10 @@ Meeting requests
      - SWAPPED stays set
    * - Two reports for one allocation
      - applied in acceptance order; the later estimate wins
+   * - A report accepted before a swap frame and still in the report FIFO at
+       the swap
+     - validated with the SLA entry and ONU state in force when it leaves the
+       FIFO, and its H follows the frame of acceptance (Backlog estimate)
    * - A report accepted exactly at the cutoff cycle
      - it is held and counts in the next frame's run
    * - A shadow write while a commit is pending

@@ -9,72 +9,89 @@ reported without failing it.
 Failing tests
 -------------
 
-- commit_index fails. REFUSE.INDEX of ALLOC_RANGE misses an ONU whose block
-  starts inside a longer block at a shared FIRST (ONUs 12 at [100,110), 8 at
-  [100,103) and 5 at [103,105) give 8 where the rule gives 5), because the
-  start map keeps only the lower ONU's COUNT at a shared FIRST. Keeping the
-  larger COUNT and its ONU in the start map would fix it. The specification
-  and the model follow the rule.
-- range_short fails. It expects a drift correction of ONUs 3, 7 and 11 within
-  40 drift frames, but ONU 3 (1.5 bits per frame) and ONU 7 (-2.0 bits per
-  frame) close no block over 16 bits in that time, because blocks of 16
-  samples that start before the drift need more frames. The block and the
-  model agree. The short form needs faster drift rates or about 56 frames.
-
-- report_return fails. The commits that take ONU 0 out of service by MODE 0
-  leave its allocation enabled, so the commit check refuses them with
-  ALLOC_ONU. The ONU is then out for 5 and 13 frames instead of 9 and 17,
-  and the case of 100 frames never returns to service. Every estimate the
-  test compares agrees with the model, but the exact history rule of pk_rpt
-  is not yet shown at the top level for more than 8 frames out.
+No test of the CI list or the long list fails on the current RTL, and
+``dv/known_failures.list`` holds no test.
 
 Targets and checks not yet run
 ------------------------------
 
-- The long list (``make test-long-both``) was not run as a whole on the
-  current RTL. Of its tests, range_drift, commit_cutoff, notice_expired,
-  strobe_short and stat_saturate passed in the full build and mon_dense and
-  range_split in both builds. report_return fails (above). The others
-  (among them range_max, strobe_realign, the notice tests, map_deadline,
-  saturate_64, share_1024 and rotation_512, and commit_cutoff in the min
-  build) last passed on the earlier RTL.
-- ``make pnr`` has completed for pk_tbase only. One layout of pk_rpt on the
-  current RTL stopped in clock tree synthesis: 1,077 endpoints had hold
-  violations after the tree was built, and hold repair reached its buffer
-  limit after inserting 3,674 buffers (``make pnr UNIT=pk_rpt``, first
-  attempt). The other units of ``PNR_UNITS`` (pk_ctx, pk_stat, pk_notice,
-  pk_map, pk_plan, pk_brx, pk_dba) have no finished layout. pk_mon, pk_range and pk_csr are over
-  40,000 cells and are timed by ``make synth`` only.
-- ``make synth`` was last run on the RTL before the monitor list grew to 64
-  entries, the monitor queues grew, pk_rpt gained its history marks, the map
-  record RAM registered its requests and ``s_ntc_tready`` moved to a flop.
-  Its figures in the README are of that RTL, and the new ``s_ntc_tready`` and
-  map paths are not yet timed in the flat design.
-- Hold before placement at the fast corner is -1.7 ps on 287 endpoints, all
-  from flops or ports straight to macro pins, with ideal clocks and no wires.
-  It is left to the hold repair of the layout, which has not yet run on a
-  unit with those paths. The fake macros have one liberty view, used at both
-  corners.
-- ``make gate`` (the netlist under strobe_short) has not finished a run. The
-  Verilator build of the 250,801-cell netlist spent over 40 minutes in
-  elaboration on a loaded machine.
+- ``make pnr`` has a finished layout, with no negative setup or hold slack
+  at either corner and no DRC errors, for pk_tbase, pk_ctx and pk_rpt
+  (README). The pk_rpt layout is of the RTL before the swap marks.
+  pk_stat has no layout after two attempts: at 30% utilization with a macro
+  halo of 2 detailed placement left six cells between two register-file
+  tiles (DPL-0036), and a halo of 6 found no macro tiling (MPL-0003). The
+  present setting (halo 4, 25% utilization) has not run. pk_notice reached
+  detailed routing and pk_map detailed placement when they were stopped for
+  lack of time. pk_plan, pk_brx and pk_dba, and the reduced pk_range and
+  pk_mon, have not been run. The layouts ran two at a time beside
+  simulations and synthesis, where a unit of 13,000 to 19,000 cells took
+  about two hours.
+  pk_csr has no size parameter (its 32 pinned slots are fixed in its ports
+  and in the commit check) and is timed by ``make synth`` only.
+- The reduced builds of pk_range and pk_mon are not simulated. Below 256
+  ONUs the window search of pk_range still forms an ONU number from a 4-bit
+  group and a 4-bit index, which is wrong for every group but the first,
+  and 8 list entries are too few for the densest burst pattern (53 entries
+  at the peak of mon_dense). Their layouts show area, timing and
+  routability, not function.
+- ``syn/sta.tcl`` in its present form, with OpenSTA's report commands, has
+  not run on the netlist of ``make synth``. It was run on the layout
+  netlists of pk_tbase and pk_rpt, where it gave the same slack and failing
+  endpoints as the earlier script, and on a small two-clock netlist for the
+  crossing bound. The timing figures in the README come from the earlier
+  script.
+- Hold before placement at the fast corner is -1.7 ps on 99 endpoints
+  (``make synth`` before the monitor's register files), all from flops
+  straight to macro pins, with ideal clocks and no wires. It is left to the hold repair of the
+  layout. The fake macros have one liberty view, used at both corners.
+- pk_mon timed alone (``syn/sta.tcl`` with ``STA_TOP=pk_mon`` on the netlist of
+  the unit synthesis given below) has WC setup +497.1 ps and BC hold -10.4 ps
+  on 60 endpoints, all write pins of its register files: 54 on the payload
+  file at -2.3 ps from the load flops, 6 on the op queue files from unit ports.
+  The same run on the unit before the register files gave +427.6 ps and
+  +12.1 ps. These endpoints are left to the hold repair of the layout.
+- ``make gate`` runs one test, strobe_short, of the full build, with
+  two-state Verilator and zero-delay cells. Its first run on a netlist
+  failed at cycle 0, because the framer sink took a beat while ``rst`` was
+  high and the valid flop still held its random start value; the sink now
+  takes no beat in a reset cycle. Cell delays from the layout and the min
+  build were not simulated at gate level.
 - ``make xcheck-gate`` covers 4,000 cycles after reset, so no grant, receiver
   strobe or map record, and not the min build. ``make xcheck`` covers 20,000
   cycles of the RTL, also without grants. Icarus takes the else branch of an
   ``if`` on X, so the RTL run is optimistic, and the Verilator gate run is
   two-state.
-- ``make coverage`` has not completed a run, because the instrumented
-  top-level builds did not finish on a loaded machine, and it is not in CI.
-  The unit tests of the CI list alone give 99.5% of lines and 98.5% of
-  branches over every RTL file except ``pk_top.v`` and ``pk_notice_off.v``,
-  and hit the 44 cover points.
-- The CI run took about 38 minutes, over the half hour aimed at (see the
-  README). Most of it is the two simulator builds, the longest CI tests (range_short,
-  surplus_capped, poll_zero, strobe_cross, about 200 to 300 CPU seconds
-  each) and the mutant runs with their eqy proofs.
-- The area was not reduced. pk_csr, pk_range and pk_mon remain the largest
-  units, and the monitor grew by about 7,600 flops with its 64-entry list and
-  larger queues.
+- ``make coverage`` runs the CI list instrumented, and the instrumented
+  simulations take about 1.45 times the CPU time of plain ones. Branches no
+  test of the CI list takes: a slip during a plan run (pk_plan), the
+  saturating arm of ``mod_sat`` (pk_stat), the reset arm of
+  ``frame_tag_reg`` (pk_brx_queue), a read answered with SLVERR
+  (pk_csr_axil), and unreachable ``default`` items in pk_csr_axil and pk_map.
+- The CI run takes 36 min 38 s (``bash .ci/run`` on a clean clone), over the
+  half hour aimed at. This is the best figure of the CI in its full form,
+  with the instrumented CI list in place of the plain one. Most of it is the
+  instrumented list (1,097 s, of which the two simulator builds take about
+  380 s each and range_short 491 s) and the mutant simulations (915 s).
+  The last CI run took 61 min 12 s beside two layouts and a synthesis.
+- The long list has not run as a whole on the final RTL. On it we ran
+  report_return in both builds and the CI list, and all passed.
+  swap_deadline and swap_move (both builds), mon_dense and range_drift
+  passed on the RTL of their own fixes before the merge, not on the final
+  RTL.
+- pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
+  of the flow on the unit alone
+  (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)
+  gives 51,944 cells and 7,493 flops with five register files, against
+  88,117 cells and 13,574 flops with the list payload, the decision times and
+  the op and suspension queues in flops. Most of the rest is the reset, open,
+  close and extent times of the 64 entries and their compares, which a head
+  window cannot replace (Arrival monitor in the specification).
+  ``make synth SYNTH_HIERARCHICAL=1`` gave pk_mon 91,210 cells and 13,899
+  flops before this change and has not been rerun. pk_csr (60,079) and
+  pk_range (50,716) are also over the limit, and pk_rpt grew from 6,368 to
+  17,018 cells with its record of six runs. The swap marks added to
+  pk_rpt since (22 flops) have not been synthesized.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a port-to-port path in a
   unit keeps 875 ps.
@@ -90,58 +107,77 @@ Verification gaps
   be aimed from the ports, because an AXI write takes 5 to 6 cycles to cross.
   commit_flag_clear sweeps the clearing write around the swap from the ports,
   and unit_csr lines the two up in the same cycle.
-- Mutants M42 and M71 (reset values of the read-out marks in the merge and
-  update stages of pk_notice) survive and are listed in
-  ``dv/mutants_open.list``. Both are believed equivalent, since each mark is
-  read only together with a valid that the same reset clears. eqy cannot
-  prove it, because the port of the notice sweep register cuts the sweep
-  state out of the partition of the RAM write data, so that state enters as
-  a free input.
-- Mutant M70 is waived (with M15, the two allowed). The EqD bits it changes in
-  a walk entry never reach a port, because a walk entry is always a SET_STATE
-  op, and eqy cannot separate the ``ctx_op_code`` port from the argument
-  decode.
-- The eqy proof of M11 misses its 1,200 s limit of abc pdr on a heavily loaded
-  machine. M12 and M21 took 866 s and 2,139 s there.
+- Mutant M70 is the one waived mutant. The EqD bits it changes in a walk
+  entry never reach a port, because a walk entry is always a SET_STATE op,
+  and eqy cannot separate the ``ctx_op_code`` port from the argument decode.
+- eqy warns "Cannot find entity" for the unmatched names that the proof of
+  M73 was first tried with (``state_reg*``, ``closed_reg``, ``queued_reg``),
+  so such a name can be ignored without failing the proof. M73 now matches
+  every net. The names given to the other ``reset_value.sh`` proofs (M11,
+  M12, M16, M42, M71) were not checked against this warning in this change.
+- The eqy proof of M11 is the longest of the mutant run. One abc pdr
+  partition took 150 to 300 s at a load of 16 to 21 and 1,115 s at 25, so its
+  limit is 2,700 s; the proof is not faster for it.
 - The proof of pk_csr_event checks the counter rule for three counters; the
   SVA twin in the checker covers all 31. The handshake proof is safety only
   and does not show that a request is eventually taken.
 - The population applies a change of drift only to maps delivered after it,
   so drift_window moves an ONU out of its window from the next delivered map
   on, not inside a map already sent.
+- The register-file form of the monitor's list and queues was compared cycle
+  by cycle with the flop form in one side-by-side run of unit_mon (seeds 1 to
+  3, with and without ROGUE_EN, 735,066 cycles each, no difference). That
+  harness is not kept in the repository, and no top-level test runs both
+  forms.
 - The monitor's queue bound is argued in the specification only. mon_dense
   runs a delimiter every 11 words (the rule allows one every 10), without
   ranging traffic or debug reads alongside.
 - The 2,048-cycle cutoff hold of a swap frame is checked at run time only (a
   cutoff while pk_range still scans the ONUs of a swap fails every top-level
   test). No test changes all 256 ONUs in one commit with a low CUTOFF.
+- swap_deadline ends at the refusal of DEADLINE 8,047 when the block admits
+  that table, because the block and the model then hold different tables. On
+  such an RTL the maps of its swap frames are not measured.
+- swap_move reads back the estimate of each allocation and not its history
+  words, because a swap leaves the grant and tag of every dropped entry in the
+  RAM.
+- rogue_early runs one DRIFT_WINDOW (200 bits, a margin of 7 words) on one
+  profile. At the largest DRIFT_WINDOW of 65,535 bits the margin is 2,048
+  words, and no top-level test has an ONU early by that much.
 - The model's window placement does not move a ranging window whose grant
   would cross the frame end. The specification and the RANGE_FIT check do.
 - For PROFILE refusals the block reports an overhead failure first, the model
   the lowest profile failing either rule, so REFUSE.INDEX can differ.
-- In unit_rpt a non-blocking assignment in the testbench's frame loop did not
-  take effect for the grant-enable vector and was made blocking. The
-  neighbouring ONU-active assignment has the same form and was not checked,
-  so unit_rpt may hold its ONUs active for the whole run.
 - Some cover points are weak (``c_tb_realign_lane1``, ``c_stat_sweep``).
+- The mutant table has a single row in the commit check (M21, in
+  pk_csr_check_profile, proved equivalent), so no mutant measures how well
+  unit_csr and the commit tests catch a fault in the check's rules.
+- The checker of the start map binds to pk_csr_check and reaches into
+  ``u_table`` by hierarchical names, so a rename in pk_csr_check_table breaks
+  the testbench build rather than the RTL lint.
 
 Weaknesses
 ----------
 
-- The rogue rule widens each extent by the drift margin at its end only. An
-  honest ONU early by up to DRIFT_WINDOW counts rogue words unless
-  RESET_LEAD(p) is at least PREAMBLE(p) + ceil(DRIFT_WINDOW / 32). The reset
-  values meet this exactly, but the commit check cannot enforce it, because
-  DRIFT_WINDOW is a live register.
+- The drift margin ahead of an extent covers only bursts already in the
+  monitor's list. A burst enters the list at least
+  ``16 x (M + 1) - (RL_max - OL_min) - 32`` words before its reset word, so
+  with a table close to the monitor rule and a large DRIFT_WINDOW an honest
+  ONU that is early can still count rogue words. The commit check cannot
+  enforce the bound, because DRIFT_WINDOW is a live register.
+- While ``rx_valid`` is low, ``rx_onu``, ``rx_tag``, ``rx_slot``,
+  ``rx_first`` and ``rx_count`` come straight from the monitor's register file
+  and can change in any cycle, and they are undefined after a cycle in which
+  the picked entry was the one being written. pk_stat and the error stage use
+  them only with ``rx_valid``.
 - The MONITOR refusal also refuses profile sets with short overhead. With
   OPEN_LEAD 8 and CLOSE_LAG 40 the shortest burst must be at least 11 words.
-- In a swap frame with CUTOFF below 2,048 the DBA run ends up to 2,048 cycles
-  later than the CUTOFF implies. The commit check still requires only
-  DEADLINE - CUTOFF of at least 6,000.
-- pk_rpt works out which run wrote a history entry from the report's current
-  ONU. A swap that moves an allocation to another ONU or changes FIRST or
-  COUNT can misjudge an entry for a few frames, and the record of six runs
-  assumes at most one run per frame number.
+- A swap drops the history of every allocation (Backlog estimate), also of
+  those the swap left alone. For up to four frames after a swap a report
+  therefore sets an estimate that still holds the grants planned by the runs
+  before the swap, and the allocation can be granted that backlog a second
+  time. Dropping only the changed allocations would need pk_csr to tell pk_rpt
+  which SLA entries changed EN or ONU at the swap.
 - The last grant frame is kept in 16 bits, so an allocation that gets no grant
   for 65,536 frames can wait up to POLL_PERIOD frames longer for its poll.
 - A request of the AXI crossing can be taken a second time after a reset of
@@ -153,6 +189,12 @@ Weaknesses
   has closed the run in progress. strobe_realign covers it at the top level,
   but unit_plan has no case with a slip and a cutoff in one cycle, nor one
   where a realign lands before a run reaches its observation step.
+- The coverage report takes its counts from the lcov trace of
+  ``verilator_coverage``. It marks the line of an ``if`` as hit when only the
+  ``else`` arm runs, and it counts a line that two builds share as a branch,
+  so its figures are more lenient than a count of Verilator's own branch
+  points. The same data gives 98.9% of branches that way (1,395 of 1,410)
+  against 99.6% in the trace.
 - The record RAM of pk_map now gives its read data straight from the row
   multiplexer, valid only in the data cycle, which pk_map and pk_stat_rx
   respect. That path has not been timed in the flat design.

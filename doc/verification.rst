@@ -28,13 +28,18 @@ runs the CI list of ``dv/ci.list`` and ends with the tally line. A test listed
 in ``dv/known_failures.list`` still runs, is reported, and does not fail the
 tally. Every such test is also listed in ``doc/known_issues.rst``.
 
-``make test-both`` runs the CI list of both builds in one run, as ``.ci/run``
-does. The list runs ``JOBS`` tests at a time, by default one per core
+``make test-both`` runs the CI list of both builds in one run. ``.ci/run``
+runs the same list once, instrumented, through ``make coverage``, whose run
+decides the tests and feeds the coverage report. The list runs ``JOBS`` tests at a time, by default one per core
 (``nproc``). The simulator of each build is compiled once, with all jobs,
 while the unit tests start beside it on one core each, and the top-level
 tests of that build share the binary. A binary is compiled again only when a
 source or a build option has changed. Compiled objects are cached by ccache
-when it is installed.
+when it is installed. Every generated file of a top-level build is compiled
+on its own (``--output-groups 0``). ``dv/tb/cxx_front.sh`` compiles a file that
+holds only the initial processes of the tests without optimization, because
+those run once, and every other file at -O2. The longest tests of the CI list
+start first.
 
 The CI list runs at least one top-level test of every feature, and the long
 list (``make test-long``, ``make test-long-both``) runs the tests of many
@@ -53,8 +58,11 @@ scoreboard still compares every record and strobe with the model.
      - range_short
      - range_drift, range_max, range_again, range_log, range_rst
    * - Suspension, missing bursts, unmatched delimiters and rogue energy
+     - drift_window, rogue_early
      - drift_window
-     - drift_window
+   * - Swaps with CUTOFF 0 and with moved allocations
+     - swap_move
+     - swap_deadline, swap_move, commit_cutoff
    * - Notices and pinned grants
      - notice_short (both builds)
      - notice_load, notice_late, notice_corner, notice_reset, notice_qw
@@ -119,15 +127,17 @@ Unit tests
      - RAM wrappers against a behavioural array at flop and tiled sizes, the
        FIFO in both forms under random push and pop with resets, and the
        handshake crossing between 200 MHz and 533.33 MHz with resets of either
-       side alone. sby proves that the RAM form of the FIFO (32 x 17) gives the
-       count, ``in_ready`` and ``out_valid`` of a plain FIFO in every cycle
-       (abc pdr), and word order and data for 15 cycles after reset
+       side alone. The FIFO proofs of ``make formal`` cover its RAM form at
+       32 x 17
    * - unit_csr
      - register reset values, W1C flags and counters meeting their clearing
        write, the table window, commit pass and swap at the superframe start,
-       every refusal code, SLVERR cases and each reset alone, blocks sharing a
-       FIRST in consecutive ONUs, a reset in the SLA pass of a check, and the
-       order and overlap of 32 pinned slots
+       every refusal code, the TIMELINE span at its bound for CUTOFF 0, 2,047,
+       2,048 and 3,000, SLVERR cases and each reset alone, blocks sharing a
+       FIRST in consecutive ONUs, six shapes of overlapping blocks for the
+       REFUSE.INDEX of ALLOC_RANGE, a reset in the SLA pass of a check, the
+       order and overlap of 32 pinned slots, and AXI responses held while
+       BREADY and RREADY stay low
    * - unit_ctx
      - random report, ONU and debug ops against a reference array, forwarding
        of back-to-back ops, DBA passes with debug reads in the gaps, history
@@ -136,7 +146,13 @@ Unit tests
      - every drop cause and its order, reports at the cutoff cycle, the drain
        before the run, the hold until the run ends, a full FIFO with nothing
        lost, and the history marks of each report against a record of the
-       last six runs and their grant-enable vectors
+       last six runs and their grant-enable vectors. 16 swaps fall at random
+       in the report stream, the drain and the run, each one cycle after a
+       frame step and each moving allocations to other ONUs or changing their
+       EN. A lookup reads the SLA bank of its granted cycle, and the marks
+       must follow the swap rule of Backlog estimate by the frame of
+       acceptance. The test also fails when fewer than 20 marks are dropped
+       by a swap or fewer than 10 swaps happen
    * - unit_range
      - preset-mode entry, delivery and abort of the EqD map, an unchanged
        preset ONU across a later swap, grant enables sampled at the cutoff
@@ -175,8 +191,8 @@ Unit tests
        sides of the frame end, second and stray delimiters, drift
        blocks, corrections and their release, window and missing-run
        suspensions, received-burst events, rogue words in total and per frame
-       with energy inside the drift margin after an extent (counted and
-       required), a slip that drops bursts already fed, ranging ops sharing
+       with energy inside the drift margin before and after an extent (both
+       counted and required), a slip that drops bursts already fed, ranging ops sharing
        the context port, and the same run with ``ROGUE_EN = 0``
    * - unit_stat
      - granted and received words against a model of the map stream and the
@@ -214,11 +230,12 @@ from what the block saw.
        both directions with their corrections; prints every strobe error and
        the worst arrival error of each drifting ONU, and fails on any rogue
        word, since no ONU transmits out of turn (long list)
-       the worst arrival error of each drifting ONU (long list)
    * - range_short
      - the body of range_drift with 12 ONUs, of which ONUs 3, 7 and 11 drift
-       (11 at EQD_MAX) for 40 frames, and each of them must get a drift
-       correction
+       at 4, -5 and 6 bits per frame (11 at EQD_MAX) for 40 frames with a
+       fixed grant of 8 words, so that each gives one sample per frame. Each
+       drifter must get from 1 to 40/16 + 1 corrections, and every other ONU
+       none
    * - range_max
      - two-part windows at EQD_MAX = 1,600,000 bits: EqD exactly EQD_MAX is
        ranged, one bit more fails on both attempts with RANGE_FAIL and
@@ -232,10 +249,17 @@ from what the block saw.
        of the planned bursts, no overlap), three missing bursts, an unmatched
        delimiter, rogue energy (exactly the 10 injected words in their frame),
        and a new preset that brings the ONU back
-       delimiter, rogue energy, and a new preset that brings the ONU back
+   * - rogue_early
+     - four ONUs on a profile with RESET_LEAD equal to PREAMBLE and a
+       DRIFT_WINDOW of 200 bits, ONU 0 arriving 200 bits early and ONU 1
+       200 bits late for eight frames: the first lit word of ONU 0 lies 7
+       words before R, and no word counts as rogue, none goes missing and no
+       ONU is suspended (full build, CI list)
    * - report_return
-     - an ONU out of service for 9 and 17 frames (MODE 0, then MODE 2) and for
-       100 frames (suspended for a missing burst, then MODE 0 and MODE 2),
+     - an ONU out of service for exactly 9 and 17 frames (MODE 0 with its
+       allocation disabled in the same commit, then MODE 2 with it enabled)
+       and for 100 frames (suspended for a missing burst, then MODE 0 and
+       MODE 2), every commit accepted,
        each time with a backlog whose grants fill the history before it
        leaves. Between its return and the first run that visits it, one
        report of each of the four accepted tags, and after each the whole
@@ -316,6 +340,11 @@ concurrent SVA for the simulations.
      - count, ``in_ready`` and ``out_valid`` of a plain FIFO, and one marked
        word, pushed at any time, leaves exactly when the words ahead of it
        have left (no word lost, duplicated or reordered)
+   * - fifo (ram_deep, ram_cover)
+     - 32 x 17
+     - the same for the RAM form at the size of its unit test, with the
+       whole marked word compared on the way out, and a cover of a word
+       that passes through the RAM
    * - mon_queue
      - 8 x 4
      - the same for two pushes a cycle, a pair taken whole while two words
@@ -348,7 +377,9 @@ except in one push, chosen freely, and the harness counts the words ahead of
 it. Every bit lane of the data path is built alike, so the other bits need no
 tracking. The FIFO takes its RAM form at 8 words once it holds more than
 4,096 bits, so the RAM form is proved at 8 x 513, where only bit 0 reaches the
-property. Its harness states where each word of the FIFO order sits (a slot, a read in
+property, and again at 32 x 17 with every bit of the marked word compared. The
+register-file model returns free data in a cycle after one without a read,
+because the liberty does not promise that the output holds. Its harness states where each word of the FIFO order sits (a slot, a read in
 flight or a RAM address), which makes the property inductive in one step.
 
 The two clocks of the handshake run off the global step of sby
@@ -382,13 +413,27 @@ copies start in the state that one reset cycle leaves, the register and the
 state machine that decides when it is read are left unmatched, and the abc pdr
 engine finds the invariant that the copies agree wherever the register is
 read. Submodules are black boxes, so their inputs are compared and their
-outputs are taken as equal. A survivor without a finished proof stays in
-``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``.
-The two reset mutants of pk_notice (M42, M71) are such survivors. The cell
-written with the mutated register reaches the RAM only after the sweep, but
-the sweep register is also the port ``notice_init_done``, which eqy always
-matches, so the partition of the RAM write data takes the sweep state as a
-free input and the proof fails.
+outputs are taken as equal. The bits of each signal are joined into one
+partition. A survivor without a finished proof stays in
+``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``; the
+list is empty now.
+
+The two reset mutants of pk_notice (M42, M71) are proved the same way. The
+cell written with the mutated register reaches the RAM only after the sweep,
+and the sweep register is also the port ``notice_init_done``. The proof gives
+that port a buffer of its own, kept through ``opt_clean``, so the sweep
+register can stay unmatched with the marks, valids and forwarding registers
+that the reset value reaches, and the partition of the RAM write data no
+longer takes the sweep state as a free input. Each proof was also run against
+a fault it must find (M54 through the M42 setup, and M42 with the sweep mask
+removed from the RAM write data) and failed there.
+
+The runner starts the proofs together with the simulations, two at a time and
+longest first, prints the time of each mutant and proof, and fails the run
+when a mutant is both killed and proved equivalent. Each mutant test runs
+under an 8 GB address-space cap, and a simulator ended by a signal counts as a
+crash and no kill, because a mutated loop that never ends otherwise grows
+without bound.
 
 M70 is waived. The walk entry it changes is always a SET_STATE op, and
 ``ctx_op_arg`` carries the EqD bits only of WRITE and SET_EQD ops, so the
@@ -396,21 +441,43 @@ changed bits never reach a port. eqy cannot show it, because the argument
 decode reads ``ctx_op_code``, an output port and so a cut point, and the words
 of the op FIFO differ between the two copies.
 
+M15 turned the increment of a loop in pk_map into a decrement. That loop never
+ends, so synthesis cannot elaborate the module, and the row left the table as
+one that does not build. M73 took its place, drawn from pk_map with
+``scripts/mutant_draw.sh map 1 15``. It lets the reset loop of the slot
+registers run a fifth time, which only writes reset values to an index past
+the four slots. It survives unit_map and is proved equivalent through
+``dv/formal/eqy/reset_value.sh`` with every net matched, because both copies
+elaborate alike.
+
 Coverage
 --------
 
 ``make coverage`` builds every unit testbench and both top-level builds with
 Verilator line and branch coverage and the cover properties of the checkers
-(``--coverage-line --coverage-user``), runs the CI list of both builds, merges
-the data files with ``verilator_coverage`` and prints the figures of each RTL
-file (``rtl/pk_top.v`` and every file in ``rtl/units`` and ``rtl/common``). A
-point is merged over every instance and parameter set of its module, so a
-file's figure is that of the module wherever it runs. A source line is hit when
-a hit point spans it, and a branch is one arm of an ``if``, a ``case`` item or
-a ``?:``. Testbench files, checkers and the macro models in
-``rtl/common/macros`` are not counted. ``verilator_coverage`` also writes
-annotated sources, with every point and its count, to
-``build/cov/annotated``.
+(``--coverage-line --coverage-user``), runs the CI list of both builds and
+merges the data files with ``verilator_coverage``. The merged data is written
+as an lcov trace file (``--write-info``), and the cover properties go to a
+second trace file of their own (``--filter-type user``).
+``scripts/coverage_report.py`` keeps the RTL files of the trace
+(``rtl/pk_top.v`` and every file in ``rtl/units`` and ``rtl/common``), removes
+the excluded lines, writes ``build/cov/rtl.info`` and checks the figures, and
+``lcov --list`` prints the lines and branches of each file from it.
+Testbench files, checkers and the macro models in ``rtl/common/macros`` are
+not counted. ``verilator_coverage`` also writes annotated sources, with every
+point and its count, to ``build/cov/annotated``.
+
+The counts are those of ``verilator_coverage --write-info``. A point is merged
+over every instance and parameter set of its module, so a file's figure is
+that of the module wherever it runs. A line is hit when a hit point starts on
+it or spans it. Every point of a line that holds more than one point is a
+branch, so both arms of an ``if`` and of a ``?:`` count, as do ``case`` items
+that share a line. Note that the ``else`` arm of an ``if`` starts on the line
+of the ``if``, so the line of an ``if`` whose own arm never runs still counts
+as hit when the ``else`` arm runs, and only its branch shows the miss. A point
+compiled into two builds (a unit testbench and the top level) also appears
+twice on its line, which makes the line a branch, so the branch count of a
+file grows with the builds that run it.
 
 The switch is ``COVERAGE=1`` in the environment of ``scripts/test.sh``,
 ``scripts/unit.sh`` and ``dv/tb/run_top.sh``. It adds the two options to every
@@ -430,17 +497,27 @@ figures are at least the listed ones. A cover point that is not hit is listed
 as ``coverage <cover point> missed`` and its reason. The report prints UNMET or
 MISSED beside every such figure, listed or not.
 
-The report fails when a test of the list leaves no data file, when an RTL file
-has no data, on a line of the data, exclusion or known-failure files that it
-cannot parse, on an exclusion that matches no point, on a figure under the
-target or a missed cover point that is not listed, and when the cover points
-in the data and in the table below differ.
+A test of ``dv/known_failures.list`` that fails ends in ``$fatal`` before
+Verilator writes its data file, so its missing file is printed with the test's
+name and does not fail the report. ``rtl/pk_top.v`` and
+``rtl/units/pk_notice_off.v`` are excluded whole, because they hold only
+instances, generate choices and continuous assignments, which Verilator does
+not count.
+
+The report fails when any other test of the list leaves no data file, when an
+RTL file has no data, on a line of the trace, exclusion or known-failure files
+that it cannot parse, on a cover point without a label, on an exclusion that
+matches no point, on a figure under the target or a missed cover point that is
+not listed, when ``lcov`` fails, and when the cover points in the data and in
+the table below differ.
 
 Cover points
 ------------
 
 Each cover point is a labelled ``cover property`` in the checker named, bound
-into every instance. The report adds up its count over every test.
+into every instance, and its label stands on the line of the ``cover`` statement
+or the line before. The report takes its count from the merged data of every
+test.
 
 .. list-table::
    :header-rows: 1
@@ -653,6 +730,22 @@ their counts and grants against values worked out from the specification.
        the model, the notice counters, no abort and no deadline miss. It also
        fails if a cutoff of any test comes while pk_range still scans the ONUs
        of a swap
+   * - swap_deadline
+     - with 1,024 saturated allocations on 256 ONUs and 512 grant records a
+       map, CUTOFF 0 with DEADLINE 8,047 refused with reason 7 as in the
+       model, then DEADLINE 8,048 swapped in and a second swap with CUTOFF
+       already 0. Every map from the first swap frame on must be complete by
+       its deadline, the maps of both swap frames with 512 records, and
+       DEADLINE_MISS and MAP_ABORT stay 0 (both builds, long list)
+   * - swap_move
+     - one commit under backlog moves allocation 3 from ONU 0 to ONU 1 and
+       allocation 28 from ONU 5 to ONU 4, and moves ONU 3 from allocations
+       16..19 to 18..22, while ONU 2 keeps its block. In the frame before the
+       swap and in each of the five frames from it, a report of one of the
+       four accepted tags for every enabled allocation, each followed by a
+       read of its estimate against the model, and every estimate read again
+       later in the frame (both builds in the long list, full build in the
+       CI list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around
@@ -681,6 +774,11 @@ their counts and grants against values worked out from the specification.
      - a discovery window over a pinned slot: the pinned burst is dropped and
        counted in NTC_QW_DROP, the other pinned grant of the frame stays, and
        no burst overlaps the window
+   * - notice_expired
+     - a slip in mid-frame that takes away the cutoff of the frame, leaving
+       the cells of two notices unread. Sixteen frames on, a notice meets one
+       of them and the read-out finds the other, and each counts once in
+       NTC_EXPIRED; the replacing notice is granted and the unread one is not
 
 Gate-level checks
 -----------------
@@ -693,17 +791,25 @@ is ``strobe_short``, a short form of ``strobe_cross``: eight ONUs on four
 profiles with strobe leads past guard and preamble, and six frames of grants
 checked after the commit. ``make gate TEST=<name>`` runs another one.
 
-The gate build runs in Verilator with the ASAP7 RVT cell models of the flow
-(``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models of
-``rtl/common/macros``. Verilator takes no UDP tables, so the guard macros of the
-cell files keep the tables out, and ``dv/tb/gate_flops.v`` stands in for the
-only flop the netlist uses (``DFFHQx4``, Q is D at the rising edge).
+The gate build runs in Verilator with functional models of the ASAP7 RVT
+cells and the macro models of ``rtl/common/macros``. ``scripts/gate_models.py``
+reads the truth table of each combinational cell the netlist uses from the gate
+primitives of its model in the flow (``$FLOW_HOME/platforms/asap7/verilog/stdcell``),
+writes the cell as one ``assign`` per output and checks that assign against the
+table on every input value before it writes it. Verilator takes no UDP tables,
+so ``dv/tb/gate_flops.v`` stands in for the only flop the netlist uses
+(``DFFHQx4``, Q is D at the rising edge). The script also writes a copy of the
+netlist in which every 500 instances of a cell type use a copy of their model
+of their own, because the module inliner of Verilator counts every instance of
+a module for each one and took hours on 50,000 flops of one type.
 ``scripts/gate_cells.sh`` lists the cell types of the netlist and fails when
-one of them, or a macro, has no model, or when a cell is of another threshold
-variant. Of the bound checkers only ``pk_inv_chk`` is kept, because it binds to
-the ports of ``pk_top``. The others bind to units that the flat netlist no
-longer has. The run fails when the netlist or a cell model is missing or when
-the log has no pass line.
+one of them, or a macro, has no model, when a model is not plain gate
+primitives, or when a cell is of another threshold variant. Of the bound
+checkers only ``pk_inv_chk`` is kept, because it binds to the ports of
+``pk_top``. The others bind to units that the flat netlist no longer has. The
+run fails when the netlist or a cell model is missing, when the log has no
+pass line, or when the simulator exits non-zero after one. Icarus keeps the
+models of the flow, because the start-from-X check needs their X behaviour.
 
 The start-from-X check runs in Icarus Verilog 13, because it needs four-state
 values and the UDP flops of the cell library. ``dv/xcheck/tb_xcheck.v`` starts
@@ -723,22 +829,24 @@ and ``make xcheck-gate`` on the netlist for ``XCHECK_GATE_CYCLES`` (4,000)
 cycles. ``scripts/xcheck.sh`` also fails when the RTL, a macro model or the
 netlist sets an initial value. The cells run with zero delay, since Icarus
 cannot take the specify paths of the library.
-   * - notice_expired
-     - a slip in mid-frame that takes away the cutoff of the frame, leaving
-       the cells of two notices unread. Sixteen frames on, a notice meets one
-       of them and the read-out finds the other, and each counts once in
-       NTC_EXPIRED; the replacing notice is granted and the unread one is not
 Timing and layout
 -----------------
 
 ``make synth`` synthesizes the whole block flat on ASAP7 and times the netlist
 with ``syn/sta.tcl`` before placement, at the slow (WC, SS libraries) and fast
 (BC, FF libraries) corners, setup and hold. The fake macros have one liberty
-view, which serves both corners. The run prints the worst path of each clock
-at each corner, the ten worst setup paths, the worst setup path into each
-unit, and the flops and macros per unit. It fails unless all eight rows of
-slack (two clocks, two corners, setup and hold) are present and no setup slack
-is negative. Hold slack is reported but does not fail the run, because with
+view, which serves both corners. The timing comes from OpenSTA's own reports.
+For every corner, check and clock, ``report_checks -format slack_only`` gives
+the worst slack of each path group that ends at the clock, where the bound
+between the clocks forms the group ``path delay``. The log also gives the
+failing endpoints per corner and check, ``report_tns``, the ten worst setup
+endpoints, the worst setup path into each unit of a flat netlist, and the
+standard cells and macros with their area. The full path and endpoint
+reports, with the whole path into each unit, are written to
+``build/synth/sta``. ``scripts/synth.sh`` takes the worst
+slack into each clock, and the run fails unless all eight values (two
+clocks, two corners, setup and hold) are present and no setup slack is
+negative. Hold slack is reported but does not fail the run, because with
 ideal clocks and no wires some flop to macro paths are a few picoseconds short
 at BC, and the layout inserts the hold buffers. ``SYNTH_HIERARCHICAL=1`` keeps
 the units apart, so the gates are counted per unit too.
@@ -747,7 +855,12 @@ the units apart, so the gates are counted per unit too.
 ``PNR_UNITS``, or for ``UNIT`` alone, from ``syn/config.mk`` and
 ``syn/constraint.sdc``. The unit is the top of its run, and its ports are
 placed as pins. Every unit port gets the minimum and maximum delays of its
-port group in the SDC. A run passes when every net is routed, the router
+port group in the SDC, measured from the clock pin of one of the unit's own
+flops (``-reference_pin``). The flop that drives or takes a unit port sits
+behind the same clock tree, so taken from the bare clock edge the 20 ps
+minimum left every input of pk_rpt 170 to 300 ps short of hold once the tree
+was built. Hold is repaired to a margin of 10 ps, because the routing after
+repair can take a few picoseconds back and nothing repairs hold after it. A run passes when every net is routed, the router
 reports no DRC violation, and no setup or hold slack is negative at WC or BC.
 ``scripts/pnr_report.py`` prints one row per run from the flow's reports and
 fails when a report, a value or a corner is missing.
