@@ -35,16 +35,17 @@ Targets and checks not yet run
   and 8 list entries are too few for the densest burst pattern (53 entries
   at the peak of mon_dense). Their layouts show area, timing and
   routability, not function.
-- ``syn/sta.tcl`` in its present form, with OpenSTA's report commands, has
-  not run on the netlist of ``make synth``. It was run on the layout
-  netlists of pk_tbase and pk_rpt, where it gave the same slack and failing
-  endpoints as the earlier script, and on a small two-clock netlist for the
-  crossing bound. The timing figures in the README come from the earlier
-  script.
-- Hold before placement at the fast corner is -1.7 ps on 99 endpoints
-  (``make synth`` before the monitor's register files), all from flops
-  straight to macro pins, with ideal clocks and no wires. It is left to the hold repair of the
-  layout. The fake macros have one liberty view, used at both corners.
+- The unit sections of ``syn/sta.tcl`` found no cells in the hierarchical
+  netlist, whose paths use ``/`` below a unit, and now take the unit from the
+  start of each cell name. The fixed script was rerun alone on the flat and
+  the hierarchical netlist of the same ``make synth`` runs (current RTL), with
+  the same slack as before, but ``make synth`` has not run again with it.
+- Hold before placement at the fast corner is -2.3 ps on 148 endpoints
+  (``make synth``, current RTL), all write pins of register files driven
+  straight from flops, with ideal clocks and no wires: 67 on the list RAM of
+  pk_notice, 49 on the monitor's payload file and 32 on the discovery log of
+  pk_range. It is left to the hold repair of the layout. The fake macros
+  have one liberty view, used at both corners.
 - pk_mon timed alone (``syn/sta.tcl`` with ``STA_TOP=pk_mon`` on the netlist of
   the unit synthesis given below) has WC setup +497.1 ps and BC hold -10.4 ps
   on 60 endpoints, all write pins of its register files: 54 on the payload
@@ -87,11 +88,11 @@ Targets and checks not yet run
   the op and suspension queues in flops. Most of the rest is the reset, open,
   close and extent times of the 64 entries and their compares, which a head
   window cannot replace (Arrival monitor in the specification).
-  ``make synth SYNTH_HIERARCHICAL=1`` gave pk_mon 91,210 cells and 13,899
-  flops before this change and has not been rerun. pk_csr (60,079) and
-  pk_range (50,716) are also over the limit, and pk_rpt grew from 6,368 to
-  17,018 cells with its record of six runs. The swap marks added to
-  pk_rpt since (22 flops) have not been synthesized.
+  ``make synth SYNTH_HIERARCHICAL=1`` on the current RTL gives pk_mon 52,718
+  cells and 7,498 flops (91,210 and 13,899 before the register files).
+  pk_csr (61,825) and pk_range (50,622) are also over the limit. pk_rpt grew
+  from 6,368 to 17,018 cells with its record of six runs and has 17,280 cells
+  and 2,905 flops with the swap marks.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a port-to-port path in a
   unit keeps 875 ps.
@@ -197,4 +198,7 @@ Weaknesses
   against 99.6% in the trace.
 - The record RAM of pk_map now gives its read data straight from the row
   multiplexer, valid only in the data cycle, which pk_map and pk_stat_rx
-  respect. That path has not been timed in the flat design.
+  respect. In the flat netlist of ``make synth`` (current RTL, before
+  placement) its worst path, found with ``report_checks -through`` the read
+  pins of the RAM, has +1,087.8 ps at the slow corner, into the record store
+  of pk_stat.

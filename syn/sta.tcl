@@ -16,13 +16,20 @@ read_sdc $::env(STA_SDC)
 # Their buffer trees and the real fanout delays come with placement.
 
 # CELLS AND AREA
+# Flops and macros keep their instance path in a flat netlist (u_map.crc_reg),
+# while gates are named by number. In a hierarchical netlist every cell sits
+# below its unit (u_map/...). Either way the name gives the unit of an endpoint.
 set cells 0
 set macros 0
 set cell_area 0.0
 set macro_area 0.0
+set unit_cells [dict create]
 foreach inst [get_cells -hierarchical *] {
   if {[get_property $inst is_hierarchical]} {
     continue
+  }
+  if {[regexp {^(?:g_[a-z]+\.)?(u_[a-z_]+)[./]} [get_full_name $inst] -> unit]} {
+    dict lappend unit_cells $unit $inst
   }
   set area [get_property [get_lib_cells -of_objects $inst] area]
   if {[string match "fake*" [get_property $inst ref_name]]} {
@@ -57,17 +64,15 @@ report_tns -digits 1
 report_tns -min -digits 1
 
 # WORST PATHS
-puts "\nTen worst setup endpoints at WC:"
+puts "\nTen worst setup endpoints of each path group at WC:"
 report_checks -path_delay max -scenes [get_scenes WC] -group_path_count 10 -endpoint_path_count 1 \
   -sort_by_slack -format summary -digits 1
 
-# Flops and macros keep their instance path in a flat netlist (u_map.crc_reg),
-# while gates are named by number, so the endpoint names the unit.
 set report_dir $::env(STA_REPORT_DIR)
 file delete $report_dir/unit_paths_WC.rpt
 foreach unit {u_csr u_tbase u_rpt u_notice u_ctx u_ctx_arb u_dba u_plan u_map u_brx u_range u_mon u_stat} {
-  set endpoints [get_cells -quiet "*$unit.*"]
-  if {[llength $endpoints] > 0} {
+  if {[dict exists $unit_cells $unit]} {
+    set endpoints [dict get $unit_cells $unit]
     puts "\nWorst setup path into $unit at WC:"
     report_checks -path_delay max -scenes [get_scenes WC] -to $endpoints -format summary -digits 1
     report_checks -path_delay max -scenes [get_scenes WC] -to $endpoints -digits 1 >> $report_dir/unit_paths_WC.rpt

@@ -91,33 +91,35 @@ RTL it ran on. "Earlier RTL" is the revision before the monitor, history,
 cutoff-hold, notice-ready and map-RAM changes listed in the design review
 (V1 to V10). "Previous RTL" has those changes but not yet the start map of the
 commit check that keeps the longest block at a shared FIRST (V7), which
-changes only the commit check. Rows marked "current" were measured on the
+changes only the commit check. Rows marked "before V11" were measured on the
 RTL with that start map but before the swap-hold deadline rule, the swap
 marks of pk_rpt and the rogue start margin (V11 to V13), the monitor's
-register files and the file splits. Only the coverage row and the CI times
-ran on this revision's RTL, and the other rows have not been measured again.
+register files and the file splits. Rows marked "current" ran on this
+revision's RTL, which has all of them. Only the synthesis rows, the coverage
+row and the CI times were measured on it, and the other rows have not been
+measured again.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | current | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | current | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst | current | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | current | `make test TEST=share_1024 SEED=1` |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | current | `make test TEST=map_deadline SEED=1` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | current | `make test TEST=map_deadline SEED=1` |
-| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | current | `make test TEST=strobe_cross SEED=1` |
-| DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | current | `make test TEST=unit_dba SEED=1` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
-| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | current | `make test TEST=mon_dense SEED=1` |
-| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | current | `make test TEST=notice_load SEED=1` |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +236.7 ps / +899.1 ps | current | `make synth` |
-| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -1.7 ps (99 endpoints, flops to macro pins) | current | `make synth` |
-| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.7 ps / +1,755.6 ps | current | `make synth` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | before V11 | `make test TEST=saturate_64 SEED=7` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | before V11 | `make test TEST=saturate_64 SEED=7` |
+| Surplus share against weight | within 2% | 0.01% at worst | before V11 | `make test TEST=saturate_64 SEED=7` |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | before V11 | `make test TEST=share_1024 SEED=1` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | before V11 | `make test TEST=map_deadline SEED=1` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | before V11 | `make test TEST=map_deadline SEED=1` |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | before V11 | `make test TEST=strobe_cross SEED=1` |
+| DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | before V11 | `make test TEST=unit_dba SEED=1` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | before V11 | `make test TEST=range_drift SEED=1` |
+| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V11 | `make test TEST=mon_dense SEED=1` |
+| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | before V11 | `make test TEST=notice_load SEED=1` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +161.6 ps / +896.8 ps | current | `make synth` |
+| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (148 endpoints, flops straight to register-file write pins) | current | `make synth` |
+| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.6 ps / +1,755.6 ps | current | `make synth` |
 | Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | current | `make synth` |
-| Standard cells and macros | | 308,372 cells, 162 macros, 95,600 um2 (42,398 um2 of cells) | current | `make synth` |
-| Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 unbounded proofs pass (93 s, 2 jobs) | current | `make formal` |
-| Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | current | `make xcheck` |
-| Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words (build 875 s, run 976 s, 4.7 GB) | current | `make gate` |
+| Standard cells and macros | | 272,851 cells (44,068 flops), 167 macros, 91,262 um2 (37,501 um2 of cells) | current | `make synth` |
+| Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 unbounded proofs pass (93 s, 2 jobs) | before V11 | `make formal` |
+| Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | before V11 | `make xcheck` |
+| Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words (build 875 s, run 976 s, 4.7 GB) | before V11 | `make gate` |
 | Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 60 s, run 857 s) | previous | `make xcheck-gate` |
 | Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,703 of 3,709), 99.6% of branches (4,483 of 4,503), every file at 90% or more, 44 of 44 cover points | current | `make coverage` |
 
@@ -147,17 +149,23 @@ return with the model.
 
 The timing figures come from synthesis only, without placement or wires, from
 one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the current
-RTL. The `s_axil_aclk` slack includes the bound of 1,875 ps on every path
-between the two clocks. The block grew from 250,639 cells on the earlier RTL,
-mostly in pk_mon, whose expected-burst list and event queues doubled (V1 and
-V3 of the design review).
+RTL, which took 28 minutes at a load of 11 to 17 on 8 cores. The
+`s_axil_aclk` slack includes the bound of 1,875 ps on every path between the
+two clocks. The block grew from 250,639 cells on the earlier RTL to 308,372
+before V11, mostly in pk_mon, whose expected-burst list and event queues
+doubled (V1 and V3 of the design review). It is down to 272,851 cells because
+the monitor now holds its list payload, decision times and op and suspension
+queues in five register files. Before V11 the clk figures were +236.7 ps
+setup at the slow corner and -1.7 ps hold at the fast corner on 99
+endpoints.
 
 ### Layout
 
 `make pnr` runs the stock OpenROAD flow on ASAP7 once per unit, with the unit
 as the top, from `syn/config.mk` and `syn/constraint.sdc` (`make pnr
 UNIT=pk_rpt` runs one unit into `build/pnr/<unit>`), and
-`scripts/pnr_report.py` prints the table. The block has 308,372 cells. About
+`scripts/pnr_report.py` prints the table. The block has 272,851 cells (`make
+synth`, current RTL). About
 30,000 cells route in an hour on our machines and 60,000 need 18 GB, so the
 block is not laid out whole. `PNR_UNITS` lists the nine units under 40,000
 cells (pk_tbase, pk_rpt, pk_ctx, pk_stat, pk_notice, pk_map, pk_plan, pk_brx
@@ -170,8 +178,8 @@ clock tree as a neighbour's flop would.
 
 | Unit | Cells | Macros | Cell area (um2) | Macro area (um2) | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Run time | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| pk_tbase | 1,691 | 0 | 203 | 0 | 44% | +522.1 ps | +35.7 ps | +711.6 ps | +32.3 ps | 0 | 0 | 11 min | current |
-| pk_ctx | 12,912 | 18 | 1,472 | 5,056 | 31% | +444.9 ps | +11.5 ps | +720.3 ps | +8.5 ps | 0 | 0 | 127 min | current |
+| pk_tbase | 1,691 | 0 | 203 | 0 | 44% | +522.1 ps | +35.7 ps | +711.6 ps | +32.3 ps | 0 | 0 | 11 min | before V11 |
+| pk_ctx | 12,912 | 18 | 1,472 | 5,056 | 31% | +444.9 ps | +11.5 ps | +720.3 ps | +8.5 ps | 0 | 0 | 127 min | before V11 |
 | pk_rpt | 18,548 | 4 | 2,425 | 1,124 | 42% | +560.2 ps | +37.1 ps | +806.4 ps | +7.8 ps | 0 | 0 | 118 min | before the swap marks |
 Each row is one `make pnr UNIT=<unit>` run with the unit port delays taken
 from a unit flop's clock pin and a hold margin of 10 ps. Cells are the
@@ -215,7 +223,7 @@ vectors (59,148 cells at 128 ONUs).
 
 The cells below come from the synthesis step of the layout flow alone, for
 example `make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_range
-WORK_HOME=build/size/pk_range synth`, on the current RTL. The intermediate
+WORK_HOME=build/size/pk_range synth`, on the RTL before V11. The intermediate
 sizes were given on the command line (`VERILOG_DEFINES="-D PK_UNIT_ONUS=128"`
 or `VERILOG_TOP_PARAMS="DEPTH 16"`).
 
@@ -238,8 +246,8 @@ or `VERILOG_TOP_PARAMS="DEPTH 16"`).
 models of the ASAP7 cells that `scripts/gate_models.py` derives from the
 flow's cell models and checks against their truth tables, and the macro
 models of `rtl/common/macros`, and runs strobe_short on it with the reference
-model and scoreboard. On the netlist of the current RTL it passed in 31 min
-(figures above). Only the
+model and scoreboard. On the netlist of the RTL before V11 it passed in 31
+min (figures above), and it has not run on the current netlist. Only the
 invariant checker is bound, because the other checkers reach into units that
 the flat netlist no longer has. `make xcheck` and `make xcheck-gate` run a
 plain Verilog testbench in Icarus from X, with traffic on every port, and
@@ -249,50 +257,53 @@ after reset. `make xcheck` runs in CI.
 ### Cells per unit
 
 From `make synth SYNTH_HIERARCHICAL=1` on the current RTL, which keeps the
-units apart (table written by `scripts/synth_units.py`). It gives 320,775
-cells against 308,372 flat, because the units are not optimized across their
-boundaries, and a worst `clk` slack of +279.8 ps at the slow corner.
+units apart (table written by `scripts/synth_units.py`). The "before" columns
+come from the same command on the RTL before V11. The run gives 283,702 cells
+against 272,851 flat, because the units are not optimized across their
+boundaries, and a worst `clk` slack of +187.5 ps at the slow corner (+279.8 ps
+before V11).
 
-| Unit | Standard cells | Flops | Cell area (um2) | Macros | Macro area (um2) |
-|---|---|---|---|---|---|
-| u_csr | 60,079 | 9,229 | 8,177 | 18 | 14,617 |
-| u_map | 12,480 | 998 | 1,446 | 64 | 17,612 |
-| u_mon | 91,210 | 13,899 | 12,603 | 0 | 0 |
-| u_stat | 9,112 | 1,354 | 1,201 | 28 | 7,705 |
-| u_range | 50,716 | 7,603 | 6,816 | 7 | 1,734 |
-| u_dba | 25,930 | 6,375 | 4,297 | 8 | 2,202 |
-| u_ctx | 8,609 | 1,788 | 1,300 | 18 | 4,953 |
-| u_plan | 14,955 | 2,354 | 2,082 | 10 | 1,981 |
-| u_rpt | 17,018 | 2,883 | 2,282 | 4 | 1,101 |
-| u_brx | 19,782 | 3,554 | 2,771 | 0 | 0 |
-| u_notice | 9,092 | 882 | 1,058 | 5 | 1,330 |
-| u_tbase | 1,470 | 170 | 190 | 0 | 0 |
-| top | 322 | 22 | 36 | 0 | 0 |
-| total | 320,775 | 51,111 | 44,258 | 162 | 53,235 |
+| Unit | Cells before | Cells | Flops before | Flops | Macros before | Macros | Cell area (um2) | Macro area (um2) |
+|---|---|---|---|---|---|---|---|---|
+| u_csr | 60,079 | 61,825 | 9,229 | 9,229 | 18 | 18 | 8,325 | 14,617 |
+| u_map | 12,480 | 12,430 | 998 | 998 | 64 | 64 | 1,441 | 17,612 |
+| u_mon | 91,210 | 52,718 | 13,899 | 7,498 | 0 | 5 | 7,255 | 559 |
+| u_stat | 9,112 | 9,156 | 1,354 | 1,354 | 28 | 28 | 1,198 | 7,705 |
+| u_range | 50,716 | 50,622 | 7,603 | 7,604 | 7 | 7 | 6,813 | 1,734 |
+| u_dba | 25,930 | 25,949 | 6,375 | 6,375 | 8 | 8 | 4,307 | 2,202 |
+| u_ctx | 8,609 | 8,609 | 1,788 | 1,788 | 18 | 18 | 1,300 | 4,953 |
+| u_plan | 14,955 | 15,264 | 2,354 | 2,354 | 10 | 10 | 2,111 | 1,981 |
+| u_rpt | 17,018 | 17,280 | 2,883 | 2,905 | 4 | 4 | 2,313 | 1,101 |
+| u_brx | 19,782 | 18,915 | 3,554 | 3,554 | 0 | 0 | 2,683 | 0 |
+| u_notice | 9,092 | 9,142 | 882 | 882 | 5 | 5 | 1,066 | 1,330 |
+| u_tbase | 1,470 | 1,470 | 170 | 170 | 0 | 0 | 190 | 0 |
+| top | 322 | 322 | 22 | 22 | 0 | 0 | 36 | 0 |
+| total | 320,775 | 283,702 | 51,111 | 44,733 | 162 | 167 | 39,037 | 53,794 |
 
 Against the same command on the earlier RTL, u_mon went from 42,925 to
-91,210 cells (64-entry list and larger queues) and u_rpt from 6,368 to
-17,018 (the record of six runs and the history marks). The area was not
-reduced.
+91,210 cells before V11 (64-entry list and larger queues) and u_rpt from
+6,368 to 17,018 (the record of six runs and the history marks). The register
+files bring u_mon down to 52,718 cells, and the swap marks add 22 flops to
+u_rpt. u_csr, u_mon and u_range are still over the 40,000 cells of a unit
+layout.
 
 ### Worst clk paths
 
-From `make synth` (flat) on the current RTL, slow corner, before placement.
-The table gives the worst path into each of the six units with the least
-slack. The read address of the map record RAM and `s_ntc_tready`, the two
-worst paths of the earlier RTL, are no longer among them.
+From `make synth` (flat) on the current RTL, slow corner, before placement,
+as printed by the unit sections of `syn/sta.tcl`. The table gives the worst
+`clk` path into each of the six units with the least slack, with the number
+of gates between the two flops. The CRC of pk_map and the ONU update of
+pk_range still lead. u_mon, sixth before V11 at +369.0 ps, is now at +479.0
+ps.
 
-| Slack | Cells | From | To |
+| Slack | Gates | From | To |
 |---|---|---|---|
-| +236.7 ps | 31 | `_514997_`, a renamed flop | `u_map.crc_reg[23]` |
-| +239.4 ps | 35 | `u_range.walk_idx_reg[1]` | `u_range.queued_reg[240]` |
-| +258.0 ps | 31 | `_514973_`, a renamed flop | `u_plan.grp_len_reg[16]` |
-| +348.8 ps | 31 | `u_csr.u_check.state_reg[1]` | `u_csr.u_check.p1_len_reg[16]` |
-| +369.0 ps | 29 | `_514979_`, a renamed flop | `u_mon.u_list.open_count_reg[6]` |
-| +401.7 ps | 29 | `g_stat.u_stat.u_rmw.s3_late_reg` | `g_stat.u_stat.u_rmw.res_data[12]` |
-
-These paths were measured before pk_csr was split into modules. The commit
-check is now instantiated as `u_csr.u_config.u_check`.
+| +161.6 ps | 32 | `_455549_`, a renamed flop | `u_map.crc_reg[8]` |
+| +182.8 ps | 33 | `u_range.u_upd.buf_count_reg[3]` | `u_range.pqueued_reg[254]` |
+| +231.0 ps | 32 | `_455527_`, a renamed flop | `u_plan.desc_last_reg[16]` |
+| +287.6 ps | 31 | `u_dba.u_pass.r_weight_reg[5]` | `u_dba.u_pass.a_new_hi_reg[36]` |
+| +306.6 ps | 31 | `g_stat.u_stat.u_rmw.res_data[49]` | `g_stat.u_stat.u_rmw.res_data[91]` |
+| +342.6 ps | 33 | `u_csr.u_config.u_check.state_reg[3]` | `u_csr.u_config.u_check.u_budget.sum_a_reg[31]` |
 
 ### CI time
 
