@@ -95,9 +95,9 @@ changes only the commit check. Rows marked "before V11" were measured on the
 RTL with that start map but before the swap-hold deadline rule, the swap
 marks of pk_rpt and the rogue start margin (V11 to V13), the monitor's
 register files and the file splits. Rows marked "current" ran on this
-revision's RTL, which has all of them. Only the synthesis rows, the coverage
-row and the CI times were measured on it, and the other rows have not been
-measured again.
+revision's RTL, which has all of them. Only the synthesis rows, the start
+from X on the netlist, the coverage row and the CI times were measured on it,
+and the other rows have not been measured again.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
@@ -120,7 +120,7 @@ measured again.
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 unbounded proofs pass (93 s, 2 jobs) | before V11 | `make formal` |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | before V11 | `make xcheck` |
 | Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words (build 875 s, run 976 s, 4.7 GB) | before V11 | `make gate` |
-| Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 60 s, run 857 s) | previous | `make xcheck-gate` |
+| Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 48 s, run 493 s) | current | `make xcheck-gate` |
 | Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,703 of 3,709), 99.6% of branches (4,483 of 4,503), every file at 90% or more, 44 of 44 cover points | current | `make coverage` |
 
 The saturate_64 figures come from a passing run of `make test
@@ -292,9 +292,8 @@ layout.
 From `make synth` (flat) on the current RTL, slow corner, before placement,
 as printed by the unit sections of `syn/sta.tcl`. The table gives the worst
 `clk` path into each of the six units with the least slack, with the number
-of gates between the two flops. The CRC of pk_map and the ONU update of
-pk_range still lead. u_mon, sixth before V11 at +369.0 ps, is now at +479.0
-ps.
+of gates between the two flops. The CRC of pk_map and pk_range still lead.
+u_mon, sixth before V11 at +369.0 ps, is now at +479.0 ps.
 
 | Slack | Gates | From | To |
 |---|---|---|---|
