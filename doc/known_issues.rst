@@ -10,7 +10,8 @@ Failing tests
 -------------
 
 No test of the CI list or the long list fails on the current RTL, and
-``dv/known_failures.list`` holds no test.
+``dv/known_failures.list`` holds no test. The long list passed 43 of 43 runs
+of both builds in one ``make test-long-both`` run on it (README).
 
 Targets and checks not yet run
 ------------------------------
@@ -75,11 +76,6 @@ Targets and checks not yet run
   instrumented list (1,097 s, of which the two simulator builds take about
   380 s each and range_short 491 s) and the mutant simulations (915 s).
   The last CI run took 61 min 12 s beside two layouts and a synthesis.
-- The long list has not run as a whole on the final RTL. On it we ran
-  report_return in both builds and the CI list, and all passed.
-  swap_deadline and swap_move (both builds), mon_dense and range_drift
-  passed on the RTL of their own fixes before the merge, not on the final
-  RTL.
 - pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
   of the flow on the unit alone
   (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)

@@ -96,22 +96,22 @@ RTL with that start map but before the swap-hold deadline rule, the swap
 marks of pk_rpt and the rogue start margin (V11 to V13), the monitor's
 register files and the file splits. Rows marked "current" ran on this
 revision's RTL, which has all of them. Only the synthesis rows, the start
-from X on the netlist, the coverage row and the CI times were measured on it,
-and the other rows have not been measured again.
+from X on the netlist, the coverage row, the rows of the long list and the CI
+times were measured on it, and the other rows have not been measured again.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | before V11 | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | before V11 | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst | before V11 | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | before V11 | `make test TEST=share_1024 SEED=1` |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | before V11 | `make test TEST=map_deadline SEED=1` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | before V11 | `make test TEST=map_deadline SEED=1` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | current | `make test TEST=saturate_64 SEED=7` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | current | `make test TEST=saturate_64 SEED=7` |
+| Surplus share against weight | within 2% | 0.01% at worst | current | `make test TEST=saturate_64 SEED=7` |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | current | `make test TEST=share_1024 SEED=1` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | current | `make test TEST=map_deadline SEED=1` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | current | `make test TEST=map_deadline SEED=1` |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | before V11 | `make test TEST=strobe_cross SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | before V11 | `make test TEST=unit_dba SEED=1` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | before V11 | `make test TEST=range_drift SEED=1` |
-| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V11 | `make test TEST=mon_dense SEED=1` |
-| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | before V11 | `make test TEST=notice_load SEED=1` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
+| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | current | `make test TEST=mon_dense SEED=1` |
+| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | current | `make test TEST=notice_load SEED=1` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +161.6 ps / +896.8 ps | current | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (148 endpoints, flops straight to register-file write pins) | current | `make synth` |
 | Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.6 ps / +1,755.6 ps | current | `make synth` |
@@ -123,10 +123,10 @@ and the other rows have not been measured again.
 | Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 48 s, run 493 s) | current | `make xcheck-gate` |
 | Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,703 of 3,709), 99.6% of branches (4,483 of 4,503), every file at 90% or more, 44 of 44 cover points | current | `make coverage` |
 
-The saturate_64 figures come from a passing run of `make test
-TEST=saturate_64 SEED=7` with every unit connected (200 frames, 35,040 strobes
-all on their words, 197 maps compared record by record with the reference
-model, 0 errors).
+The saturate_64 figures come from its passing run with seed 7 in the long
+list below, with every unit connected (200 frames, 35,040 strobes all on their
+words, 197 maps compared record by record with the reference model, 0
+errors).
 
 The coverage figures are the lcov counts of `verilator_coverage --write-info`
 over the instrumented run of the CI list inside the CI run below (`make
@@ -138,12 +138,14 @@ a branch, including a point that two builds share, so its branch count is
 about three times larger. It also marks the line of an `if` as hit when only
 the `else` arm runs, which adds five lines.
 
-The long list (`make test-long-both JOBS=3`) passed 39 of 39 runs on the
-RTL before the swap marks, the rogue start margin and the swap-hold deadline
-rule in 4,209 s on a loaded machine, and the figures of saturate_64,
-share_1024, map_deadline, notice_load, range_drift and mon_dense above come
-from that run. Its longest runs were range_drift (1,187 s), report_return
-(1,136 s, full build) and saturate_64 (963 s). report_return takes ONU 0 out of
+The long list (`make test-long-both JOBS=2`) passed 43 of 43 runs on the
+current RTL, 29 in the full build and 14 in the min build, in 3,495 s at a
+load of 11 to 18 on 8 cores (of which 221 s built the two simulators side by
+side). The figures of saturate_64, share_1024, map_deadline, notice_load,
+range_drift and mon_dense above come from that run, which runs each test with
+the seed of its row, and each is the same as on the RTL before V11. Its
+longest runs were range_drift (619 s), saturate_64 (608 s) and report_return
+(600 s in the full build, 448 s in the min build). report_return takes ONU 0 out of
 service for exactly 9, 17 and 100 frames and compares all 15 estimates on its
 return with the model.
 
