@@ -96,8 +96,9 @@ RTL with that start map but before the swap-hold deadline rule, the swap
 marks of pk_rpt and the rogue start margin (V11 to V13), the monitor's
 register files and the file splits. Rows marked "current" ran on this
 revision's RTL, which has all of them. Only the synthesis rows, the start
-from X on the netlist, the coverage row, the rows of the long list and the CI
-times were measured on it, and the other rows have not been measured again.
+from X on the netlist, the coverage row, the rows of the long list and of
+strobe_cross, and the CI times were measured on it, and the other rows have
+not been measured again.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
@@ -107,7 +108,7 @@ times were measured on it, and the other rows have not been measured again.
 | Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | current | `make test TEST=share_1024 SEED=1` |
 | Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | current | `make test TEST=map_deadline SEED=1` |
 | Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | current | `make test TEST=map_deadline SEED=1` |
-| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | before V11 | `make test TEST=strobe_cross SEED=1` |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | current | `make test TEST=strobe_cross SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | before V11 | `make test TEST=unit_dba SEED=1` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
 | Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | current | `make test TEST=mon_dense SEED=1` |
@@ -145,9 +146,13 @@ side). The figures of saturate_64, share_1024, map_deadline, notice_load,
 range_drift and mon_dense above come from that run, which runs each test with
 the seed of its row, and each is the same as on the RTL before V11. Its
 longest runs were range_drift (619 s), saturate_64 (608 s) and report_return
-(600 s in the full build, 448 s in the min build). report_return takes ONU 0 out of
-service for exactly 9, 17 and 100 frames and compares all 15 estimates on its
-return with the model.
+(600 s in the full build, 448 s in the min build). report_return takes ONU 0
+out of service for exactly 9, 17 and 100 frames and compares all 15
+estimates on its return with the model.
+
+strobe_cross belongs to the CI list. Its row comes from one run of `make test
+TEST=strobe_cross SEED=1` on the current RTL after the long list (150 s), and
+its figures are also the same as before V11.
 
 The timing figures come from synthesis only, without placement or wires, from
 one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the current
