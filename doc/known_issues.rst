@@ -110,11 +110,6 @@ Verification gaps
 - Mutant M70 is the one waived mutant. The EqD bits it changes in a walk
   entry never reach a port, because a walk entry is always a SET_STATE op,
   and eqy cannot separate the ``ctx_op_code`` port from the argument decode.
-- eqy warns "Cannot find entity" for the unmatched names that the proof of
-  M73 was first tried with (``state_reg*``, ``closed_reg``, ``queued_reg``),
-  so such a name can be ignored without failing the proof. M73 now matches
-  every net. The names given to the other ``reset_value.sh`` proofs (M11,
-  M12, M16, M42, M71) were not checked against this warning in this change.
 - The eqy proof of M11 is the longest of the mutant run. One abc pdr
   partition took 150 to 300 s at a load of 16 to 21 and 1,115 s at 25, so its
   limit is 2,700 s; the proof is not faster for it.

@@ -414,7 +414,10 @@ state machine that decides when it is read are left unmatched, and the abc pdr
 engine finds the invariant that the copies agree wherever the register is
 read. Submodules are black boxes, so their inputs are compared and their
 outputs are taken as equal. The bits of each signal are joined into one
-partition. A survivor without a finished proof stays in
+partition. eqy only warns when a name given as unmatched is not found, and
+then proves the rest, so the script fails the proof on that warning. The
+names are looked up in the top module alone, because eqy would also warn for
+every black box that lacks them. A survivor without a finished proof stays in
 ``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``; the
 list is empty now.
 

@@ -80,10 +80,11 @@ PY
 done
 
 # EQY CONFIGURATION
-# The bits of each signal are joined into one partition, which roughly halves
-# the count and the time. The pdr limit is wall time: the free_words_reg
-# partition of M11 took 150 s to 300 s at a load of 16 to 21, but ran past
-# 1,200 s at a load of 25.
+# The unmatched names are looked up in the top module alone, because eqy warns
+# for every black box that lacks them. The bits of each signal are joined into
+# one partition, which roughly halves the count and the time. The pdr limit is
+# wall time: the free_words_reg partition of M11 took 150 s to 300 s at a load
+# of 16 to 21, but ran past 1,200 s at a load of 25.
 {
   for side in gold gate; do
     echo "[$side]"
@@ -91,7 +92,7 @@ done
     echo "script $work/$side-init.ys"
     echo
   done
-  echo "[match *]"
+  echo "[match $top]"
   for net in $nomatch; do
     echo "gold-nomatch $net"
   done
@@ -101,6 +102,13 @@ done
 
 # PROOF
 (cd "$work" && timeout 3600 eqy -j 2 -f check.eqy -d eqy) >"$work/eqy.log" 2>&1
+
+# eqy only warns about a name that matches no net and goes on, so a stale name
+# in the unmatched list is made a failure here.
+if grep -q "Cannot find" "$work/eqy.log"; then
+  echo "FAIL $id: a name given to eqy matched nothing, see $work/eqy.log"
+  exit 1
+fi
 if grep -q "DONE (PASS" "$work/eqy.log" && [ -f "$work/eqy/PASS" ]; then
   echo "PASS $id: equivalent to $top"
   exit 0
