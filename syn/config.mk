@@ -21,11 +21,11 @@ ifeq ($(UNIT),pk_range)
 export VERILOG_DEFINES = -D PK_UNIT_ONUS=48
 endif
 
-# pk_mon is laid out with an expected-burst list of 8 entries instead of 64,
-# the largest power of two that keeps it under 35,000 cells. A dense burst
-# pattern needs more than 8, so this run is for area and timing only.
+# pk_mon is laid out with an expected-burst list of 32 entries instead of 64,
+# the largest power of two that keeps it under 35,000 cells. The densest burst
+# pattern of the tests needs 53, so this run is for area and timing only.
 ifeq ($(UNIT),pk_mon)
-export VERILOG_TOP_PARAMS = DEPTH 8
+export VERILOG_TOP_PARAMS = DEPTH 32
 endif
 
 # The macro models are only for simulation. Synthesis takes the liberty view.
