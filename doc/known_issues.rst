@@ -29,12 +29,21 @@ Targets and checks not yet run
   about two hours.
   pk_csr has no size parameter (its 32 pinned slots are fixed in its ports
   and in the commit check) and is timed by ``make synth`` only.
-- The reduced builds of pk_range and pk_mon are not simulated. Below 256
-  ONUs the window search of pk_range still forms an ONU number from a 4-bit
-  group and a 4-bit index, which is wrong for every group but the first,
-  and 8 list entries are too few for the densest burst pattern (53 entries
-  at the peak of mon_dense). Their layouts show area, timing and
-  routability, not function.
+- The reduced builds of pk_range and pk_mon are not simulated as whole
+  units, and their layouts show area, timing and routability, not function.
+  The 32 list entries of the reduced pk_mon are too few for the densest burst
+  pattern (53 entries at the peak of mon_dense). The window search of
+  pk_range forms the ONU number as the first ONU of the group plus the index
+  in it, which is right for any multiple of 16 ONUs, and unit_range runs the
+  search alone at 48 ONUs as well as at 256. At 256 ONUs the group size is
+  16, so the sum is the concatenation of group and index that the full build
+  had before.
+- An ONU number of 48 or more on an input of the reduced pk_range indexes
+  past its per-ONU vectors. ``verilator --lint-only -Wall
+  -DPK_UNIT_ONUS=48 --top-module pk_range`` gives 52 width warnings for these
+  indexes, the update queue counts and the value RAM addresses, and one for
+  the unused upper address bits, while the flow's own elaboration of the same
+  build reports none.
 - ``syn/sta.tcl`` in its present form, with OpenSTA's report commands, has
   not run on the netlist of ``make synth``. It was run on the layout
   netlists of pk_tbase and pk_rpt, where it gave the same slack and failing
@@ -87,6 +96,8 @@ Targets and checks not yet run
   the op and suspension queues in flops. Most of the rest is the reset, open,
   close and extent times of the 64 entries and their compares, which a head
   window cannot replace (Arrival monitor in the specification).
+  The reduced layout run uses an expected-burst list of 32 entries
+  (29,852 cells from the same step with ``VERILOG_TOP_PARAMS="DEPTH 32"``).
   ``make synth SYNTH_HIERARCHICAL=1`` gave pk_mon 91,210 cells and 13,899
   flops before this change and has not been rerun. pk_csr (60,079) and
   pk_range (50,716) are also over the limit, and pk_rpt grew from 6,368 to

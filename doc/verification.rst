@@ -161,6 +161,11 @@ Unit tests
        busy ONUs that meet their queued updates in the fetch pipeline and in
        the output buffers, the map window and ``eqd_ready`` stalling the
        output, and updates dropped when their ONU is no longer wanted
+   * - unit_range (window search)
+     - the two candidate searches of pk_range_win against the lowest waiting
+       ONU from the start pointer and over all, with one to four ONUs waiting
+       at each of 3,000 cutoffs and every window cancelled by a slip, at 256
+       ONUs and at the 48 of the reduced layout (``-D PK_UNIT_ONUS=48``)
    * - unit_dba
      - many consecutive runs against an independent model of the DBA
        arithmetic, several pinned grants to one allocation (back to back and

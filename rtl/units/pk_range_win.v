@@ -51,6 +51,7 @@ module pk_range_win (
   localparam WW = `PK_WORD_W;
   localparam GROUPS = 16;
   localparam GSIZE = N / GROUPS;
+  localparam [OW-1:0] GSTEP = GSIZE[OW-1:0];  // group size as an ONU number
   localparam [9:0] SETTLE = 10'd512;  // cycles from the last word to the result
 
   // GEOMETRY AND PLACEMENT
@@ -89,8 +90,8 @@ module pk_range_win (
   );
 
   // CANDIDATE SEARCH
-  // Two priority encoders over 16 groups of 16, one on the ONUs from the start
-  // pointer up and one on all, so the lower one covers the wrap.
+  // Two priority encoders over 16 groups of N/16, one on the ONUs from the
+  // start pointer up and one on all, so the lower one covers the wrap.
   integer                 g;
   integer                 k;
 
@@ -152,11 +153,11 @@ module pk_range_win (
     for (g = GROUPS - 1; g >= 0; g = g - 1) begin
       if (any_hi_reg[g]) begin
         pick_hi = 1'b1;
-        pick_hi_onu = {g[3:0], idx_hi_reg[4*g+:4]};
+        pick_hi_onu = g[OW-1:0] * GSTEP + {{(OW - 4) {1'b0}}, idx_hi_reg[4*g+:4]};
       end
       if (any_all_reg[g]) begin
         pick_all = 1'b1;
-        pick_all_onu = {g[3:0], idx_all_reg[4*g+:4]};
+        pick_all_onu = g[OW-1:0] * GSTEP + {{(OW - 4) {1'b0}}, idx_all_reg[4*g+:4]};
       end
     end
   end
