@@ -199,15 +199,15 @@ and every simulation build the full size.
   under 35,000 cells. Below 187 ONUs the EqD value RAM is built from flops,
   and below 65 the two update queues are too, so the reduced unit keeps one
   macro of seven (the discovery log).
-- pk_mon is built with `DEPTH 8` (`VERILOG_TOP_PARAMS`), an expected-burst
-  list of 8 entries instead of 64. The list depth must be a power of two, and
-  16 entries still give 38,928 cells. These pk_mon figures were measured before the list
-  payload and the op and suspension queues moved into register files. The
-  same synthesis step now gives 51,944 cells and 7,493 flops at DEPTH 64, and
-  the reduced sizes have not been measured again.
+- pk_mon is built with `DEPTH 32` (`VERILOG_TOP_PARAMS`), an expected-burst
+  list of 32 entries instead of 64. The list depth must be a power of two,
+  and 64 entries give 51,944 cells. Every size keeps the five register
+  files, one 64x64 for the list payload and two 32x46 for each of the op
+  and suspension queues, whose depth is fixed.
 
-Neither reduced build is simulated, and both runs are for area, timing and
-routability only (see the known issues).
+Neither reduced unit is simulated as a whole, and both runs are for area,
+timing and routability only (see the known issues). unit_range runs the
+window search of pk_range alone at 48 ONUs.
 
 pk_csr has no size parameter. Its 32 pinned slots are fixed in the ports and
 in the commit check, and fewer ONUs shrink little more than the two per-ONU
@@ -215,20 +215,21 @@ vectors (59,148 cells at 128 ONUs).
 
 The cells below come from the synthesis step of the layout flow alone, for
 example `make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_range
-WORK_HOME=build/size/pk_range synth`, on the current RTL. The intermediate
-sizes were given on the command line (`VERILOG_DEFINES="-D PK_UNIT_ONUS=128"`
-or `VERILOG_TOP_PARAMS="DEPTH 16"`).
+WORK_HOME=build/size/pk_range synth`, on the current RTL. The other sizes
+were given on the command line (`VERILOG_DEFINES="-D PK_UNIT_ONUS=128"` or
+`VERILOG_TOP_PARAMS="DEPTH 16"`). For pk_range and pk_mon the cells are the
+count of the flow's `synth_stat.txt`, which includes the macros.
 
 | Unit | Size | Standard cells | Flops | Macros | Layout run |
 |---|---|---|---|---|---|
-| pk_range | 256 ONUs (full) | 50,084 | 7,603 | 7 | |
-| pk_range | 128 ONUs | 47,500 | 8,476 | 3 | |
-| pk_range | 64 ONUs | 37,283 | 6,968 | 1 | |
-| pk_range | 48 ONUs | 32,900 | 6,118 | 1 | `make pnr UNIT=pk_range` |
-| pk_mon | DEPTH 64 (full) | 88,117 | 13,574 | 0 | |
-| pk_mon | DEPTH 32 | 55,907 | 8,735 | 0 | |
-| pk_mon | DEPTH 16 | 38,928 | 6,312 | 0 | |
-| pk_mon | DEPTH 8 | 29,843 | 5,097 | 0 | `make pnr UNIT=pk_mon` |
+| pk_range | 256 ONUs (full) | 49,721 | 7,603 | 7 | |
+| pk_range | 128 ONUs | 45,770 | 8,476 | 3 | |
+| pk_range | 64 ONUs | 37,425 | 6,968 | 1 | |
+| pk_range | 48 ONUs | 32,831 | 6,118 | 1 | `make pnr UNIT=pk_range` |
+| pk_mon | DEPTH 64 (full) | 51,944 | 7,493 | 5 | |
+| pk_mon | DEPTH 32 | 29,852 | 4,414 | 5 | `make pnr UNIT=pk_mon` |
+| pk_mon | DEPTH 16 | 18,843 | 2,871 | 5 | |
+| pk_mon | DEPTH 8 | 12,854 | 2,096 | 5 | |
 | pk_csr | full | 60,468 | 9,225 | 18 | |
 | pk_csr | 128 ONUs | 59,148 | 8,967 | 18 | |
 
