@@ -161,6 +161,11 @@ Unit tests
        busy ONUs that meet their queued updates in the fetch pipeline and in
        the output buffers, the map window and ``eqd_ready`` stalling the
        output, and updates dropped when their ONU is no longer wanted
+   * - unit_range (window search)
+     - the two candidate searches of pk_range_win against the lowest waiting
+       ONU from the start pointer and over all, with one to four ONUs waiting
+       at each of 3,000 cutoffs and every window cancelled by a slip, at 256
+       ONUs and at the 48 of the reduced layout (``-D PK_UNIT_ONUS=48``)
    * - unit_dba
      - many consecutive runs against an independent model of the DBA
        arithmetic, several pinned grants to one allocation (back to back and
@@ -414,7 +419,10 @@ state machine that decides when it is read are left unmatched, and the abc pdr
 engine finds the invariant that the copies agree wherever the register is
 read. Submodules are black boxes, so their inputs are compared and their
 outputs are taken as equal. The bits of each signal are joined into one
-partition. A survivor without a finished proof stays in
+partition. eqy only warns when a name given as unmatched is not found, and
+then proves the rest, so the script fails the proof on that warning. The
+names are looked up in the top module alone, because eqy would also warn for
+every black box that lacks them. A survivor without a finished proof stays in
 ``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``; the
 list is empty now.
 
