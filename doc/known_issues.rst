@@ -9,9 +9,11 @@ reported without failing it.
 Failing tests
 -------------
 
-No test of the CI list or the long list fails on the current RTL, and
+No test of the CI list or the long list is known to fail, and
 ``dv/known_failures.list`` holds no test. The long list passed 43 of 43 runs
-of both builds in one ``make test-long-both`` run on it (README).
+of both builds in one ``make test-long-both`` run on the RTL just before the
+current one, and the 18 of them that ask for ranging windows or give a
+figure passed again on the current RTL (README).
 
 Targets and checks not yet run
 ------------------------------
@@ -85,6 +87,11 @@ Targets and checks not yet run
   instrumented list (1,097 s, of which the two simulator builds take about
   380 s each and range_short 491 s) and the mutant simulations (915 s).
   The last CI run took 61 min 12 s beside two layouts and a synthesis.
+- The long list has not run as a whole on the current RTL. Its other 25
+  runs ran only on the RTL before the window search of pk_range formed its
+  ONU number from the first ONU of the group. That change should be the same
+  function at 256 ONUs, and none of their tests writes ``RANGE_CMD`` or calls
+  the ranging task of the testbench, but this has not been shown by a run.
 - pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
   of the flow on the unit alone
   (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)

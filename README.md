@@ -124,10 +124,9 @@ not been measured again.
 | Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 48 s, run 493 s) | current | `make xcheck-gate` |
 | Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,703 of 3,709), 99.6% of branches (4,483 of 4,503), every file at 90% or more, 44 of 44 cover points | current | `make coverage` |
 
-The saturate_64 figures come from its passing run with seed 7 in the long
-list below, with every unit connected (200 frames, 35,040 strobes all on their
-words, 197 maps compared record by record with the reference model, 0
-errors).
+The saturate_64 figures come from a passing run with seed 7 (below), with
+every unit connected (200 frames, 35,040 strobes all on their words, 197 maps
+compared record by record with the reference model, 0 errors).
 
 The coverage figures are the lcov counts of `verilator_coverage --write-info`
 over the instrumented run of the CI list inside the CI run below (`make
@@ -139,20 +138,33 @@ a branch, including a point that two builds share, so its branch count is
 about three times larger. It also marks the line of an `if` as hit when only
 the `else` arm runs, which adds five lines.
 
-The long list (`make test-long-both JOBS=2`) passed 43 of 43 runs on the
-current RTL, 29 in the full build and 14 in the min build, in 3,495 s at a
-load of 11 to 18 on 8 cores (of which 221 s built the two simulators side by
-side). The figures of saturate_64, share_1024, map_deadline, notice_load,
-range_drift and mon_dense above come from that run, which runs each test with
-the seed of its row, and each is the same as on the RTL before V11. Its
-longest runs were range_drift (619 s), saturate_64 (608 s) and report_return
-(600 s in the full build, 448 s in the min build). report_return takes ONU 0
-out of service for exactly 9, 17 and 100 frames and compares all 15
-estimates on its return with the model.
+The long list (`make test-long-both JOBS=2`) passed 43 of 43 runs, 29 in the
+full build and 14 in the min build, in 3,495 s at a load of 11 to 18 on 8
+cores (of which 221 s built the two simulators side by side). It ran on the
+RTL just before the current one, which differs from it only in the window
+search of pk_range, now forming its ONU number from the first ONU of the
+group. Its longest runs were range_drift (619 s), saturate_64 (608 s) and
+report_return (600 s in the full build, 448 s in the min build).
+report_return takes ONU 0 out of service for exactly 9, 17 and 100 frames and
+compares all 15 estimates on its return with the model.
 
-strobe_cross belongs to the CI list. Its row comes from one run of `make test
-TEST=strobe_cross SEED=1` on the current RTL after the long list (150 s), and
-its figures are also the same as before V11.
+On the current RTL we then ran again, each with its own `make test` and two
+at a time, the 18 runs of the long list whose tests ask for ranging or
+discovery windows (`RANGE_CMD`) or give a row above:
+
+- range_drift, range_again and notice_qw in the full build
+- range_max, range_rst, range_split and range_log in both builds
+- saturate_64, share_1024 and map_deadline in the full build
+- mon_dense and notice_load in both builds
+
+All 18 passed and printed the same lines as in the long list apart from run
+times, so the rows of saturate_64, share_1024, map_deadline, notice_load,
+range_drift and mon_dense come from these runs, with the seed of each row.
+strobe_cross belongs to the CI list and ran on the current RTL in the same
+way (`make test TEST=strobe_cross SEED=1`, 163 s), with the same output as
+on the RTL just before. Every one of these figures is the same as before V11.
+The other 25 runs of the long list have run on the RTL just before the
+current one only.
 
 The timing figures come from synthesis only, without placement or wires, from
 one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the current
