@@ -23,18 +23,19 @@ Targets and checks not yet run
   tiles (DPL-0036), and a halo of 6 found no macro tiling (MPL-0003). The
   present setting (halo 4, 25% utilization) has not run. pk_notice reached
   detailed routing and pk_map detailed placement when they were stopped for
-  lack of time. pk_plan, pk_brx and pk_dba, and the reduced pk_range and
-  pk_mon, have not been run. The layouts ran two at a time beside
+  lack of time. pk_plan, pk_brx and pk_dba, and the reduced pk_range,
+  pk_mon and pk_csr, have not been run. The layouts ran two at a time beside
   simulations and synthesis, where a unit of 13,000 to 19,000 cells took
   about two hours.
-  pk_csr has no size parameter (its 32 pinned slots are fixed in its ports
-  and in the commit check) and is timed by ``make synth`` only.
-- The reduced builds of pk_range and pk_mon are not simulated. Below 256
-  ONUs the window search of pk_range still forms an ONU number from a 4-bit
-  group and a 4-bit index, which is wrong for every group but the first,
-  and 8 list entries are too few for the densest burst pattern (53 entries
-  at the peak of mon_dense). Their layouts show area, timing and
-  routability, not function.
+- The reduced builds of pk_range, pk_mon and pk_csr are not simulated. Below
+  256 ONUs the window search of pk_range still forms an ONU number from a
+  4-bit group and a 4-bit index, which is wrong for every group but the
+  first, 8 list entries are too few for the densest burst pattern (53
+  entries at the peak of mon_dense), and pk_csr with 4 pinned slots drops
+  every write to slots 4 to 31. Their layouts show area, timing and
+  routability, not function. The reduced pk_csr was linted with Verilator
+  at 2, 4 and 8 slots, and its slot count is not checked against the
+  power-of-two rule.
 - ``syn/sta.tcl`` in its present form, with OpenSTA's report commands, has
   not run on the netlist of ``make synth``. It was run on the layout
   netlists of pk_tbase and pk_rpt, where it gave the same slack and failing
@@ -89,9 +90,9 @@ Targets and checks not yet run
   window cannot replace (Arrival monitor in the specification).
   ``make synth SYNTH_HIERARCHICAL=1`` gave pk_mon 91,210 cells and 13,899
   flops before this change and has not been rerun. pk_csr (60,079) and
-  pk_range (50,716) are also over the limit, and pk_rpt grew from 6,368 to
-  17,018 cells with its record of six runs. The swap marks added to
-  pk_rpt since (22 flops) have not been synthesized.
+  pk_range (50,716) are also over the limit at full size, and pk_rpt grew
+  from 6,368 to 17,018 cells with its record of six runs. The swap marks
+  added to pk_rpt since (22 flops) have not been synthesized.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a port-to-port path in a
   unit keeps 875 ps.

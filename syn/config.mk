@@ -28,6 +28,13 @@ ifeq ($(UNIT),pk_mon)
 export VERILOG_TOP_PARAMS = DEPTH 8
 endif
 
+# pk_csr is laid out with 4 pinned slots instead of 32, the largest power of
+# two under 40,000 cells. Each slot costs about 840 cells in the slot
+# registers, the commit check and the register reads, and 8 slots give 40,503.
+ifeq ($(UNIT),pk_csr)
+export VERILOG_DEFINES = -D PK_UNIT_PINS=4
+endif
+
 # The macro models are only for simulation. Synthesis takes the liberty view.
 RTL_FILES := $(shell grep -v '^[-+]' $(REPO_DIR)/rtl/pk_full.f)
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out rtl/common/macros/%,$(RTL_FILES)))

@@ -27,6 +27,14 @@
 `define PK_NUM_ONU          `PK_UNIT_ONUS
 `endif
 
+// pk_csr may be built with fewer pinned slots with -D PK_UNIT_PINS=n, a power
+// of two from 2 to 32. Slot numbers keep their PK_PIN_W bits and the register
+// map keeps all 32 slots, of which the missing ones read 0 and ignore writes.
+`ifdef PK_UNIT_PINS
+`undef PK_NUM_PINNED
+`define PK_NUM_PINNED       `PK_UNIT_PINS
+`endif
+
 // TIME
 `define PK_FRAME_WORDS      100000
 `define PK_WORD_W           17

@@ -2,39 +2,39 @@
 `include "pk_defs.vh"
 
 module pk_csr_check (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire                   start,
-    input  wire [          255:0] profiles,
-    input  wire [         2047:0] pinned,
-    input  wire [ `PK_FCYC_W-1:0] cutoff,
-    input  wire [ `PK_FCYC_W-1:0] deadline,
-    input  wire [ `PK_WORD_W-1:0] t_eq,
-    input  wire [           15:0] tx_latency,
-    input  wire [ `PK_WORD_W-1:0] qw_allow,
-    input  wire [  `PK_EQD_W-1:0] eqd_max,
-    input  wire [           15:0] resp_time,
-    input  wire [            7:0] poll_limit,
-    input  wire [           15:0] poll_words,
-    output wire                   onu_rd_en,
-    output wire [  `PK_ONU_W-1:0] onu_rd_addr,
-    input  wire                   onu_rd_valid,
-    input  wire [           63:0] onu_rd_data,
-    output wire                   sla_rd_en,
-    output wire [`PK_ALLOC_W-1:0] sla_rd_addr,
-    input  wire                   sla_rd_valid,
-    input  wire [          127:0] sla_rd_data,
-    output wire                   busy,
-    output wire                   done,
-    output wire                   pass,
-    output wire [            3:0] reason,
-    output wire [`PK_ALLOC_W-1:0] index,
-    output wire [          159:0] pin_order,
-    output wire [            5:0] pin_count,
-    output wire [          255:0] pin_onu,
-    output wire [           63:0] pin_prof,
-    output wire [            9:0] ovh_max,
-    output wire [           17:0] abort_lead
+    input  wire                                clk,
+    input  wire                                rst,
+    input  wire                                start,
+    input  wire [                       255:0] profiles,
+    input  wire [       `PK_NUM_PINNED*64-1:0] pinned,
+    input  wire [              `PK_FCYC_W-1:0] cutoff,
+    input  wire [              `PK_FCYC_W-1:0] deadline,
+    input  wire [              `PK_WORD_W-1:0] t_eq,
+    input  wire [                        15:0] tx_latency,
+    input  wire [              `PK_WORD_W-1:0] qw_allow,
+    input  wire [               `PK_EQD_W-1:0] eqd_max,
+    input  wire [                        15:0] resp_time,
+    input  wire [                         7:0] poll_limit,
+    input  wire [                        15:0] poll_words,
+    output wire                                onu_rd_en,
+    output wire [               `PK_ONU_W-1:0] onu_rd_addr,
+    input  wire                                onu_rd_valid,
+    input  wire [                        63:0] onu_rd_data,
+    output wire                                sla_rd_en,
+    output wire [             `PK_ALLOC_W-1:0] sla_rd_addr,
+    input  wire                                sla_rd_valid,
+    input  wire [                       127:0] sla_rd_data,
+    output wire                                busy,
+    output wire                                done,
+    output wire                                pass,
+    output wire [                         3:0] reason,
+    output wire [             `PK_ALLOC_W-1:0] index,
+    output wire [`PK_NUM_PINNED*`PK_PIN_W-1:0] pin_order,
+    output wire [                         5:0] pin_count,
+    output wire [`PK_NUM_PINNED*`PK_ONU_W-1:0] pin_onu,
+    output wire [        `PK_NUM_PINNED*2-1:0] pin_prof,
+    output wire [                         9:0] ovh_max,
+    output wire [                        17:0] abort_lead
 );
 
   localparam [4:0] C_IDLE = 5'd0;
@@ -59,6 +59,11 @@ module pk_csr_check (
 
   localparam [3:0] DRAIN = 4'd8;  // covers the read latency and the data pipelines
   localparam [3:0] OVL_DRAIN = 4'd2;
+
+  // The slot passes end on the bit above the slot number, so the slot count is a power of two.
+  localparam integer PIN_AW = $clog2(`PK_NUM_PINNED);
+  localparam integer PIN_LAST_INDEX = `PK_NUM_PINNED - 1;
+  localparam [4:0] PIN_LAST = PIN_LAST_INDEX[4:0];
 
   reg [4:0] state_reg;
   reg [10:0] issue_reg;  // read address, then step counter
@@ -265,7 +270,7 @@ module pk_csr_check (
           end
         end
         C_PIN: begin
-          if (!issue_reg[5]) issue_reg <= issue_reg + 1'b1;
+          if (!issue_reg[PIN_AW]) issue_reg <= issue_reg + 1'b1;
           else if (drain_reg != 4'd3) drain_reg <= drain_reg + 1'b1;
           else begin
             state_reg <= C_SORT;
@@ -275,13 +280,13 @@ module pk_csr_check (
         C_SORT: begin
           issue_reg <= issue_reg + 1'b1;
           drain_reg <= 4'd0;
-          if (issue_reg[4:0] == 5'd31) begin
+          if (issue_reg[4:0] == PIN_LAST) begin
             state_reg <= C_OVL;
             issue_reg <= 11'd0;
           end
         end
         C_OVL: begin
-          if (!issue_reg[5]) issue_reg <= issue_reg + 1'b1;
+          if (!issue_reg[PIN_AW]) issue_reg <= issue_reg + 1'b1;
           else if (drain_reg != OVL_DRAIN) drain_reg <= drain_reg + 1'b1;
           else state_reg <= C_TIME0;
         end

@@ -2,61 +2,61 @@
 `include "pk_defs.vh"
 
 module pk_csr_config (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire                   reg_wr,
-    input  wire [            9:0] reg_word,
-    input  wire [`PK_AXIL_DW-1:0] reg_wdata,
-    output wire                   reg_shadow,
-    output wire                   rd_hit,
-    output wire [           31:0] rd_value,
-    input  wire                   tb_sf_start,
-    output wire                   commit_pending,
-    output wire                   refused,
-    output wire                   swap_now,
-    output wire                   swap,
-    output wire                   bank_sel,
-    input  wire                   sla_copy_busy,
-    input  wire                   onu_copy_busy,
-    input  wire [`PK_NUM_ONU-1:0] onu_diff,
-    output wire                   chk_busy,
-    output wire                   chk_onu_rd_en,
-    output wire [            7:0] chk_onu_rd_addr,
-    input  wire                   onu_sh_rd_valid,
-    input  wire [           63:0] onu_sh_rd_data,
-    output wire                   chk_sla_rd_en,
-    output wire [            9:0] chk_sla_rd_addr,
-    input  wire                   sla_sh_rd_valid,
-    input  wire [          127:0] sla_sh_rd_data,
-    output wire [ `PK_FCYC_W-1:0] cfg_cutoff,
-    output wire [ `PK_FCYC_W-1:0] cfg_deadline,
-    output wire [            7:0] cfg_poll_period,
-    output wire [           15:0] cfg_poll_words,
-    output wire [            7:0] cfg_poll_limit,
-    output wire [            7:0] cfg_stale_frames,
-    output wire [ `PK_WORD_W-1:0] cfg_qw_allow,
-    output wire [           17:0] cfg_abort_lead,
-    output wire [  `PK_EQD_W-1:0] cfg_eqd_max,
-    output wire [           15:0] cfg_resp_time,
-    output wire [          255:0] cfg_profiles,
-    output wire [            9:0] cfg_ovh_max,
-    output wire [         2047:0] cfg_pinned,
-    output wire [          255:0] cfg_pin_onu,
-    output wire [           63:0] cfg_pin_prof,
-    output wire [          159:0] cfg_pin_order,
-    output wire [            5:0] cfg_pin_count,
-    output wire                   cfg_swap_wait,
-    output wire                   cfg_swap_wait_next,
-    output wire [ `PK_FCYC_W-1:0] cfg_cutoff_new,
-    output wire [`PK_NUM_ONU-1:0] cfg_onu_changed,
-    output wire [           15:0] cfg_disc_period,
-    output wire [           16:0] cfg_disc_spread,
-    output wire [            3:0] cfg_range_retry,
-    output wire                   disc_now,
-    output wire [           15:0] cfg_drift_window,
-    output wire [           15:0] cfg_drift_thresh,
-    output wire [            3:0] cfg_drift_shift,
-    output wire [            7:0] cfg_miss_limit
+    input  wire                                clk,
+    input  wire                                rst,
+    input  wire                                reg_wr,
+    input  wire [                         9:0] reg_word,
+    input  wire [             `PK_AXIL_DW-1:0] reg_wdata,
+    output wire                                reg_shadow,
+    output wire                                rd_hit,
+    output wire [                        31:0] rd_value,
+    input  wire                                tb_sf_start,
+    output wire                                commit_pending,
+    output wire                                refused,
+    output wire                                swap_now,
+    output wire                                swap,
+    output wire                                bank_sel,
+    input  wire                                sla_copy_busy,
+    input  wire                                onu_copy_busy,
+    input  wire [             `PK_NUM_ONU-1:0] onu_diff,
+    output wire                                chk_busy,
+    output wire                                chk_onu_rd_en,
+    output wire [                         7:0] chk_onu_rd_addr,
+    input  wire                                onu_sh_rd_valid,
+    input  wire [                        63:0] onu_sh_rd_data,
+    output wire                                chk_sla_rd_en,
+    output wire [                         9:0] chk_sla_rd_addr,
+    input  wire                                sla_sh_rd_valid,
+    input  wire [                       127:0] sla_sh_rd_data,
+    output wire [              `PK_FCYC_W-1:0] cfg_cutoff,
+    output wire [              `PK_FCYC_W-1:0] cfg_deadline,
+    output wire [                         7:0] cfg_poll_period,
+    output wire [                        15:0] cfg_poll_words,
+    output wire [                         7:0] cfg_poll_limit,
+    output wire [                         7:0] cfg_stale_frames,
+    output wire [              `PK_WORD_W-1:0] cfg_qw_allow,
+    output wire [                        17:0] cfg_abort_lead,
+    output wire [               `PK_EQD_W-1:0] cfg_eqd_max,
+    output wire [                        15:0] cfg_resp_time,
+    output wire [                       255:0] cfg_profiles,
+    output wire [                         9:0] cfg_ovh_max,
+    output wire [       `PK_NUM_PINNED*64-1:0] cfg_pinned,
+    output wire [`PK_NUM_PINNED*`PK_ONU_W-1:0] cfg_pin_onu,
+    output wire [        `PK_NUM_PINNED*2-1:0] cfg_pin_prof,
+    output wire [`PK_NUM_PINNED*`PK_PIN_W-1:0] cfg_pin_order,
+    output wire [                         5:0] cfg_pin_count,
+    output wire                                cfg_swap_wait,
+    output wire                                cfg_swap_wait_next,
+    output wire [              `PK_FCYC_W-1:0] cfg_cutoff_new,
+    output wire [             `PK_NUM_ONU-1:0] cfg_onu_changed,
+    output wire [                        15:0] cfg_disc_period,
+    output wire [                        16:0] cfg_disc_spread,
+    output wire [                         3:0] cfg_range_retry,
+    output wire                                disc_now,
+    output wire [                        15:0] cfg_drift_window,
+    output wire [                        15:0] cfg_drift_thresh,
+    output wire [                         3:0] cfg_drift_shift,
+    output wire [                         7:0] cfg_miss_limit
 );
 
   // Word addresses
@@ -100,6 +100,11 @@ module pk_csr_config (
   localparam [31:0] PIN_A_MASK = 32'h8001_FFFF;
   localparam [31:0] PIN_B_MASK = 32'h3FF1_FFFF;
 
+  localparam integer PINS = `PK_NUM_PINNED;
+  localparam integer PIN_BITS = PINS * 64;
+  localparam integer PIN_LAST_INDEX = PINS - 1;
+  localparam [4:0] PIN_LAST = PIN_LAST_INDEX[4:0];
+
   localparam [1:0] CM_IDLE = 2'd0;
   localparam [1:0] CM_CHECK = 2'd1;
   localparam [1:0] CM_WAIT = 2'd2;
@@ -112,6 +117,17 @@ module pk_csr_config (
 
   assign reg_shadow = is_global || is_profile || is_pinned;
 
+  // Slots missing from a reduced build read 0 and ignore writes.
+  wire pin_present;
+
+  generate
+    if (PINS < 32) begin : g_pin_few
+      assign pin_present = (reg_word[5:1] <= PIN_LAST);
+    end else begin : g_pin_all
+      assign pin_present = 1'b1;
+    end
+  endgenerate
+
   // SHADOW GLOBALS
   reg [16:0] sh_cutoff_reg;
   reg [16:0] sh_deadline_reg;
@@ -123,7 +139,7 @@ module pk_csr_config (
   reg [21:0] sh_eqd_max_reg;
   reg [15:0] sh_resp_time_reg;
   reg [255:0] sh_profiles_reg;
-  reg [2047:0] sh_pinned_reg;
+  reg [PIN_BITS-1:0] sh_pinned_reg;
   reg [15:0] sh_disc_period_reg;
   reg [16:0] sh_disc_spread_reg;
   reg [3:0] sh_range_retry_reg;
@@ -140,7 +156,7 @@ module pk_csr_config (
       sh_eqd_max_reg     <= RST_EQD_MAX;
       sh_resp_time_reg   <= 16'd0;
       sh_profiles_reg    <= {4{RST_PROFILE}};
-      sh_pinned_reg      <= 2048'd0;
+      sh_pinned_reg      <= {PIN_BITS{1'b0}};
       sh_disc_period_reg <= 16'd0;
       sh_disc_spread_reg <= 17'd0;
       sh_range_retry_reg <= RST_RANGE_RETRY;
@@ -165,7 +181,7 @@ module pk_csr_config (
         if (reg_word[0]) sh_profiles_reg[reg_word[2:1]*64+32+:32] <= reg_wdata & PROF_B_MASK;
         else sh_profiles_reg[reg_word[2:1]*64+:32] <= reg_wdata & PROF_A_MASK;
       end
-      if (is_pinned) begin
+      if (is_pinned && pin_present) begin
         if (reg_word[0]) sh_pinned_reg[reg_word[5:1]*64+32+:32] <= reg_wdata & PIN_B_MASK;
         else sh_pinned_reg[reg_word[5:1]*64+:32] <= reg_wdata & PIN_A_MASK;
       end
@@ -181,14 +197,14 @@ module pk_csr_config (
   reg [21:0] act_eqd_max_reg;
   reg [15:0] act_resp_time_reg;
   reg [255:0] act_profiles_reg;
-  reg [2047:0] act_pinned_reg;
+  reg [PIN_BITS-1:0] act_pinned_reg;
   reg [17:0] act_abort_lead_reg;
   reg [9:0] act_ovh_max_reg;
-  reg [159:0] act_pin_order_reg;
+  reg [PINS*`PK_PIN_W-1:0] act_pin_order_reg;
   reg [5:0] act_pin_count_reg;
   reg [`PK_NUM_ONU-1:0] act_onu_changed_reg;
-  reg [255:0] act_pin_onu_reg;
-  reg [63:0] act_pin_prof_reg;
+  reg [PINS*`PK_ONU_W-1:0] act_pin_onu_reg;
+  reg [PINS*2-1:0] act_pin_prof_reg;
   reg [15:0] act_disc_period_reg;
   reg [16:0] act_disc_spread_reg;
   reg [3:0] act_range_retry_reg;
@@ -197,10 +213,10 @@ module pk_csr_config (
 
   wire [17:0] chk_abort_lead;
   wire [9:0] chk_ovh_max;
-  wire [159:0] chk_pin_order;
+  wire [PINS*`PK_PIN_W-1:0] chk_pin_order;
   wire [5:0] chk_pin_count;
-  wire [255:0] chk_pin_onu;
-  wire [63:0] chk_pin_prof;
+  wire [PINS*`PK_ONU_W-1:0] chk_pin_onu;
+  wire [PINS*2-1:0] chk_pin_prof;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -212,14 +228,14 @@ module pk_csr_config (
       act_eqd_max_reg     <= RST_EQD_MAX;
       act_resp_time_reg   <= 16'd0;
       act_profiles_reg    <= {4{RST_PROFILE}};
-      act_pinned_reg      <= 2048'd0;
+      act_pinned_reg      <= {PIN_BITS{1'b0}};
       act_abort_lead_reg  <= RST_ABORT_LEAD;
       act_ovh_max_reg     <= RST_OVH_MAX;
-      act_pin_order_reg   <= 160'd0;
+      act_pin_order_reg   <= {PINS * `PK_PIN_W{1'b0}};
       act_pin_count_reg   <= 6'd0;
       act_onu_changed_reg <= {`PK_NUM_ONU{1'b0}};
-      act_pin_onu_reg     <= 256'd0;
-      act_pin_prof_reg    <= 64'd0;
+      act_pin_onu_reg     <= {PINS * `PK_ONU_W{1'b0}};
+      act_pin_prof_reg    <= {PINS * 2{1'b0}};
       act_disc_period_reg <= 16'd0;
       act_disc_spread_reg <= 17'd0;
       act_range_retry_reg <= RST_RANGE_RETRY;
@@ -385,7 +401,7 @@ module pk_csr_config (
       A_MISS_LIMIT: rd_value_mux = {24'd0, miss_limit_reg};
       default: begin
         if (is_profile) rd_value_mux = sh_profiles_reg[reg_word[2:0]*32+:32];
-        else if (is_pinned) rd_value_mux = sh_pinned_reg[reg_word[5:0]*32+:32];
+        else if (is_pinned && pin_present) rd_value_mux = sh_pinned_reg[reg_word[5:0]*32+:32];
       end
     endcase
   end

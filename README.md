@@ -161,8 +161,8 @@ UNIT=pk_rpt` runs one unit into `build/pnr/<unit>`), and
 30,000 cells route in an hour on our machines and 60,000 need 18 GB, so the
 block is not laid out whole. `PNR_UNITS` lists the nine units under 40,000
 cells (pk_tbase, pk_rpt, pk_ctx, pk_stat, pk_notice, pk_map, pk_plan, pk_brx
-and pk_dba). pk_range and pk_mon are set up for layout at a reduced size
-(below), and pk_csr is checked by `make synth` only.
+and pk_dba). pk_range, pk_mon and pk_csr are set up for layout at a reduced
+size (below).
 Each unit port becomes a pin and takes its port group's delays from the SDC
 (500 ps maximum and 20 ps minimum against `clk`), measured from the clock pin
 of one of the unit's own flops, so that they carry the insertion delay of the
@@ -184,11 +184,11 @@ old (22 flops more). pk_tbase and pk_ctx have not changed since, except that
 
 #### Reduced unit runs
 
-We lay out pk_range and pk_mon at a reduced size, because neither fits a unit
-run here at full size. Neither has been laid out yet. `syn/config.mk` sets
-the size for that unit only, from
-the same sources and SDC, so `make pnr UNIT=pk_range` and `make pnr
-UNIT=pk_mon` need no extra arguments. `make synth`, `make elab`, `make lint`
+We lay out pk_range, pk_mon and pk_csr at a reduced size, because none of
+them fits a unit run here at full size. None has been laid out yet.
+`syn/config.mk` sets the size for that unit only, from the same sources and
+SDC, so `make pnr UNIT=pk_range`, `make pnr UNIT=pk_mon` and `make pnr
+UNIT=pk_csr` need no extra arguments. `make synth`, `make elab`, `make lint`
 and every simulation build the full size.
 
 - pk_range is built for 48 ONUs with `-D PK_UNIT_ONUS=48`, which sets
@@ -206,18 +206,50 @@ and every simulation build the full size.
   same synthesis step now gives 51,944 cells and 7,493 flops at DEPTH 64, and
   the reduced sizes have not been measured again.
 
-Neither reduced build is simulated, and both runs are for area, timing and
+- pk_csr is built with 4 pinned slots instead of 32 with `-D PK_UNIT_PINS=4`,
+  which sets `PK_NUM_PINNED` for that run. Slot numbers keep their 5 bits and
+  the register map keeps the words of all 32 slots, of which the missing ones
+  read 0 and ignore writes. Only the four per-slot vectors (`cfg_pinned`,
+  `cfg_pin_onu`, `cfg_pin_prof` and `cfg_pin_order`) narrow, with the slot
+  registers and the slot state of the commit check. The count must be a power
+  of two, because the slot passes of the check end on the bit above the slot
+  number. Each slot costs about 840 cells. 4 is the largest count under
+  40,000 cells, and no count reaches the 35,000 we aim at for a layout,
+  because 2 slots still give 35,459.
+
+No reduced build is simulated, and the three runs are for area, timing and
 routability only (see the known issues).
 
-pk_csr has no size parameter. Its 32 pinned slots are fixed in the ports and
-in the commit check, and fewer ONUs shrink little more than the two per-ONU
-vectors (59,148 cells at 128 ONUs).
+Fewer ONUs shrink pk_csr little more than its two per-ONU vectors (59,148
+cells at 128 ONUs), and at 64 ONUs or fewer its ONU banks fall under the
+flop limit of the RAM wrappers. At full size the pinned-slot table stays in
+flops for the reasons given under "Pinned-slot table" in the architecture
+notes. The synthesis step with `SYNTH_HIERARCHICAL=1` on the unit alone gives
+these cells per submodule on the RTL before `PK_UNIT_PINS`. A row leaves out
+the instances of the other rows and counts the RAM macros it holds.
+
+| Instance | Standard cells | Flops | Macros |
+|---|---|---|---|
+| pk_csr (AXI side, access, statistics window) | 1,467 | 283 | 0 |
+| u_config (shadow and active registers, commit sequence) | 25,007 | 4,634 | 0 |
+| u_config.u_check.u_pin | 8,640 | 808 | 0 |
+| u_config.u_check.u_budget | 3,501 | 366 | 0 |
+| u_config.u_check.u_profile | 3,187 | 165 | 0 |
+| u_config.u_check.u_table | 2,547 | 554 | 8 |
+| u_event | 7,763 | 1,093 | 0 |
+| u_table (window) | 2,758 | 438 | 0 |
+| u_table.u_sla_bank | 4,891 | 578 | 8 |
+| u_table.u_onu_bank | 1,821 | 310 | 2 |
+| total | 61,582 | 9,229 | 18 |
+
+The synthesis keeps pk_csr_axil and pk_hs_dst inside the pk_csr row and the
+sequence and verdict of pk_csr_check inside u_config.
 
 The cells below come from the synthesis step of the layout flow alone, for
 example `make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_range
 WORK_HOME=build/size/pk_range synth`, on the current RTL. The intermediate
-sizes were given on the command line (`VERILOG_DEFINES="-D PK_UNIT_ONUS=128"`
-or `VERILOG_TOP_PARAMS="DEPTH 16"`).
+sizes were given on the command line (`VERILOG_DEFINES="-D PK_UNIT_ONUS=128"`,
+`VERILOG_DEFINES="-D PK_UNIT_PINS=8"` or `VERILOG_TOP_PARAMS="DEPTH 16"`).
 
 | Unit | Size | Standard cells | Flops | Macros | Layout run |
 |---|---|---|---|---|---|
@@ -229,8 +261,11 @@ or `VERILOG_TOP_PARAMS="DEPTH 16"`).
 | pk_mon | DEPTH 32 | 55,907 | 8,735 | 0 | |
 | pk_mon | DEPTH 16 | 38,928 | 6,312 | 0 | |
 | pk_mon | DEPTH 8 | 29,843 | 5,097 | 0 | `make pnr UNIT=pk_mon` |
-| pk_csr | full | 60,468 | 9,225 | 18 | |
-| pk_csr | 128 ONUs | 59,148 | 8,967 | 18 | |
+| pk_csr | 32 slots, 256 ONUs (full) | 60,468 | 9,225 | 18 | |
+| pk_csr | 32 slots, 128 ONUs | 59,148 | 8,967 | 18 | |
+| pk_csr | 8 slots | 40,503 | 6,087 | 18 | |
+| pk_csr | 4 slots | 37,145 | 5,570 | 18 | `make pnr UNIT=pk_csr` |
+| pk_csr | 2 slots | 35,459 | 5,313 | 18 | |
 
 ### Gate-level checks
 
