@@ -36,6 +36,21 @@ Targets and checks not yet run
   routability, not function. The reduced pk_csr was linted with Verilator
   at 2, 4 and 8 slots, and its slot count is not checked against the
   power-of-two rule.
+- Without ``PK_UNIT_PINS`` pk_csr is meant to be the same design as before
+  the option was added. Yosys (``equiv_make``, ``equiv_simple``,
+  ``equiv_induct``) proved pk_csr, pk_csr_check and pk_csr_check_pin each
+  equivalent to its earlier RTL, with the other modules as black boxes.
+  The same proof of pk_csr_config, which holds the slot registers, did not
+  finish in the time given (over 16 min in ``equiv_simple``, 7 min in
+  ``equiv_induct``), so that module rests on the tests (unit_csr,
+  commit_traffic, commit_index, commit_range_fit, regs_reset, commit_cutoff,
+  commit_records, commit_flag_clear and swap_move passed in the full build).
+  The harness is not kept in the repository. The synthesis step of the flow
+  on the full unit gave 60,807 cells before the option and 60,674 after,
+  both with 9,225 flops and 18 macros, so its cell count is not exact enough
+  to show that the two are the same. An earlier run of that step gave
+  60,468 cells, and the row of 128 ONUs in the README was not measured
+  again.
 - ``syn/sta.tcl`` in its present form, with OpenSTA's report commands, has
   not run on the netlist of ``make synth``. It was run on the layout
   netlists of pk_tbase and pk_rpt, where it gave the same slack and failing

@@ -249,7 +249,8 @@ The cells below come from the synthesis step of the layout flow alone, for
 example `make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_range
 WORK_HOME=build/size/pk_range synth`, on the current RTL. The intermediate
 sizes were given on the command line (`VERILOG_DEFINES="-D PK_UNIT_ONUS=128"`,
-`VERILOG_DEFINES="-D PK_UNIT_PINS=8"` or `VERILOG_TOP_PARAMS="DEPTH 16"`).
+`VERILOG_DEFINES="-D PK_UNIT_PINS=8"` or `VERILOG_TOP_PARAMS="DEPTH 16"`), and
+an empty `VERILOG_DEFINES=` or `VERILOG_TOP_PARAMS=` gives the full size.
 
 | Unit | Size | Standard cells | Flops | Macros | Layout run |
 |---|---|---|---|---|---|
@@ -261,7 +262,7 @@ sizes were given on the command line (`VERILOG_DEFINES="-D PK_UNIT_ONUS=128"`,
 | pk_mon | DEPTH 32 | 55,907 | 8,735 | 0 | |
 | pk_mon | DEPTH 16 | 38,928 | 6,312 | 0 | |
 | pk_mon | DEPTH 8 | 29,843 | 5,097 | 0 | `make pnr UNIT=pk_mon` |
-| pk_csr | 32 slots, 256 ONUs (full) | 60,468 | 9,225 | 18 | |
+| pk_csr | 32 slots, 256 ONUs (full) | 60,674 | 9,225 | 18 | |
 | pk_csr | 32 slots, 128 ONUs | 59,148 | 8,967 | 18 | |
 | pk_csr | 8 slots | 40,503 | 6,087 | 18 | |
 | pk_csr | 4 slots | 37,145 | 5,570 | 18 | `make pnr UNIT=pk_csr` |
