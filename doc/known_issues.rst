@@ -26,12 +26,10 @@ Targets and checks not yet run
   tiles (DPL-0036), and a halo of 6 found no macro tiling (MPL-0003). The
   present setting (halo 4, 25% utilization) has not run. pk_notice reached
   detailed routing and pk_map detailed placement when they were stopped for
-  lack of time. pk_plan, pk_brx and pk_dba, and the reduced pk_range and
-  pk_mon, have not been run. The layouts ran two at a time beside
+  lack of time. pk_plan, pk_brx and pk_dba, and the reduced pk_range,
+  pk_mon and pk_csr, have not been run. The layouts ran two at a time beside
   simulations and synthesis, where a unit of 13,000 to 19,000 cells took
   about two hours.
-  pk_csr has no size parameter (its 32 pinned slots are fixed in its ports
-  and in the commit check) and is timed by ``make synth`` only.
 - The reduced builds of pk_range and pk_mon are not simulated as whole
   units, and their layouts show area, timing and routability, not function.
   The 32 list entries of the reduced pk_mon are too few for the densest burst
@@ -58,6 +56,25 @@ Targets and checks not yet run
   pk_notice, 49 on the monitor's payload file and 32 on the discovery log of
   pk_range. It is left to the hold repair of the layout. The fake macros
   have one liberty view, used at both corners.
+- The reduced pk_csr (``-D PK_UNIT_PINS=4``) drops every write to slots 4
+  to 31, so its layout shows area, timing and routability, not function. It
+  was linted with Verilator at 2, 4 and 8 slots and is not simulated, and
+  its slot count is not checked against the power-of-two rule.
+- Without ``PK_UNIT_PINS`` pk_csr is meant to be the same design as before
+  the option was added. Yosys (``equiv_make``, ``equiv_simple``,
+  ``equiv_induct``) proved pk_csr, pk_csr_check and pk_csr_check_pin each
+  equivalent to its earlier RTL, with the other modules as black boxes.
+  The same proof of pk_csr_config, which holds the slot registers, did not
+  finish in the time given (over 16 min in ``equiv_simple``, 7 min in
+  ``equiv_induct``), so that module rests on the tests (unit_csr,
+  commit_traffic, commit_index, commit_range_fit, regs_reset, commit_cutoff,
+  commit_records, commit_flag_clear and swap_move passed in the full build).
+  The harness is not kept in the repository. The synthesis step of the flow
+  on the full unit gave 60,807 cells before the option and 60,674 after,
+  both with 9,225 flops and 18 macros, so its cell count is not exact enough
+  to show that the two are the same. An earlier run of that step gave
+  60,468 cells, and the row of 128 ONUs in the README was not measured
+  again.
 - pk_mon timed alone (``syn/sta.tcl`` with ``STA_TOP=pk_mon`` on the netlist of
   the unit synthesis given below) has WC setup +497.1 ps and BC hold -10.4 ps
   on 60 endpoints, all write pins of its register files: 54 on the payload
@@ -104,7 +121,7 @@ Targets and checks not yet run
   (29,852 cells from the same step with ``VERILOG_TOP_PARAMS="DEPTH 32"``).
   ``make synth SYNTH_HIERARCHICAL=1`` on the current RTL gives pk_mon 52,718
   cells and 7,498 flops (91,210 and 13,899 before the register files).
-  pk_csr (61,825) and pk_range (50,622) are also over the limit. pk_rpt grew
+  pk_csr (61,825) and pk_range (50,622) are also over the limit at full size. pk_rpt grew
   from 6,368 to 17,018 cells with its record of six runs and has 17,280 cells
   and 2,905 flops with the swap marks.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
