@@ -9,8 +9,16 @@ reported without failing it.
 Failing tests
 -------------
 
-No test of the CI list or the long list fails on the current RTL, and
-``dv/known_failures.list`` holds no test.
+- swap_keep and swap_move fail on this RTL. The reference model keeps the
+  history of an allocation that a swap leaves enabled on the same ONU with the
+  same FIRST and COUNT (Backlog estimate), while this RTL drops the history of
+  every allocation at a swap (see Weaknesses). The estimates and the grant
+  records of such allocations differ from the model in the first frames after
+  the swap, and swap_keep sees grants beyond the reports of every kept
+  allocation whose queue it tracks. Both tests are in
+  ``dv/known_failures.list`` until the RTL keeps that history. The other
+  tests that commit under traffic (commit_traffic, commit_cutoff,
+  swap_deadline among them) have not been run with this model on this RTL.
 
 Targets and checks not yet run
 ------------------------------

@@ -62,7 +62,7 @@ scoreboard still compares every record and strobe with the model.
      - drift_window
    * - Swaps with CUTOFF 0 and with moved allocations
      - swap_move
-     - swap_deadline, swap_move, commit_cutoff
+     - swap_deadline, swap_move, swap_keep, commit_cutoff
    * - Notices and pinned grants
      - notice_short (both builds)
      - notice_load, notice_late, notice_corner, notice_reset, notice_qw
@@ -746,6 +746,23 @@ their counts and grants against values worked out from the specification.
        read of its estimate against the model, and every estimate read again
        later in the frame (both builds in the long list, full build in the
        CI list)
+   * - swap_keep
+     - one commit under backlog moves allocation 3 from ONU 0 to ONU 1 and
+       ONU 3 from allocations 12..15 to 13..15 with 12 disabled, gives
+       allocation 9 a new ASSURED and MAXR, and leaves the blocks of ONUs 2, 4
+       and 5 alone. Allocations 0 to 19 get a fixed load of 150 + 25a words a
+       frame with polling off, and ONU 5's four are saturated. Two reports
+       before the first grant make every allocation granted, and so reporting,
+       in every frame. Every map against the model, and every enabled estimate
+       read back against the model twice a frame (after the frame's reports
+       and after its run) from the commit to the fifth frame after the swap.
+       For the eight allocations of ONUs 2 and 4, whose history the swap
+       keeps, each of the three maps before the swap frame and the two from it
+       must hold a grant, and the words granted up to each map t, from the
+       first load to the ninth frame after the swap, must not exceed the words
+       queued by frame t - 2, the newest report that the run planning t can
+       have seen. The largest excess is printed with its map (both builds,
+       long list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around

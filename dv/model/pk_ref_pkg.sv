@@ -745,9 +745,17 @@ package pk_ref_pkg;
   endfunction
 
   function void pk_ref_model::swap_banks();
-    // No entry of a run before the swap counts for a later report. Grant and tag stay for
-    // the read-back, as in the allocation context.
-    foreach (hist_live[a]) for (int h = 0; h < 3; h++) hist_live[a][h] = 0;
+    // An allocation keeps its history only when it stays enabled on the same ONU and that
+    // ONU keeps FIRST and COUNT. A dropped entry keeps its grant and tag for the read-back,
+    // as in the allocation context.
+    foreach (hist_live[a]) begin
+      int old_onu = sla_active[a][103:96];
+      int new_onu = sla_shadow[a][103:96];
+      bit keep = sla_active[a][127] && sla_shadow[a][127] && old_onu == new_onu &&
+                 onu_active[old_onu][49:40] == onu_shadow[new_onu][49:40] &&
+                 onu_active[old_onu][60:56] == onu_shadow[new_onu][60:56];
+      if (!keep) for (int h = 0; h < 3; h++) hist_live[a][h] = 0;
+    end
 
     if (win_out && !win_disc && onu_active[win_onu] != onu_shadow[win_onu]) window_cancel();
     for (int o = 0; o < 256; o++) begin

@@ -1053,6 +1053,7 @@ module tb_top;
 `include "commit_cutoff.sv"
 `include "swap_deadline.sv"
 `include "swap_move.sv"
+`include "swap_keep.sv"
 `include "rogue_early.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
@@ -1069,7 +1070,7 @@ module tb_top;
                            "range_short", "notice_short",
                            "report_return", "stat_saturate", "notice_expired",
                            "commit_range_fit", "commit_index", "commit_cutoff",
-                           "swap_deadline", "swap_move", "rogue_early"};
+                           "swap_deadline", "swap_move", "rogue_early", "swap_keep"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1126,6 +1127,7 @@ module tb_top;
   `PK_TEST(swap_deadline)
   `PK_TEST(swap_move)
   `PK_TEST(rogue_early)
+  `PK_TEST(swap_keep)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -771,31 +771,37 @@ module pk_ref_test;
   endtask
 
   // SWAPS AND THE ROGUE RULE
-  // Allocation 17 moves from ONU 1 to ONU 2 and both blocks change, while ONU 3 keeps its
-  // block. A swap drops the history of all of them. Every allocation gets 100 assured words a
-  // frame.
-  task automatic case_swap_history();
+  // Allocations with 100 assured words a frame and a large backlog from frame 9, run up to
+  // frame 15, whose commit for the swap at frame 16 the caller writes.
+  function automatic void swap_lead_in(int allocs[$], int owner[$]);
     ref_map m;
-    int allocs[4] = '{16, 17, 32, 48};
-    int owner[4] = '{1, 1, 2, 3};
-    start_case("history across a swap");
-    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 2));
-    model.ref_write_onu(2, onu_entry(2, 0, 0, 32, 1));
-    model.ref_write_onu(3, onu_entry(2, 0, 0, 48, 1));
     foreach (allocs[i]) model.ref_write_sla(allocs[i], sla(1, owner[i], 0, 100 * 64, 1000, 0));
     bring_up();
     foreach (allocs[i]) void'(model.ref_report(report(allocs[i], owner[i], 1, 100000), 9, 1000));
     for (int n = 9; n < 16; n++) begin
       m = model.ref_run(n);
       model.ref_map_delivered(n + 2);
-      if (n == 15) begin
-        model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 1));
-        model.ref_write_onu(2, onu_entry(2, 0, 0, 17, 16));
-        model.ref_write_sla(17, sla(1, 2, 0, 100 * 64, 1000, 0));
-        model.ref_commit();
-      end
-      next_frame();
+      if (n < 15) next_frame();
     end
+  endfunction
+
+  // Allocation 17 moves from ONU 1 to ONU 2 and both blocks change, while ONU 3 keeps its
+  // block. The swap drops the history of 16, 17 and 32 and keeps that of 48. Every allocation
+  // gets 100 assured words a frame.
+  task automatic case_swap_history();
+    ref_map m;
+    int allocs[$] = '{16, 17, 32, 48};
+    int owner[$] = '{1, 1, 2, 3};
+    start_case("history across a swap");
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 2));
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 32, 1));
+    model.ref_write_onu(3, onu_entry(2, 0, 0, 48, 1));
+    swap_lead_in(allocs, owner);
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 1));
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 17, 16));
+    model.ref_write_sla(17, sla(1, 2, 0, 100 * 64, 1000, 0));
+    model.ref_commit();
+    next_frame();
 
     // swap frame 16: a report of frame 15 would count the grants planned for 16 and 17
     check("report 16", model.ref_report(report(16, 1, 7, 1000), 16, 1000), REF_RPT_OK);
@@ -805,7 +811,7 @@ module pk_ref_test;
     check("estimate 16, block changed", model.est[16], 1000);
     check("estimate 17, moved", model.est[17], 1000);
     check("estimate 32, block changed", model.est[32], 1000);
-    check("estimate 48, block kept", model.est[48], 1000);
+    check("estimate 48, block kept", model.est[48], 800);
     m = model.ref_run(16);
     model.ref_map_delivered(18);
 
@@ -814,6 +820,51 @@ module pk_ref_test;
     check("report 17 after the run", model.ref_report(report(17, 2, 0, 1000), 17, 1000), REF_RPT_OK);
     check("estimate 17 less frame 18", model.est[17], 900);
     check("report 48 after the run", model.ref_report(report(48, 3, 0, 1000), 17, 1001), REF_RPT_OK);
+    check("estimate 48 less frames 17 and 18", model.est[48], 800);
+    finish_case();
+  endtask
+
+  // A swap keeps the history of an allocation with a new ASSURED and of one whose ONU changes
+  // only its profile, and drops it for one whose ONU moves FIRST with the same COUNT and for
+  // one disabled. Every allocation gets 100 assured words a frame before the swap.
+  task automatic case_swap_keep();
+    ref_map m;
+    int allocs[$] = '{16, 17, 32, 48, 49};
+    int owner[$] = '{1, 1, 2, 3, 3};
+    start_case("history kept across a swap");
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 16, 2));
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 32, 1));
+    model.ref_write_onu(3, onu_entry(2, 0, 0, 48, 2));
+    swap_lead_in(allocs, owner);
+    model.ref_write_sla(17, sla(1, 1, 0, 50 * 64, 1000, 0));
+    model.ref_write_onu(2, onu_entry(2, 0, 1, 32, 1));
+    model.ref_write_onu(3, onu_entry(2, 0, 0, 47, 2));
+    model.ref_write_sla(47, sla(1, 3, 0, 100 * 64, 1000, 0));
+    model.ref_write_sla(49, sla(0, 3, 0, 100 * 64, 1000, 0));
+    model.ref_commit();
+    next_frame();
+
+    // swap frame 16, reports of frame 15 against the grants planned for 16 and 17
+    check("report 16", model.ref_report(report(16, 1, 7, 1000), 16, 1000), REF_RPT_OK);
+    check("report 17", model.ref_report(report(17, 1, 7, 1000), 16, 1001), REF_RPT_OK);
+    check("report 32", model.ref_report(report(32, 2, 7, 1000), 16, 1002), REF_RPT_OK);
+    check("report 48", model.ref_report(report(48, 3, 7, 1000), 16, 1003), REF_RPT_OK);
+    check("report 49", model.ref_report(report(49, 3, 7, 1000), 16, 1004), REF_DROP_DISABLED);
+    check("estimate 16, nothing changed", model.est[16], 800);
+    check("estimate 17, new ASSURED", model.est[17], 800);
+    check("estimate 32, new profile", model.est[32], 800);
+    check("estimate 48, FIRST moved", model.est[48], 1000);
+    m = model.ref_run(16);
+    model.ref_map_delivered(18);
+
+    // frame 17 kept from before the swap, frame 18 planned after it
+    next_frame();
+    check("grant of 17 in frame 18", model.hist_grant[17][18 % 3], 50);
+    check("report 16 after the run", model.ref_report(report(16, 1, 0, 1000), 17, 1000), REF_RPT_OK);
+    check("estimate 16 less frames 17 and 18", model.est[16], 800);
+    check("report 17 after the run", model.ref_report(report(17, 1, 0, 1000), 17, 1001), REF_RPT_OK);
+    check("estimate 17 less frames 17 and 18", model.est[17], 850);
+    check("report 48 after the run", model.ref_report(report(48, 3, 0, 1000), 17, 1002), REF_RPT_OK);
     check("estimate 48 less frame 18", model.est[48], 900);
     finish_case();
   endtask
@@ -868,6 +919,7 @@ module pk_ref_test;
     case_pinned();
     case_ranging();
     case_swap_history();
+    case_swap_keep();
     case_rogue_margin();
     $display("%0d checks", checks);
     if (failures == 0) begin
