@@ -61,7 +61,7 @@ scoreboard still compares every record and strobe with the model.
      - drift_window, rogue_early
      - drift_window
    * - Swaps with CUTOFF 0 and with moved allocations
-     - swap_move
+     - swap_move, swap_keep
      - swap_deadline, swap_move, swap_keep, commit_cutoff
    * - Notices and pinned grants
      - notice_short (both builds)
@@ -761,8 +761,8 @@ their counts and grants against values worked out from the specification.
        must hold a grant, and the words granted up to each map t, from the
        first load to the ninth frame after the swap, must not exceed the words
        queued by frame t - 2, the newest report that the run planning t can
-       have seen. The largest excess is printed with its map (both builds,
-       long list)
+       have seen. The largest excess is printed with its map (both builds in
+       the long list, full build in the CI list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around
