@@ -297,16 +297,51 @@ cutoff per frame number. The pk_rpt checker asserts that every run plans a
 later frame than the one before it.
 
 The grant-enable vectors tell which runs visited an allocation only while its
-SLA entry keeps its EN and ONU, and a swap can change both. At ``cfg_swap``
-pk_rpt therefore marks every recorded run old, also one that starts in that
-cycle, and keeps the frame number of that cycle as the swap frame S. The search
-leaves the old runs out for a report accepted in frame S or later, so only a run
-that read the new tables can mark an entry for it. A report accepted before S
-searches all six runs, as the old tables were in force when it was sent. Its
-lookup can still come after the swap, and it is then validated with the new
-tables. That outcome differs only for an allocation the swap changed. The
-report frame is compared with S modulo 65,536, which is safe because the old
-runs leave the record within six runs.
+SLA entry keeps its EN and ONU and its ONU keeps its block, and a swap can
+change all three. At ``cfg_swap`` pk_rpt therefore marks every recorded run old,
+also one that starts in that cycle, and keeps the frame number of that cycle as
+the swap frame S. An old run counts for a report accepted before S, as the old
+tables were in force when it was sent, and for an allocation the swap kept. For
+every other report the search leaves the old runs out, so only a run that read
+the new tables can mark an entry for it. A report accepted before S can still
+be looked up after the swap, and it is then validated with the new tables.
+That outcome differs only for an allocation the swap changed. The report frame
+is compared with S modulo 65,536, which is safe because the old runs leave the
+record within six runs.
+
+pk_csr finds the kept allocations as firmware writes the shadow tables, since
+the commit check reads the shadow bank alone and a check that also read the
+active bank would wait behind the DBA port. A write of the SLA or ONU shadow
+table first reads the active entry through the window port, which waits for
+a cycle without a DBA read, so a write during a run takes longer (Known
+issues).
+
+- An SLA write stores a moved bit for its allocation, set unless EN is 1 in
+  both entries and the ONU fields are equal. The bit goes to the bank of the
+  next swap in a RAM of two banks of 1,024 x 1 in pk_rpt, written through
+  ``moved_wr_en``, ``moved_wr_addr`` (bank in the top bit) and
+  ``moved_wr_data``. An allocation that firmware did not write keeps its
+  entry, so its bit stays 0 from the sweep.
+- An ONU write sets or clears the ONU's bit in a 256-bit vector when FIRST or
+  COUNT differ. The swap copies the vector to ``cfg_block_moved`` and clears it.
+- The bank of the next swap is swept to zero in the 1,024 cycles after reset
+  and after each swap. The table sweep and copy-back hold off the window for
+  at least as long, and a commit refuses shadow writes until copy-back ends.
+
+pk_rpt reads both banks as a report leaves the FIFO and picks the bank of the
+last swap at d1, where it also takes the ONU's bit of ``cfg_block_moved``
+(sampled at the request stage). Its bank bit toggles at ``cfg_swap``, in the
+same cycle as the old-run marks, so the pick and the marks change together.
+The pk_rpt checker asserts that no moved bit is written to the bank it reads.
+Each RAM holds 1,024 bits, below the 4,096 at which the wrappers use macros,
+so both are flops.
+
+Only the last swap matters. A report accepted in frame S or later has a
+report frame of S - 3 or later and counts entries of frames S - 2 and later.
+Swaps come at superframe starts, at least eight frames apart, so the runs
+before the swap before planned frame S - 7 at the latest. With two swaps
+closer than four frames the second would keep the entries the first one
+dropped, but that sequence cannot occur.
 
 No run starts between the validation
 of a report and its op reaching the RAM, because a run starts only once pk_rpt

@@ -287,6 +287,19 @@ the reference model together.
      - The extent is widened at its start by the same drift margin.
      - rogue_early (ONUs a whole drift window early and late with
        RESET_LEAD equal to PREAMBLE), drift_window, unit_mon
+   * - V14
+     - The fix of V12 dropped the history of every allocation at a swap, also
+       of those the swap left alone. For up to four frames after the swap a
+       report set an estimate that still held grants planned before it, and
+       the allocation could be granted that backlog a second time.
+     - medium
+     - pk_csr compares each SLA and ONU shadow write with the active entry and
+       gives pk_rpt a moved bit per allocation and a moved-block bit per ONU.
+       Runs before the swap count for an allocation enabled in both tables,
+       on the same ONU, whose ONU kept FIRST and COUNT.
+     - unit_rpt (rpt: random swaps that keep, move and disable allocations
+       and move blocks; rpt_keep: two swaps, each keeping one allocation and
+       moving another), unit_csr (moved bits and blocks of two commits)
 
 Budgets checked by the review
 -----------------------------

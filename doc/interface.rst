@@ -900,13 +900,14 @@ allocation, that is a run whose grant-enable vector held the allocation's ONU.
   16 bits of N as the allocation's last report frame. Reports are applied in
   acceptance order, those accepted before a cutoff before that cutoff's run,
   and the others after the run ends.
-- A swap drops the history for the reports that follow it. With S the frame of
-  the last swap, an entry of frame T counts only when T is at least S + 2 or the
-  report was accepted before frame S. The entries of the runs after the swap
-  therefore count as usual, and the entries in the RAM are not cleared. We drop
-  every allocation's history because a swap can move an allocation to another
-  ONU or enable it again, and the block keeps no copy of the old tables to tell
-  which allocations changed.
+- At a swap, the history of allocation a stays live when a is enabled in both
+  the old and the new table, belongs to the same ONU in both, and that ONU's
+  FIRST and COUNT are the same in both. Otherwise the swap drops a's history,
+  and its entries do not count for any later report. With S the frame of the
+  swap, the dropped entries are those of frames T below S + 2, and a later
+  report is one accepted in frame S or after it. A report accepted before
+  frame S counts every entry as if there had been no swap, also when it is
+  applied after the swap. The entries in the RAM are not cleared.
 - Each DBA run subtracts the frame's grant from the estimate (see DBA run).
 - Two reports for one allocation are applied in acceptance order; the later one
   wins.

@@ -172,12 +172,10 @@ Weaknesses
   them only with ``rx_valid``.
 - The MONITOR refusal also refuses profile sets with short overhead. With
   OPEN_LEAD 8 and CLOSE_LAG 40 the shortest burst must be at least 11 words.
-- A swap drops the history of every allocation (Backlog estimate), also of
-  those the swap left alone. For up to four frames after a swap a report
-  therefore sets an estimate that still holds the grants planned by the runs
-  before the swap, and the allocation can be granted that backlog a second
-  time. Dropping only the changed allocations would need pk_csr to tell pk_rpt
-  which SLA entries changed EN or ONU at the swap.
+- A TBL_CMD write of the SLA shadow table reads the active entry first, as an
+  ONU write does, to find the allocations a swap keeps. During a DBA run that
+  read waits for a cycle without a DBA read, so the write can take much longer
+  than outside a run. The longest wait has not been measured.
 - The last grant frame is kept in 16 bits, so an allocation that gets no grant
   for 65,536 frames can wait up to POLL_PERIOD frames longer for its poll.
 - A request of the AXI crossing can be taken a second time after a reset of

@@ -77,6 +77,10 @@ module pk_top #(
   wire cfg_swap_wait_next;
   wire [`PK_FCYC_W-1:0] cfg_cutoff_new;
   wire [`PK_NUM_ONU-1:0] cfg_onu_changed;
+  wire [`PK_NUM_ONU-1:0] cfg_block_moved;
+  wire moved_wr_en;
+  wire [`PK_ALLOC_W:0] moved_wr_addr;
+  wire moved_wr_data;
   wire rpt_sla_rd_gnt;
   wire sla_rd_valid_dba;
   wire sla_rd_valid_rpt;
@@ -429,6 +433,10 @@ module pk_top #(
       .cfg_swap_wait_next(cfg_swap_wait_next),
       .cfg_cutoff_new(cfg_cutoff_new),
       .cfg_onu_changed(cfg_onu_changed),
+      .cfg_block_moved(cfg_block_moved),
+      .moved_wr_en(moved_wr_en),
+      .moved_wr_addr(moved_wr_addr),
+      .moved_wr_data(moved_wr_data),
       .cfg_disc_period(cfg_disc_period),
       .cfg_disc_spread(cfg_disc_spread),
       .cfg_range_retry(cfg_range_retry),
@@ -549,6 +557,10 @@ module pk_top #(
       .onu_active(onu_active),
       .grant_en(grant_en),
       .cfg_swap(cfg_swap),
+      .cfg_block_moved(cfg_block_moved),
+      .moved_wr_en(moved_wr_en),
+      .moved_wr_addr(moved_wr_addr),
+      .moved_wr_data(moved_wr_data),
       .sla_rd_en(rpt_sla_rd_en),
       .sla_rd_addr(rpt_sla_rd_addr),
       .sla_rd_gnt(rpt_sla_rd_gnt),

@@ -23,6 +23,10 @@ module pk_rpt_chk (
     input logic        run_last_valid,
     input logic [15:0] run_frame_new,
     input logic [15:0] run_frame_last,
+    input logic        moved_wr_en,
+    input logic        moved_wr_bank,
+    input logic        moved_bank,
+    input logic        kept_hit,
     input logic        ev_accepted,
     input logic [ 5:0] ev_drop
 );
@@ -74,8 +78,14 @@ module pk_rpt_chk (
   assert property (@(posedge clk) disable iff (rst)
     run_push && run_last_valid |-> (16'(run_frame_new - run_frame_last) inside {[16'd1 : 16'd32767]}));
 
+  // MOVED BITS
+  // pk_csr writes only the bank of the next swap, so the bank pk_rpt reads stays whole.
+  a_moved_bank :
+  assert property (@(posedge clk) disable iff (rst) moved_wr_en |-> moved_wr_bank != moved_bank);
 
   // COVERAGE
+  c_rpt_kept :
+  cover property (@(posedge clk) disable iff (rst) kept_hit);
   c_rpt_stall :
   cover property (@(posedge clk) disable iff (rst) sys_ready && s_rpt_tvalid && !s_rpt_tready);
   c_rpt_drop_range :
@@ -116,6 +126,10 @@ bind pk_rpt pk_rpt_chk u_pk_rpt_chk (
     .run_last_valid(run_valid_reg[0]),
     .run_frame_new (cut_frame_reg + 16'd2),
     .run_frame_last(run_frame_reg[0]),
+    .moved_wr_en   (moved_wr_en),
+    .moved_wr_bank (moved_wr_addr[`PK_ALLOC_W]),
+    .moved_bank    (moved_bank_reg),
+    .kept_hit      (d1_valid_reg && d1_kept && !d1_before_swap && |(run_old_reg & run_valid_reg)),
     .ev_accepted   (ev_accepted),
     .ev_drop       (ev_drop)
 );

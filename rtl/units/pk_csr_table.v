@@ -20,6 +20,10 @@ module pk_csr_table (
     output wire                   sla_copy_busy,
     output wire                   onu_copy_busy,
     output wire [`PK_NUM_ONU-1:0] onu_diff,
+    output wire                   moved_wr_en,
+    output wire [  `PK_ALLOC_W:0] moved_wr_addr,
+    output wire                   moved_wr_data,
+    output wire [`PK_NUM_ONU-1:0] block_moved,
     output wire                   sweep_done,
     input  wire                   chk_busy,
     input  wire                   chk_onu_rd_en,
@@ -80,17 +84,23 @@ module pk_csr_table (
   reg [31:0] tbl_cmd_reg;
   reg dbg_req_reg;
   reg [`PK_NUM_ONU-1:0] onu_diff_reg;  // shadow ONU entry differs from the active one in MODE or PRESET
+  reg [`PK_NUM_ONU-1:0] block_diff_reg;  // shadow ONU entry differs in FIRST or COUNT
+  reg [`PK_NUM_ONU-1:0] block_moved_reg;  // block_diff_reg at the last swap
 
   wire is_tbl_data = (reg_word[9:2] == 8'h31);
   wire win_sh = (win_state_reg == W_SH) && !chk_busy;
   wire sla_sh_en = chk_busy ? chk_sla_rd_en : (win_sh && (win_table_reg == 3'd0));
   wire onu_sh_en = chk_busy ? chk_onu_rd_en : (win_sh && (win_table_reg == 3'd1));
-  wire sla_win_rd = (win_state_reg == W_ACT) && (win_table_reg == 3'd2);
-  wire onu_win_rd = (win_state_reg == W_ACT) && (win_table_reg != 3'd2);
+  wire sla_win_rd = (win_state_reg == W_ACT) && !win_table_reg[0];
+  wire onu_win_rd = (win_state_reg == W_ACT) && win_table_reg[0];
   wire [1:0] onu_new_mode = tbl_data_reg[`PK_ONU_MODE];
   wire [21:0] onu_new_preset = tbl_data_reg[`PK_ONU_PRESET];
   wire onu_changed = (onu_new_mode != onu_rd_data[`PK_ONU_MODE]) ||
       ((onu_new_mode == `PK_MODE_PRESET) && (onu_new_preset != onu_rd_data[`PK_ONU_PRESET]));
+  wire block_changed = (tbl_data_reg[`PK_ONU_FIRST] != onu_rd_data[`PK_ONU_FIRST]) ||
+      (tbl_data_reg[`PK_ONU_COUNT] != onu_rd_data[`PK_ONU_COUNT]);
+  wire sla_moved = !(tbl_data_reg[`PK_SLA_EN] && sla_rd_data[`PK_SLA_EN] &&
+      (tbl_data_reg[`PK_SLA_ONU] == sla_rd_data[`PK_SLA_ONU]));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -98,18 +108,23 @@ module pk_csr_table (
       win_table_reg <= 3'd0;
       win_index_reg <= 10'd0;
       win_write_reg <= 1'b0;
-      dbg_req_reg   <= 1'b0;
-      onu_diff_reg  <= {`PK_NUM_ONU{1'b0}};
+      dbg_req_reg <= 1'b0;
+      onu_diff_reg <= {`PK_NUM_ONU{1'b0}};
+      block_diff_reg <= {`PK_NUM_ONU{1'b0}};
+      block_moved_reg <= {`PK_NUM_ONU{1'b0}};
     end else begin
-      if (swap_now) onu_diff_reg <= {`PK_NUM_ONU{1'b0}};
+      if (swap_now) begin
+        onu_diff_reg    <= {`PK_NUM_ONU{1'b0}};
+        block_diff_reg  <= {`PK_NUM_ONU{1'b0}};
+        block_moved_reg <= block_diff_reg;
+      end
       case (win_state_reg)
         W_IDLE: begin
           if (cmd_go) begin
             win_table_reg <= cmd_table;
             win_index_reg <= cmd_index;
             win_write_reg <= cmd_write;
-            if (cmd_table == 3'd0) win_state_reg <= W_SH;
-            else if (cmd_table == 3'd1) win_state_reg <= cmd_write ? W_ACT : W_SH;
+            if (cmd_table[2:1] == 2'b00) win_state_reg <= cmd_write ? W_ACT : W_SH;
             else if (cmd_table[2:1] == 2'b01) win_state_reg <= W_ACT;
             else begin
               win_state_reg <= W_DBG;
@@ -121,9 +136,11 @@ module pk_csr_table (
           if (sla_win_gnt || onu_win_gnt) win_state_reg <= W_ACT_WAIT;
         end
         W_ACT_WAIT: begin
-          if (sla_win_valid) win_state_reg <= W_DONE;
+          if (sla_win_valid && win_write_reg) win_state_reg <= W_SH;
+          else if (sla_win_valid) win_state_reg <= W_DONE;
           else if (onu_win_valid && win_write_reg) begin
             onu_diff_reg[win_index_reg[7:0]] <= onu_changed;
+            block_diff_reg[win_index_reg[7:0]] <= block_changed;
             win_state_reg <= W_SH;
           end else if (onu_win_valid) win_state_reg <= W_DONE;
         end
@@ -153,7 +170,9 @@ module pk_csr_table (
     end else begin
       if (reg_wr && is_tbl_data) tbl_data_reg[reg_word[1:0]*32+:32] <= reg_wdata;
       if (cmd_go) tbl_cmd_reg <= reg_wdata;
-      if ((win_state_reg == W_ACT_WAIT) && sla_win_valid) tbl_data_reg <= sla_rd_data;
+      if ((win_state_reg == W_ACT_WAIT) && sla_win_valid && !win_write_reg) begin
+        tbl_data_reg <= sla_rd_data;
+      end
       if ((win_state_reg == W_ACT_WAIT) && onu_win_valid && !win_write_reg) begin
         tbl_data_reg <= {64'd0, onu_rd_data};
       end
@@ -165,13 +184,53 @@ module pk_csr_table (
     end
   end
 
+  // MOVED ALLOCATIONS
+  // The moved bits have one bank per swap, picked like the table banks. A shadow SLA write sets or
+  // clears its allocation's bit in the bank of the next swap. That bank is swept to zero after
+  // reset and after each swap, beside the table sweep and copy-back, which keep the window off
+  // the SLA tables until the sweep has ended.
+  localparam integer LAST_INDEX = `PK_NUM_ALLOC - 1;
+  localparam [`PK_ALLOC_W-1:0] LAST_ALLOC = LAST_INDEX[`PK_ALLOC_W-1:0];
+
+  reg moved_clear_reg;
+  reg [`PK_ALLOC_W-1:0] moved_clear_addr_reg;
+  reg moved_wr_en_reg;
+  reg [`PK_ALLOC_W:0] moved_wr_addr_reg;
+  reg moved_wr_data_reg;
+
+  wire sla_win_write = (win_state_reg == W_ACT_WAIT) && sla_win_valid && win_write_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      moved_clear_reg      <= 1'b1;
+      moved_clear_addr_reg <= {`PK_ALLOC_W{1'b0}};
+      moved_wr_en_reg      <= 1'b0;
+    end else begin
+      if (swap) begin
+        moved_clear_reg      <= 1'b1;
+        moved_clear_addr_reg <= {`PK_ALLOC_W{1'b0}};
+      end else if (moved_clear_reg) begin
+        moved_clear_reg      <= (moved_clear_addr_reg != LAST_ALLOC);
+        moved_clear_addr_reg <= moved_clear_addr_reg + 1'b1;
+      end
+      moved_wr_en_reg <= moved_clear_reg || sla_win_write;
+    end
+    moved_wr_addr_reg <= {!bank_sel, moved_clear_reg ? moved_clear_addr_reg : win_index_reg};
+    moved_wr_data_reg <= !moved_clear_reg && sla_moved;
+  end
+
+  assign moved_wr_en = moved_wr_en_reg;
+  assign moved_wr_addr = moved_wr_addr_reg;
+  assign moved_wr_data = moved_wr_data_reg;
+
   assign win_done = (win_state_reg == W_DONE);
   assign onu_diff = onu_diff_reg;
-  assign dbg_req  = dbg_req_reg;
-  assign dbg_sel  = win_table_reg[0];
+  assign block_moved = block_moved_reg;
+  assign dbg_req = dbg_req_reg;
+  assign dbg_sel = win_table_reg[0];
   assign dbg_addr = win_index_reg;
 
-  assign rd_hit   = (reg_word == A_TBL_CMD) || is_tbl_data;
+  assign rd_hit = (reg_word == A_TBL_CMD) || is_tbl_data;
   assign rd_value = is_tbl_data ? tbl_data_reg[reg_word[1:0]*32+:32] : tbl_cmd_reg;
 
   // TABLE BANKS

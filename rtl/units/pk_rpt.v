@@ -17,6 +17,10 @@ module pk_rpt (
     input  wire [ `PK_NUM_ONU-1:0] onu_active,
     input  wire [ `PK_NUM_ONU-1:0] grant_en,
     input  wire                    cfg_swap,
+    input  wire [ `PK_NUM_ONU-1:0] cfg_block_moved,
+    input  wire                    moved_wr_en,
+    input  wire [   `PK_ALLOC_W:0] moved_wr_addr,
+    input  wire                    moved_wr_data,
     output wire                    sla_rd_en,
     output wire [ `PK_ALLOC_W-1:0] sla_rd_addr,
     input  wire                    sla_rd_gnt,
@@ -140,10 +144,44 @@ module pk_rpt (
   assign sla_rd_en   = req_valid_reg && req_lookup_reg && room;
   assign sla_rd_addr = req_rep_reg[44:35];
 
+  // MOVED BITS
+  // Both banks are read as the report enters the request stage, and d1 picks
+  // the bank of the last swap, so the pick changes in the same cycle as the
+  // old-run marks. The data stays on the RAM outputs until the next pop, which
+  // comes no earlier than the cycle the report moves on to d1.
+  reg moved_bank_reg;  // bank of the last swap
+  wire [1:0] moved_rd_data;
+
+  always @(posedge clk) begin
+    if (rst) moved_bank_reg <= 1'b0;
+    else if (cfg_swap) moved_bank_reg <= !moved_bank_reg;
+  end
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_moved
+      localparam [0:0] BANK = b;
+
+      pk_ram_1r1w #(
+          .DEPTH(`PK_NUM_ALLOC),
+          .WIDTH(1)
+      ) u_moved (
+          .clk    (clk),
+          .wr_en  (moved_wr_en && (moved_wr_addr[`PK_ALLOC_W] == BANK)),
+          .wr_addr(moved_wr_addr[`PK_ALLOC_W-1:0]),
+          .wr_data(moved_wr_data),
+          .rd_en  (fifo_pop),
+          .rd_addr(fifo_out_data[9:0]),
+          .rd_data(moved_rd_data[b])
+      );
+    end
+  endgenerate
+
   // LOOKUP LATENCY
   reg                  d1_rsvd_reg;
   reg                  d1_range_reg;
   reg  [    REP_W-1:0] d1_rep_reg;
+  reg                  d1_block_reg;
   reg  [         15:0] d1_frame_reg;
   reg  [         15:0] d2_frame_reg;
   reg                  d2_rsvd_reg;
@@ -172,6 +210,7 @@ module pk_rpt (
     d1_range_reg  <= req_range_reg;
     d1_rep_reg    <= req_rep_reg;
     d1_frame_reg  <= req_frame_reg;
+    d1_block_reg  <= cfg_block_moved[req_rep_reg[34:27]];
     d2_frame_reg  <= d1_frame_reg;
     d2_rsvd_reg   <= d1_rsvd_reg;
     d2_range_reg  <= d1_range_reg;
@@ -189,10 +228,11 @@ module pk_rpt (
   // allocation in its slot. The ONU's grant-enable bit of each recent run tells
   // which run that was, so an entry left from before a time out of service is
   // never taken for a recent frame, however long that time was.
-  // A swap can move an allocation to another ONU or enable it again, which the
-  // runs before it do not show. Those runs are marked old and count only for a
-  // report accepted in a frame before the swap frame, so the outcome follows the
-  // frame of acceptance and not the time the report leaves the FIFO.
+  // A swap can move an allocation to another ONU, enable it again or move its
+  // ONU's block, which the runs before it do not show. Those runs are marked
+  // old. They count for a report accepted in a frame before the swap frame, so
+  // the outcome follows the frame of acceptance and not the time the report
+  // leaves the FIFO, and for an allocation the swap kept in place.
   reg [`PK_FR16_W-1:0] cut_frame_reg;
   reg [1:0] cut_slot_reg;  // (N + 2) mod 3
   reg [RUNS-1:0] run_valid_reg;
@@ -249,10 +289,11 @@ module pk_rpt (
   // report frame can wrap past the swap frame.
   wire [`PK_FR16_W-1:0] d1_swap_lead = swap_frame_reg - d1_frame_reg;
   wire d1_before_swap = (d1_swap_lead != 16'd0) && !d1_swap_lead[`PK_FR16_W-1];
+  wire d1_kept = !moved_rd_data[moved_bank_reg] && !d1_block_reg;
 
   always @(posedge clk) begin
     for (h = 0; h < RUNS; h = h + 1) begin
-      d2_run_hit_reg[h] <= run_valid_reg[h] && (!run_old_reg[h] || d1_before_swap) &&
+      d2_run_hit_reg[h] <= run_valid_reg[h] && (!run_old_reg[h] || d1_before_swap || d1_kept) &&
           run_onus_reg[h][d1_rep_reg[34:27]];
     end
   end

@@ -65,6 +65,10 @@ module tb_csr;
   logic [   5:0] cfg_pin_count;
   logic          cfg_swap;
   logic [ 255:0] cfg_onu_changed;
+  logic [ 255:0] cfg_block_moved;
+  logic          moved_wr_en;
+  logic [  10:0] moved_wr_addr;
+  logic          moved_wr_data;
   logic          dba_sla_rd_en = 1'b0;
   logic [   9:0] dba_sla_rd_addr = '0;
   logic          rpt_sla_rd_en = 1'b0;
@@ -188,6 +192,10 @@ module tb_csr;
       .cfg_pin_count     (cfg_pin_count),
       .cfg_swap          (cfg_swap),
       .cfg_onu_changed   (cfg_onu_changed),
+      .cfg_block_moved   (cfg_block_moved),
+      .moved_wr_en       (moved_wr_en),
+      .moved_wr_addr     (moved_wr_addr),
+      .moved_wr_data     (moved_wr_data),
       .cfg_disc_period   (cfg_disc_period),
       .cfg_disc_spread   (cfg_disc_spread),
       .cfg_range_retry   (cfg_range_retry),
@@ -493,6 +501,13 @@ module tb_csr;
   endfunction
 
   // CLK-SIDE MODELS
+  // The moved bits as pk_rpt holds them, both banks
+  logic moved_bits[2][`PK_NUM_ALLOC];
+
+  always @(posedge clk) begin
+    if (moved_wr_en) moved_bits[moved_wr_addr[10]][moved_wr_addr[9:0]] <= moved_wr_data;
+  end
+
   longint cyc = 0;
   logic [16:0] word_now;
   assign word_now = 17'((tb_frame * 7) & 32'h1FFFF);
@@ -971,6 +986,9 @@ module tb_csr;
     check_eq(cfg_onu_changed[0], 1, "ONU 0 changed to preset");
     check_eq(cfg_onu_changed[1], 1, "ONU 1 changed to ranging");
     check_eq(cfg_onu_changed[255:2], 0, "other ONUs unchanged");
+    // From an empty table every entry written moves, and both blocks move
+    for (int a = 0; a < 8; a++) check_eq(moved_bits[1][a], a < 6, $sformatf("moved bit %0d", a));
+    check_eq(cfg_block_moved, 256'b11, "blocks of ONUs 0 and 1 moved");
     // Active equals shadow after copy-back
     for (int a = 0; a < 7; a++) begin
       tbl_read(2, a, e);
@@ -989,7 +1007,19 @@ module tb_csr;
     phase = "commit changed vector";
     tbl_write(1, 0, onu_entry(2, 0, 0, 4, 999), OKAY);
     tbl_write(1, 1, onu_entry(1, 1, 4, 2, 0), OKAY);
+    tbl_write(0, 2, sla_entry(64 * 11, 64 * 20, 100, 10, 0, 1), OKAY);
+    tbl_write(0, 2, sla_entry(64 * 10, 64 * 20, 100, 10, 0, 1), OKAY);
+    tbl_write(0, 4, sla_entry(64 * 5, 0, 10, 0, 0, 1), OKAY);
+    tbl_write(0, 4, sla_entry(64 * 5, 0, 10, 0, 1, 1), OKAY);
+    tbl_write(0, 7, sla_entry(0, 0, 50, 3, 1, 0), OKAY);
     commit_pass_meeting(0);
+    // A rewrite back to the active entry keeps the allocation, the last write counts
+    check_eq(moved_bits[0][2], 0, "allocation 2 kept");
+    check_eq(moved_bits[0][4], 0, "allocation 4 kept");
+    check_eq(moved_bits[0][7], 1, "allocation 7 disabled in both");
+    check_eq(moved_bits[0][0], 0, "allocation 0 cleared after the first swap");
+    check_eq(cfg_block_moved, 0, "no block moved by a PRESET change");
+    for (int a = 0; a < 8; a++) check_eq(moved_bits[1][a], 0, "bank of the first swap cleared");
     rd(R_STATUS, value);
     check_eq(value[3], 0, "STATUS.BANK after the second swap");
     check_eq(cfg_onu_changed[0], 1, "ONU 0 PRESET change in preset mode");
@@ -1508,13 +1538,13 @@ module tb_csr;
       check_eq(cfg_pin_order[5*k+:5], order[k], $sformatf("pinned order position %0d", k));
 
     // Move one enabled slot back into the burst ahead of it, then do the same at the last one.
-    phase = "refusal PIN_OVERLAP in the middle of 21 slots";
+    phase  = "refusal PIN_OVERLAP in the middle of 21 slots";
     victim = order[12];
     wr(R_PIN + 12'(8 * victim), {1'b1, 14'd0, 17'(ends[order[11]] - 1)});
     commit_refused(4, victim);
     wr(R_PIN + 12'(8 * victim), {1'b1, 14'd0, 17'(ends[order[11]])});
     commit_pass();
-    phase = "refusal PIN_OVERLAP at the last enabled slot";
+    phase  = "refusal PIN_OVERLAP at the last enabled slot";
     victim = order[n-1];
     wr(R_PIN + 12'(8 * victim), {1'b1, 14'd0, 17'(ends[order[n-2]] - 1)});
     commit_refused(4, victim);
@@ -1694,7 +1724,7 @@ module tb_csr;
 
   // STATISTICS RESPONDER
   // Stands in for pk_stat: answers each request after a random delay from its own table.
-  logic [47:0] stat_mem[2][1024];
+  logic [47:0] stat_mem          [2][1024];
   logic [ 1:0] last_op;
   logic [ 9:0] last_index;
   logic        last_sel;
@@ -1921,7 +1951,7 @@ module tb_csr;
     phase = "discovery log";
     prior = disc_pops;
     disc_log_level = 6'd5;
-    disc_log_data  = 22'h2A_BCDE;
+    disc_log_data = 22'h2A_BCDE;
     disc_log_valid = 1'b1;
     rd_check(R_DISC_LEVEL, 32'd5);
     check_eq(disc_pops, prior, "no pop on a level read");

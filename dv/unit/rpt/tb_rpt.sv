@@ -22,6 +22,10 @@ module tb_rpt;
   logic [ `PK_NUM_ONU-1:0] onu_active = '0;
   logic [ `PK_NUM_ONU-1:0] grant_en = '0;
   logic                    cfg_swap = 1'b0;
+  logic [ `PK_NUM_ONU-1:0] cfg_block_moved = '0;
+  logic                    moved_wr_en = 1'b0;
+  logic [   `PK_ALLOC_W:0] moved_wr_addr = '0;
+  logic                    moved_wr_data = 1'b0;
   logic                    sla_rd_en;
   logic [ `PK_ALLOC_W-1:0] sla_rd_addr;
   logic                    sla_rd_gnt;
@@ -39,34 +43,38 @@ module tb_rpt;
   logic [  `PK_DROP_N-1:0] ev_drop;
 
   pk_rpt dut (
-      .clk          (clk),
-      .rst          (rst),
-      .sys_ready    (sys_ready),
-      .s_rpt_tvalid (s_rpt_tvalid),
-      .s_rpt_tready (s_rpt_tready),
-      .s_rpt_tdata  (s_rpt_tdata),
-      .tb_frame     (tb_frame),
-      .tb_cutoff    (tb_cutoff),
-      .tb_slip      (tb_slip),
-      .tb_mod3      (tb_mod3),
-      .onu_active   (onu_active),
-      .grant_en     (grant_en),
-      .cfg_swap     (cfg_swap),
-      .sla_rd_en    (sla_rd_en),
-      .sla_rd_addr  (sla_rd_addr),
-      .sla_rd_gnt   (sla_rd_gnt),
-      .sla_rd_valid (sla_rd_valid),
-      .sla_rd_data  (sla_rd_data),
-      .ctx_op_valid (ctx_op_valid),
-      .ctx_op_ready (ctx_op_ready),
-      .ctx_op_addr  (ctx_op_addr),
-      .ctx_op_code  (ctx_op_code),
-      .ctx_op_arg   (ctx_op_arg),
-      .dba_done     (dba_done),
-      .rpt_drained  (rpt_drained),
-      .rpt_init_done(rpt_init_done),
-      .ev_accepted  (ev_accepted),
-      .ev_drop      (ev_drop)
+      .clk            (clk),
+      .rst            (rst),
+      .sys_ready      (sys_ready),
+      .s_rpt_tvalid   (s_rpt_tvalid),
+      .s_rpt_tready   (s_rpt_tready),
+      .s_rpt_tdata    (s_rpt_tdata),
+      .tb_frame       (tb_frame),
+      .tb_cutoff      (tb_cutoff),
+      .tb_slip        (tb_slip),
+      .tb_mod3        (tb_mod3),
+      .onu_active     (onu_active),
+      .grant_en       (grant_en),
+      .cfg_swap       (cfg_swap),
+      .cfg_block_moved(cfg_block_moved),
+      .moved_wr_en    (moved_wr_en),
+      .moved_wr_addr  (moved_wr_addr),
+      .moved_wr_data  (moved_wr_data),
+      .sla_rd_en      (sla_rd_en),
+      .sla_rd_addr    (sla_rd_addr),
+      .sla_rd_gnt     (sla_rd_gnt),
+      .sla_rd_valid   (sla_rd_valid),
+      .sla_rd_data    (sla_rd_data),
+      .ctx_op_valid   (ctx_op_valid),
+      .ctx_op_ready   (ctx_op_ready),
+      .ctx_op_addr    (ctx_op_addr),
+      .ctx_op_code    (ctx_op_code),
+      .ctx_op_arg     (ctx_op_arg),
+      .dba_done       (dba_done),
+      .rpt_drained    (rpt_drained),
+      .rpt_init_done  (rpt_init_done),
+      .ev_accepted    (ev_accepted),
+      .ev_drop        (ev_drop)
   );
 
   assign tb_mod3 = 2'(tb_frame % 3);
@@ -74,7 +82,8 @@ module tb_rpt;
   // RECENT RUNS MODEL
   // Newest first: the frame each run plans, its grant-enable vector and the swaps
   // before the cycle in which it started. A run older than the last swap counts
-  // only for a report accepted in a frame before the swap frame.
+  // for a report accepted in a frame before the swap frame, and for an allocation
+  // the last swap kept with its ONU and block.
   int unsigned cut_frame = 0;
   int unsigned run_frame_q[$];
   logic [`PK_NUM_ONU-1:0] run_onus_q[$];
@@ -86,6 +95,7 @@ module tb_rpt;
   int unsigned n_hist_aged = 0;
   int unsigned n_hist_dropped = 0;  // used but for a swap
   int unsigned n_hist_old = 0;  // used from a run before the swap, by a report before it
+  int unsigned n_hist_kept = 0;  // used from a run before the swap, by a kept allocation
 
   // Entries 2:0 in use for a report of frame sent and ONU onu, tags in 11:3
   function automatic logic [11:0] runs_use(logic [15:0] sent, logic [7:0] onu, int swaps,
@@ -109,15 +119,16 @@ module tb_rpt;
   // the tag each must carry, for a report accepted in frame frame and looked up after swaps
   // swaps, the last of them in frame last_swap
   function automatic logic [11:0] hist_use(logic [63:0] beat, logic [15:0] frame, int swaps,
-                                           logic [15:0] last_swap);
+                                           logic [15:0] last_swap, bit kept);
     logic [15:0] sent = frame - 16'(3'(frame[2:0] - beat[26:24]));
     logic [15:0] lead = last_swap - frame;
     logic before_swap = lead != 0 && !lead[15];
-    logic [11:0] r = runs_use(sent, beat[23:16], swaps, before_swap);
+    logic [11:0] r = runs_use(sent, beat[23:16], swaps, before_swap || kept);
     logic [11:0] unswapped = runs_use(sent, beat[23:16], swaps, 1);
     logic [11:0] new_runs = runs_use(sent, beat[23:16], swaps, 0);
     for (int s = 0; s < 3; s++) begin
-      if (r[s] && !new_runs[s]) n_hist_old++;
+      if (r[s] && !new_runs[s] && before_swap) n_hist_old++;
+      if (r[s] && !new_runs[s] && !before_swap) n_hist_kept++;
       if (r[s]) n_hist_used++;
       else if (unswapped[s]) n_hist_dropped++;
       else n_hist_aged++;
@@ -137,6 +148,39 @@ module tb_rpt;
   logic [127:0] look_entry_q[$];
   int unsigned look_swaps_q[$];
   logic [15:0] look_swap_frame_q[$];
+  bit look_kept_q[$];  // kept by the last swap, before the block test
+  logic [`PK_NUM_ONU-1:0] look_block_q[$];
+
+  // MOVED BITS MODEL
+  // As pk_csr: the bank of the next swap is written before it, one bit a cycle,
+  // and the swap waits until the writes are done. keep_next and block_next
+  // belong to the next swap, keep_last and block_last to the last one.
+  bit keep_next[`PK_NUM_ALLOC];
+  bit keep_last[`PK_NUM_ALLOC];
+  bit keep_swap[`PK_NUM_ALLOC];  // the swap being taken
+  logic [`PK_NUM_ONU-1:0] block_next = '0;
+  logic [`PK_NUM_ONU-1:0] block_last = '0;
+  logic [`PK_NUM_ONU-1:0] block_swap = '0;
+  logic [`PK_ALLOC_W+1:0] moved_wq[$];  // bank, allocation, moved
+  int unsigned move_pct = 12;  // chance an allocation changes at a swap
+  int unsigned block_pct = 12;  // chance an ONU block moves at a swap
+
+  // The next table in the shadow bank, from a copy of the active bank act: an
+  // allocation below 64 moves to another ONU or changes EN.
+  function automatic void prepare_swap(logic act);
+    foreach (sla[0][i]) sla[!act][i] = sla[act][i];
+    for (int i = 0; i < `PK_NUM_ALLOC; i++) keep_next[i] = 1'b1;
+    for (int i = 0; i < 64; i++) begin
+      if ($urandom_range(0, 99) < move_pct) begin
+        if ($urandom_range(0, 1) == 0) sla[!act][i][103:96] = 8'($urandom);
+        else sla[!act][i][127] = !sla[act][i][127];
+      end
+      keep_next[i] = sla[act][i][127] && sla[!act][i][127] &&
+          (sla[act][i][103:96] == sla[!act][i][103:96]);
+      moved_wq.push_back({!act, 10'(i), !keep_next[i]});
+    end
+    for (int i = 0; i < `PK_NUM_ONU; i++) block_next[i] = ($urandom_range(0, 99) < block_pct);
+  endfunction
 
   assign sla_rd_gnt = sla_rd_en && gnt_allow;
 
@@ -180,6 +224,8 @@ module tb_rpt;
   endfunction
 
   // STIMULUS STATE
+  logic [63:0] beat_q[$];  // directed beats, ahead of the random source
+  logic [`PK_ALLOC_W+63:0] op_seen_q[$];  // allocation and argument of every op taken
   bit src_en = 0;
   int unsigned swap_cyc = 0;  // cycle of the next swap, none when past
   int unsigned frame_steps = 0;  // frame steps asked for by the sequence
@@ -249,11 +295,15 @@ module tb_rpt;
       if (cfg_swap) begin
         n_swaps++;
         swap_frame = tb_frame[15:0];
+        keep_last  = keep_swap;
+        block_last = block_swap;
       end
       if (sla_rd_en && sla_rd_gnt) begin
         look_entry_q.push_back(sla[bank][sla_rd_addr]);
         look_swaps_q.push_back(n_swaps);
         look_swap_frame_q.push_back(swap_frame);
+        look_kept_q.push_back(keep_last[sla_rd_addr]);
+        look_block_q.push_back(block_last);
       end
 
       // beats taken
@@ -292,19 +342,27 @@ module tb_rpt;
         if (cause < 0) begin
           op_addr_q.push_back(sent_q[0][9:0]);
           op_q.push_back({
-            4'd0,
-            hist_use(sent_q[0], sent_frame_q[0], look_swaps_q[0], look_swap_frame_q[0]),
-            sent_frame_q[0],
-            5'd0,
-            sent_q[0][26:24],
-            sent_q[0][55:32]
-          });
+                         4'd0,
+                         hist_use(
+                             sent_q[0],
+                             sent_frame_q[0],
+                             look_swaps_q[0],
+                             look_swap_frame_q[0],
+                             look_kept_q[0] && !look_block_q[0][sent_q[0][23:16]]
+                         ),
+                         sent_frame_q[0],
+                         5'd0,
+                         sent_q[0][26:24],
+                         sent_q[0][55:32]
+                         });
           n_acc++;
         end else n_cause[cause]++;
         if ((sent_q[0] & `PK_RPT_RSVD_MASK) == 0 && sent_q[0][11:10] == 2'd0) begin
           void'(look_entry_q.pop_front());
           void'(look_swaps_q.pop_front());
           void'(look_swap_frame_q.pop_front());
+          void'(look_kept_q.pop_front());
+          void'(look_block_q.pop_front());
         end
         void'(sent_q.pop_front());
         void'(sent_frame_q.pop_front());
@@ -326,6 +384,7 @@ module tb_rpt;
         void'(op_q.pop_front());
         void'(op_addr_q.pop_front());
         last_op_cyc = cyc;
+        op_seen_q.push_back({ctx_op_addr, ctx_op_arg});
         n_ops++;
       end
 
@@ -349,7 +408,10 @@ module tb_rpt;
     // stream source, TDATA held while stalled
     if (!s_rpt_tvalid || s_rpt_tready) begin
       s_rpt_tvalid <= 1'b0;
-      if (src_en && (src_mode == 1 || $urandom_range(0, 99) < src_pct)) begin
+      if (beat_q.size() != 0) begin
+        s_rpt_tvalid <= 1'b1;
+        s_rpt_tdata  <= beat_q.pop_front();
+      end else if (src_en && (src_mode == 1 || $urandom_range(0, 99) < src_pct)) begin
         s_rpt_tvalid <= 1'b1;
         s_rpt_tdata  <= make_beat();
       end
@@ -357,23 +419,28 @@ module tb_rpt;
 
     ctx_op_ready <= ($urandom_range(0, 99) < ctx_pct);
 
-    // swap one cycle after a frame start: some allocations move to another ONU,
-    // some change EN
+    // moved bits of the next swap, none in a swap cycle
+    moved_wr_en  <= 1'b0;
+    if (moved_wq.size() != 0 && !cfg_swap) begin
+      logic [`PK_ALLOC_W+1:0] w = moved_wq.pop_front();
+      moved_wr_en   <= 1'b1;
+      moved_wr_addr <= w[`PK_ALLOC_W+1:1];
+      moved_wr_data <= w[0];
+    end
+
+    // swap one cycle after a frame start, once its moved bits are written
     cfg_swap <= 1'b0;
+    if (!rst && cyc + 1 == swap_cyc && moved_wq.size() != 0) swap_cyc++;
     // frame number, from this block alone
     tb_frame <= tb_frame + frame_steps + ((!rst && cyc + 1 == swap_cyc) ? 1 : 0);
     frame_steps = 0;
     if (!rst && cyc == swap_cyc) begin
-      foreach (sla[0][i]) sla[!bank][i] = sla[bank][i];
-      for (int i = 0; i < 64; i++) begin
-        case ($urandom_range(0, 7))
-          0: sla[!bank][i][103:96] = 8'($urandom);
-          1: sla[!bank][i][127] = !sla[bank][i][127];
-          default: ;
-        endcase
-      end
       cfg_swap <= 1'b1;
+      cfg_block_moved <= block_next;
       bank <= !bank;
+      keep_swap  = keep_next;
+      block_swap = block_next;
+      prepare_swap(!bank);
     end
 
     // cutoff pulse on request
@@ -441,8 +508,106 @@ module tb_rpt;
     end_run();
   endtask
 
+  // A run with no report traffic, then the next frame
+  task automatic quiet_run();
+    n_drained = 0;
+    cut_req   = 1;
+    while (n_drained == 0) @(posedge clk);
+    repeat (3) @(posedge clk);
+    end_run();
+  endtask
+
+  task automatic swap_now();
+    int unsigned swaps = n_swaps;
+    swap_cyc = cyc + 2;
+    while (n_swaps == swaps) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
+  // A beat of allocation a on ONU onu, with the frame tag of two frames before
+  function automatic logic [63:0] directed_beat(int a, int onu);
+    logic [63:0] b = '0;
+    b[9:0]   = 10'(a);
+    b[23:16] = 8'(onu);
+    b[26:24] = tb_frame[2:0] - 3'd2;
+    b[55:32] = 24'd100000;
+    return b;
+  endfunction
+
+  // History entries marked by the op of allocation a, taken since index from
+  task automatic op_use(int a, int from, output logic [2:0] marks);
+    for (int i = from; i < op_seen_q.size(); i++) begin
+      if (op_seen_q[i][`PK_ALLOC_W+63:64] == `PK_ALLOC_W'(a)) begin
+        marks = op_seen_q[i][50:48];
+        return;
+      end
+    end
+    fail($sformatf("no op for allocation %0d", a));
+  endtask
+
+  // Two swaps. The first keeps allocation 1 (ONU 5), moves allocation 2 from ONU 6 to ONU 9
+  // and moves the block of ONU 7, which holds allocation 3. The second moves allocation 1 to
+  // ONU 8 and keeps allocation 2. Here the swap steps the frame once more, so a report in the
+  // swap frame with the tag of two frames before finds two entries of runs before the swap.
+  task automatic keep_case();
+    int from;
+    logic [2:0] hist1, hist2, hist3;
+    src_en = 0;
+    quiesce();
+    gnt_pct = 100;
+    ctx_pct = 100;
+    onu_active <= '1;
+    grant_en   <= '1;
+    sla[bank][1][127] = 1'b1;
+    sla[bank][1][103:96] = 8'd5;
+    sla[bank][2][127] = 1'b1;
+    sla[bank][2][103:96] = 8'd6;
+    sla[bank][3][127] = 1'b1;
+    sla[bank][3][103:96] = 8'd7;
+    prepare_swap(bank);
+    sla[!bank][2][103:96] = 8'd9;
+    keep_next[2] = 1'b0;
+    moved_wq.push_back({!bank, 10'd2, 1'b1});
+    block_next[7] = 1'b1;
+    repeat (3) quiet_run();
+    swap_now();
+
+    from = op_seen_q.size();
+    beat_q.push_back(directed_beat(1, 5));
+    beat_q.push_back(directed_beat(2, 9));
+    beat_q.push_back(directed_beat(3, 7));
+    quiesce();
+    op_use(1, from, hist1);
+    op_use(2, from, hist2);
+    op_use(3, from, hist3);
+    if ($countones(hist1) != 2 || hist2 != 3'b000 || hist3 != 3'b000)
+      fail($sformatf(
+           "first swap: entries used %b %b %b, expected two, none, none", hist1, hist2, hist3));
+
+    prepare_swap(bank);
+    sla[!bank][1][103:96] = 8'd8;
+    keep_next[1] = 1'b0;
+    moved_wq.push_back({!bank, 10'd1, 1'b1});
+    repeat (2) quiet_run();
+    swap_now();
+
+    from = op_seen_q.size();
+    beat_q.push_back(directed_beat(1, 8));
+    beat_q.push_back(directed_beat(2, 9));
+    quiesce();
+    op_use(1, from, hist1);
+    op_use(2, from, hist2);
+    if (hist1 != 3'b000 || $countones(hist2) != 2)
+      fail($sformatf("second swap: entries used %b %b, expected none, two", hist1, hist2));
+    if (n_hist_kept != 4) fail($sformatf("%0d entries kept over a swap, expected 4", n_hist_kept));
+    $display("PASS rpt_keep");
+    $finish;
+  endtask
+
   initial begin
     int unsigned seed, t0, nfill;
+    string test_name;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "rpt";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     foreach (n_cause[i]) n_cause[i] = 0;
@@ -453,14 +618,21 @@ module tb_rpt;
     for (int i = 0; i < `PK_NUM_ONU; i++) onu_active[i] = ($urandom_range(0, 5) != 0);
     for (int i = 0; i < `PK_NUM_ONU; i++) grant_en[i] = ($urandom_range(0, 3) != 0);
 
-    // reset, no beat taken before sys_ready
+    // reset, with both banks of moved bits cleared as pk_csr does
+    for (int i = 0; i < 2 * `PK_NUM_ALLOC; i++) moved_wq.push_back({11'(i), 1'b0});
+    for (int i = 0; i < `PK_NUM_ALLOC; i++) keep_last[i] = 1'b1;
     repeat (5) @(posedge clk);
+    while (moved_wq.size() != 0) @(posedge clk);
+    prepare_swap(1'b0);
+
+    // no beat taken before sys_ready
     rst <= 1'b0;
     src_en = 1;
     repeat (40) @(posedge clk);
     if (n_sent != 0) fail("beats taken before sys_ready");
     if (!rpt_init_done) fail("rpt_init_done low after reset");
     sys_ready <= 1'b1;
+    if (test_name == "rpt_keep") keep_case();
 
     // mixed traffic with random grants and context stalls
     for (int k = 0; k < 6; k++) begin
@@ -534,12 +706,13 @@ module tb_rpt;
 
     if (n_at_cut < 3) fail($sformatf("only %0d beats taken in a cutoff cycle", n_at_cut));
     if (n_acc < 1000 || n_ops != n_acc) fail($sformatf("applied %0d ops %0d", n_acc, n_ops));
-    if (n_hist_used < 100 || n_hist_aged < 100 || n_hist_dropped < 20)
+    if (n_hist_used < 100 || n_hist_aged < 100 || n_hist_dropped < 20 || n_hist_kept < 20)
       fail($sformatf(
-           "history entries used %0d, aged %0d and dropped by a swap %0d",
+           "history entries used %0d, aged %0d, dropped by a swap %0d and kept over one %0d",
            n_hist_used,
            n_hist_aged,
-           n_hist_dropped
+           n_hist_dropped,
+           n_hist_kept
            ));
     if (n_swaps < 10) fail($sformatf("only %0d swaps", n_swaps));
     foreach (n_cause[i])
@@ -548,8 +721,8 @@ module tb_rpt;
         "rpt: beats %0d, applied %0d, drops range %0d disabled %0d onu %0d inactive %0d rsvd %0d tag %0d",
         n_sent, n_acc, n_cause[0], n_cause[1], n_cause[2], n_cause[3], n_cause[4], n_cause[5]);
     $display(
-        "rpt: history entries used %0d (%0d from before a swap), aged %0d, dropped by a swap %0d, swaps %0d",
-        n_hist_used, n_hist_old, n_hist_aged, n_hist_dropped, n_swaps);
+        "rpt: history entries used %0d (%0d before a swap, %0d kept over one), aged %0d, dropped by a swap %0d, swaps %0d",
+        n_hist_used, n_hist_old, n_hist_kept, n_hist_aged, n_hist_dropped, n_swaps);
     $display("PASS rpt");
     $finish;
   end
