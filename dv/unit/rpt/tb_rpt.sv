@@ -422,7 +422,8 @@ module tb_rpt;
     // moved bits of the next swap, none in a swap cycle
     moved_wr_en  <= 1'b0;
     if (moved_wq.size() != 0 && !cfg_swap) begin
-      logic [`PK_ALLOC_W+1:0] w = moved_wq.pop_front();
+      logic [`PK_ALLOC_W+1:0] w;
+      w = moved_wq.pop_front();
       moved_wr_en   <= 1'b1;
       moved_wr_addr <= w[`PK_ALLOC_W+1:1];
       moved_wr_data <= w[0];
