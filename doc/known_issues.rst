@@ -17,7 +17,8 @@ Targets and checks not yet run
 
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
   at either corner and no DRC errors, for pk_tbase, pk_ctx and pk_rpt
-  (README). The pk_rpt layout is of the RTL before the swap marks.
+  (README). The pk_rpt layout is of the RTL before the swap marks and the
+  moved bits.
   pk_stat has no layout after two attempts: at 30% utilization with a macro
   halo of 2 detailed placement left six cells between two register-file
   tiles (DPL-0036), and a halo of 6 found no macro tiling (MPL-0003). The
@@ -91,7 +92,9 @@ Targets and checks not yet run
   flops before this change and has not been rerun. pk_csr (60,079) and
   pk_range (50,716) are also over the limit, and pk_rpt grew from 6,368 to
   17,018 cells with its record of six runs. The swap marks added to
-  pk_rpt since (22 flops) have not been synthesized.
+  pk_rpt since (22 flops), the two banks of moved bits in pk_rpt (2,048 flops
+  with their read selects) and the two block vectors in pk_csr (512 flops)
+  have not been synthesized or timed.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a port-to-port path in a
   unit keeps 875 ps.
