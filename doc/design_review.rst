@@ -299,7 +299,9 @@ the reference model together.
        on the same ONU, whose ONU kept FIRST and COUNT.
      - unit_rpt (rpt: random swaps that keep, move and disable allocations
        and move blocks; rpt_keep: two swaps, each keeping one allocation and
-       moving another), unit_csr (moved bits and blocks of two commits)
+       moving another), unit_csr (moved bits and blocks of two commits),
+       swap_keep and swap_move (every estimate against the model of this
+       rule, full build)
 
 Budgets checked by the review
 -----------------------------
