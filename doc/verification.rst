@@ -148,11 +148,16 @@ Unit tests
        lost, and the history marks of each report against a record of the
        last six runs and their grant-enable vectors. 16 swaps fall at random
        in the report stream, the drain and the run, each one cycle after a
-       frame step and each moving allocations to other ONUs or changing their
-       EN. A lookup reads the SLA bank of its granted cycle, and the marks
-       must follow the swap rule of Backlog estimate by the frame of
+       frame step, each moving allocations to other ONUs or changing their
+       EN and moving ONU blocks, with the moved bits written as pk_csr
+       writes them. A lookup reads the SLA bank of its granted cycle, and the
+       marks must follow the swap rule of Backlog estimate by the frame of
        acceptance. The test also fails when fewer than 20 marks are dropped
-       by a swap or fewer than 10 swaps happen
+       by a swap, fewer than 20 are kept over one or fewer than 10 swaps
+       happen. The case rpt_keep takes two swaps, the first keeping one
+       allocation, moving another to a new ONU and moving a third one's block,
+       the second moving the kept one and keeping the moved one, and requires
+       two marks for each kept allocation and none for the others
    * - unit_range
      - preset-mode entry, delivery and abort of the EqD map, an unchanged
        preset ONU across a later swap, grant enables sampled at the cutoff
