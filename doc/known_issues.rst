@@ -11,16 +11,19 @@ Failing tests
 
 No test of the CI list or the long list is known to fail, and
 ``dv/known_failures.list`` holds no test. The long list passed 43 of 43 runs
-of both builds in one ``make test-long-both`` run on the RTL just before the
-current one, and the 18 of them that ask for ranging windows or give a
-figure passed again on the current RTL (README).
+of both builds in one ``make test-long-both`` run on the RTL before the
+window search fix of pk_range and the moved bits of pk_rpt (V14), and the 18
+of them that ask for ranging windows or give a figure passed again after the
+search fix (README). The tests run after the moved bits are listed under
+Targets and checks not yet run.
 
 Targets and checks not yet run
 ------------------------------
 
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
   at either corner and no DRC errors, for pk_tbase, pk_ctx and pk_rpt
-  (README). The pk_rpt layout is of the RTL before the swap marks.
+  (README). The pk_rpt layout is of the RTL before the swap marks and the
+  moved bits.
   pk_stat has no layout after two attempts: at 30% utilization with a macro
   halo of 2 detailed placement left six cells between two register-file
   tiles (DPL-0036), and a halo of 6 found no macro tiling (MPL-0003). The
@@ -119,11 +122,13 @@ Targets and checks not yet run
   window cannot replace (Arrival monitor in the specification).
   The reduced layout run uses an expected-burst list of 32 entries
   (29,852 cells from the same step with ``VERILOG_TOP_PARAMS="DEPTH 32"``).
-  ``make synth SYNTH_HIERARCHICAL=1`` on the current RTL gives pk_mon 52,718
-  cells and 7,498 flops (91,210 and 13,899 before the register files).
-  pk_csr (61,825) and pk_range (50,622) are also over the limit at full size. pk_rpt grew
-  from 6,368 to 17,018 cells with its record of six runs and has 17,280 cells
-  and 2,905 flops with the swap marks.
+  ``make synth SYNTH_HIERARCHICAL=1`` on the RTL before the moved bits gives
+  pk_mon 52,718 cells and 7,498 flops (91,210 and 13,899 before the register
+  files). pk_csr (61,825) and pk_range (50,622) are also over the limit at
+  full size. pk_rpt grew from 6,368 to 17,018 cells with its record of six
+  runs and had 17,280 cells and 2,905 flops with the swap marks. The two
+  banks of moved bits in pk_rpt (2,048 flops with their read selects) and the
+  two block vectors in pk_csr (512 flops) have not been synthesized or timed.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a port-to-port path in a
   unit keeps 875 ps.
@@ -199,12 +204,10 @@ Weaknesses
   them only with ``rx_valid``.
 - The MONITOR refusal also refuses profile sets with short overhead. With
   OPEN_LEAD 8 and CLOSE_LAG 40 the shortest burst must be at least 11 words.
-- A swap drops the history of every allocation (Backlog estimate), also of
-  those the swap left alone. For up to four frames after a swap a report
-  therefore sets an estimate that still holds the grants planned by the runs
-  before the swap, and the allocation can be granted that backlog a second
-  time. Dropping only the changed allocations would need pk_csr to tell pk_rpt
-  which SLA entries changed EN or ONU at the swap.
+- A TBL_CMD write of the SLA shadow table reads the active entry first, as an
+  ONU write does, to find the allocations a swap keeps. During a DBA run that
+  read waits for a cycle without a DBA read, so the write can take much longer
+  than outside a run. The longest wait has not been measured.
 - The last grant frame is kept in 16 bits, so an allocation that gets no grant
   for 65,536 frames can wait up to POLL_PERIOD frames longer for its poll.
 - A request of the AXI crossing can be taken a second time after a reset of
