@@ -94,35 +94,38 @@ commit check that keeps the longest block at a shared FIRST (V7), which
 changes only the commit check. Rows marked "before V11" were measured on the
 RTL with that start map but before the swap-hold deadline rule, the swap
 marks of pk_rpt and the rogue start margin (V11 to V13), the monitor's
-register files and the file splits. Rows marked "current" ran on this
-revision's RTL, which has all of them. Only the synthesis rows, the start
-from X on the netlist, the coverage row, the rows of the long list and of
-strobe_cross, and the CI times were measured on it, and the other rows have
-not been measured again.
+register files and the file splits. Rows marked "before V14" ran on the RTL
+with all of those but before the moved bits of pk_rpt that keep the history of
+allocations a swap leaves in place (V14), the window search fix of pk_range
+and the pinned-slot option of pk_csr. At full size the window search is the
+same logic as before (a Yosys equivalence check), and the slot option leaves
+the full build's logic as it was (see the known issues for how far that was
+checked). "Current" is this revision. Only the runs named under "Current
+RTL" below ran on it.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | current | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | current | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst | current | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | current | `make test TEST=share_1024 SEED=1` |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | current | `make test TEST=map_deadline SEED=1` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | current | `make test TEST=map_deadline SEED=1` |
-| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | current | `make test TEST=strobe_cross SEED=1` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | before V14 | `make test TEST=saturate_64 SEED=7` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | before V14 | `make test TEST=saturate_64 SEED=7` |
+| Surplus share against weight | within 2% | 0.01% at worst | before V14 | `make test TEST=saturate_64 SEED=7` |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | before V14 | `make test TEST=share_1024 SEED=1` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | before V14 | `make test TEST=map_deadline SEED=1` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | before V14 | `make test TEST=map_deadline SEED=1` |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | before V14 | `make test TEST=strobe_cross SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | before V11 | `make test TEST=unit_dba SEED=1` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
-| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | current | `make test TEST=mon_dense SEED=1` |
-| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | current | `make test TEST=notice_load SEED=1` |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +161.6 ps / +896.8 ps | current | `make synth` |
-| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (148 endpoints, flops straight to register-file write pins) | current | `make synth` |
-| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.6 ps / +1,755.6 ps | current | `make synth` |
-| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | current | `make synth` |
-| Standard cells and macros | | 272,851 cells (44,068 flops), 167 macros, 91,262 um2 (37,501 um2 of cells) | current | `make synth` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | before V14 | `make test TEST=range_drift SEED=1` |
+| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V14 | `make test TEST=mon_dense SEED=1` |
+| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | before V14 | `make test TEST=notice_load SEED=1` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +161.6 ps / +896.8 ps | before V14 | `make synth` |
+| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (148 endpoints, flops straight to register-file write pins) | before V14 | `make synth` |
+| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.6 ps / +1,755.6 ps | before V14 | `make synth` |
+| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | before V14 | `make synth` |
+| Standard cells and macros | | 272,851 cells (44,068 flops), 167 macros, 91,262 um2 (37,501 um2 of cells) | before V14 | `make synth` |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 unbounded proofs pass (93 s, 2 jobs) | before V11 | `make formal` |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | before V11 | `make xcheck` |
 | Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words (build 875 s, run 976 s, 4.7 GB) | before V11 | `make gate` |
-| Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 48 s, run 493 s) | current | `make xcheck-gate` |
-| Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,703 of 3,709), 99.6% of branches (4,483 of 4,503), every file at 90% or more, 44 of 44 cover points | current | `make coverage` |
+| Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 48 s, run 493 s) | before V14 | `make xcheck-gate` |
+| Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,703 of 3,709), 99.6% of branches (4,483 of 4,503), every file at 90% or more, 44 of 44 cover points | before V14 | `make coverage` |
 
 The saturate_64 figures come from a passing run with seed 7 (below), with
 every unit connected (200 frames, 35,040 strobes all on their words, 197 maps
@@ -141,14 +144,13 @@ the `else` arm runs, which adds five lines.
 The long list (`make test-long-both JOBS=2`) passed 43 of 43 runs, 29 in the
 full build and 14 in the min build, in 3,495 s at a load of 11 to 18 on 8
 cores (of which 221 s built the two simulators side by side). It ran on the
-RTL just before the current one, which differs from it only in the window
-search of pk_range, now forming its ONU number from the first ONU of the
-group. Its longest runs were range_drift (619 s), saturate_64 (608 s) and
+RTL before V14 and before the window search fix of pk_range, which now forms
+its ONU number from the first ONU of the group. Its longest runs were range_drift (619 s), saturate_64 (608 s) and
 report_return (600 s in the full build, 448 s in the min build).
 report_return takes ONU 0 out of service for exactly 9, 17 and 100 frames and
 compares all 15 estimates on its return with the model.
 
-On the current RTL we then ran again, each with its own `make test` and two
+After the window search fix (still before V14) we then ran again, each with its own `make test` and two
 at a time, the 18 runs of the long list whose tests ask for ranging or
 discovery windows (`RANGE_CMD`) or give a row above:
 
@@ -160,15 +162,14 @@ discovery windows (`RANGE_CMD`) or give a row above:
 All 18 passed and printed the same lines as in the long list apart from run
 times, so the rows of saturate_64, share_1024, map_deadline, notice_load,
 range_drift and mon_dense come from these runs, with the seed of each row.
-strobe_cross belongs to the CI list and ran on the current RTL in the same
+strobe_cross belongs to the CI list and ran on that RTL in the same
 way (`make test TEST=strobe_cross SEED=1`, 163 s), with the same output as
 on the RTL just before. Every one of these figures is the same as before V11.
-The other 25 runs of the long list have run on the RTL just before the
-current one only.
+The other 25 runs of the long list ran before the search fix only.
 
 The timing figures come from synthesis only, without placement or wires, from
-one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the current
-RTL, which took 28 minutes at a load of 11 to 17 on 8 cores. The
+one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the RTL
+before V14, which took 28 minutes at a load of 11 to 17 on 8 cores. The
 `s_axil_aclk` slack includes the bound of 1,875 ps on every path between the
 two clocks. The block grew from 250,639 cells on the earlier RTL to 308,372
 before V11, mostly in pk_mon, whose expected-burst list and event queues
@@ -184,7 +185,7 @@ endpoints.
 as the top, from `syn/config.mk` and `syn/constraint.sdc` (`make pnr
 UNIT=pk_rpt` runs one unit into `build/pnr/<unit>`), and
 `scripts/pnr_report.py` prints the table. The block has 272,851 cells (`make
-synth`, current RTL). About
+synth`, RTL before V14). About
 30,000 cells route in an hour on our machines and 60,000 need 18 GB, so the
 block is not laid out whole. `PNR_UNITS` lists the nine units under 40,000
 cells (pk_tbase, pk_rpt, pk_ctx, pk_stat, pk_notice, pk_map, pk_plan, pk_brx
@@ -199,15 +200,23 @@ clock tree as a neighbour's flop would.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | pk_tbase | 1,691 | 0 | 203 | 0 | 44% | +522.1 ps | +35.7 ps | +711.6 ps | +32.3 ps | 0 | 0 | 11 min | before V11 |
 | pk_ctx | 12,912 | 18 | 1,472 | 5,056 | 31% | +444.9 ps | +11.5 ps | +720.3 ps | +8.5 ps | 0 | 0 | 127 min | before V11 |
-| pk_rpt | 18,548 | 4 | 2,425 | 1,124 | 42% | +560.2 ps | +37.1 ps | +806.4 ps | +7.8 ps | 0 | 0 | 118 min | before the swap marks |
+| pk_rpt | 18,556 | 4 | 2,426 | 1,124 | 42% | +524.6 ps | +27.1 ps | +835.6 ps | +0.4 ps | 0 | 0 | 74 min | before V14 |
+| pk_notice | 12,395 | 5 | 1,288 | 1,358 | 44% | +501.3 ps | +11.6 ps | +821.6 ps | +3.8 ps | 0 | 0 | 60 min | current |
+
 Each row is one `make pnr UNIT=<unit>` run with the unit port delays taken
 from a unit flop's clock pin and a hold margin of 10 ps. Cells are the
-flow's standard-cell count of the finished layout, without fillers. The runs
-were made two at a time with four cores each, beside simulations and
-synthesis at a load of 10 to 23 on 8 cores, so the run times are those of a
-loaded machine. The pk_rpt row is of the RTL before a swap marked the runs
-old (22 flops more). pk_tbase and pk_ctx have not changed since, except that
-`pk_ram_1r1w` now leaves out an unused output register in its REQ_REG form.
+flow's standard-cell count of the finished layout, without fillers. pk_tbase
+and pk_ctx ran two at a time with four cores each, beside simulations and
+synthesis at a load of 10 to 23 on 8 cores. pk_rpt and pk_notice ran
+together with four cores each, later beside a third layout at three cores,
+synthesis and simulations, at a load of 14 to 18, so all run times are those
+of a loaded machine. With the minimum port delays taken from a flop's clock
+pin, the clock tree step of pk_rpt found 141 hold endpoints under the 10 ps
+margin and inserted 191 hold buffers, where the ideal-clock delays had left
+1,077 endpoints and stopped at the buffer limit. The pk_rpt layout is of the
+RTL before its moved bits (V14), which add two banks of 1,024 bits. pk_tbase
+and pk_ctx have not changed since, except that `pk_ram_1r1w` now leaves out
+an unused output register in its REQ_REG form.
 
 #### Reduced unit runs
 
@@ -277,8 +286,9 @@ WORK_HOME=build/size/pk_range synth`. The other sizes were given on the
 command line (`VERILOG_DEFINES="-D PK_UNIT_ONUS=128"`,
 `VERILOG_DEFINES="-D PK_UNIT_PINS=8"` or `VERILOG_TOP_PARAMS="DEPTH 16"`),
 and an empty `VERILOG_DEFINES=` or `VERILOG_TOP_PARAMS=` gives the full size.
-The rows are of the current RTL except the pk_csr row of 128 ONUs, which is
-of the RTL before V11. The pk_range and pk_mon cells are the count of the
+The pk_range rows include the window search fix and the pk_csr rows the slot
+option, all measured before the moved bits (V14), except the pk_csr row of
+128 ONUs, which is of the RTL before V11. The pk_range and pk_mon cells are the count of the
 flow's `synth_stat.txt`, which includes the macros.
 
 | Unit | Size | Standard cells | Flops | Macros | Layout run |
@@ -304,7 +314,7 @@ models of the ASAP7 cells that `scripts/gate_models.py` derives from the
 flow's cell models and checks against their truth tables, and the macro
 models of `rtl/common/macros`, and runs strobe_short on it with the reference
 model and scoreboard. On the netlist of the RTL before V11 it passed in 31
-min (figures above), and it has not run on the current netlist. Only the
+min (figures above), and it has not run on a later netlist. Only the
 invariant checker is bound, because the other checkers reach into units that
 the flat netlist no longer has. `make xcheck` and `make xcheck-gate` run a
 plain Verilog testbench in Icarus from X, with traffic on every port, and
@@ -313,7 +323,7 @@ after reset. `make xcheck` runs in CI.
 
 ### Cells per unit
 
-From `make synth SYNTH_HIERARCHICAL=1` on the current RTL, which keeps the
+From `make synth SYNTH_HIERARCHICAL=1` on the RTL before V14, which keeps the
 units apart (table written by `scripts/synth_units.py`). The "before" columns
 come from the same command on the RTL before V11. The run gives 283,702 cells
 against 272,851 flat, because the units are not optimized across their
@@ -346,7 +356,7 @@ layout.
 
 ### Worst clk paths
 
-From `make synth` (flat) on the current RTL, slow corner, before placement,
+From `make synth` (flat) on the RTL before V14, slow corner, before placement,
 as printed by the unit sections of `syn/sta.tcl`. The table gives the worst
 `clk` path into each of the six units with the least slack, with the number
 of gates between the two flops. The CRC of pk_map and pk_range still lead.
