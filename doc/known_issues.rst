@@ -14,25 +14,22 @@ No test of the CI list or the long list is known to fail, and
 of both builds in one ``make test-long-both`` run on the RTL before the
 window search fix of pk_range and the moved bits of pk_rpt (V14), and the 18
 of them that ask for ranging windows or give a figure passed again after the
-search fix (README). The tests run after the moved bits are listed under
-Targets and checks not yet run.
+search fix (README). The runs made after the moved bits are listed in the
+README under Current RTL.
 
 Targets and checks not yet run
 ------------------------------
 
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
-  at either corner and no DRC errors, for pk_tbase, pk_ctx and pk_rpt
-  (README). The pk_rpt layout is of the RTL before the swap marks and the
-  moved bits.
-  pk_stat has no layout after two attempts: at 30% utilization with a macro
-  halo of 2 detailed placement left six cells between two register-file
-  tiles (DPL-0036), and a halo of 6 found no macro tiling (MPL-0003). The
-  present setting (halo 4, 25% utilization) has not run. pk_notice reached
-  detailed routing and pk_map detailed placement when they were stopped for
-  lack of time. pk_plan, pk_brx and pk_dba, and the reduced pk_range,
-  pk_mon and pk_csr, have not been run. The layouts ran two at a time beside
-  simulations and synthesis, where a unit of 13,000 to 19,000 cells took
-  about two hours.
+  at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
+  pk_notice, pk_stat and pk_plan (README). The pk_rpt layout is of the RTL
+  before the moved bits (V14). pk_map stopped in global routing, still with
+  overflow after 22 of its 30 extra iterations (64 macros at 25%
+  utilization), and was ended for lack of time. Its earlier run was also
+  stopped, in detailed placement. pk_brx, pk_dba and the reduced pk_range,
+  pk_mon and pk_csr have not been run. The layouts ran two or three at a
+  time beside simulations and synthesis at a load of 2 to 23 on 8 cores, so
+  no run time comes from a quiet machine.
 - The reduced builds of pk_range and pk_mon are not simulated as whole
   units, and their layouts show area, timing and routability, not function.
   The 32 list entries of the reduced pk_mon are too few for the densest burst
@@ -107,11 +104,17 @@ Targets and checks not yet run
   instrumented list (1,097 s, of which the two simulator builds take about
   380 s each and range_short 491 s) and the mutant simulations (915 s).
   The last CI run took 61 min 12 s beside two layouts and a synthesis.
-- The long list has not run as a whole on the current RTL. Its other 25
-  runs ran only on the RTL before the window search of pk_range formed its
-  ONU number from the first ONU of the group. That change should be the same
-  function at 256 ONUs, and none of their tests writes ``RANGE_CMD`` or calls
-  the ranging task of the testbench, but this has not been shown by a run.
+- The long list has not run as a whole on the current RTL. It ran before the
+  window search fix of pk_range and the moved bits of pk_rpt (V14), 18 of its
+  runs again after the search fix, and after V14 only swap_keep (both
+  builds), swap_deadline (min build) and the CI list of both builds. The
+  search fix is the same logic at 256 ONUs (a Yosys equivalence check), but
+  the moved bits change the estimate after every swap, so the other long
+  tests that commit under traffic (commit_records, commit_cutoff,
+  commit_flag_clear, swap_move, report_return and the notice tests among
+  them) have not been shown to pass on it. swap_move, swap_deadline and
+  report_return passed in the full build on a trial merge of the RTL change
+  and the model change before both were merged.
 - pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
   of the flow on the unit alone
   (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)

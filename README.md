@@ -179,6 +179,18 @@ queues in five register files. Before V11 the clk figures were +236.7 ps
 setup at the slow corner and -1.7 ps hold at the fast corner on 99
 endpoints.
 
+### Current RTL
+
+On this revision, which adds the moved bits (V14), we ran `make lint` and
+`make elab` of both builds, the CI list of both builds (`make test-both
+JOBS=3`, 43 of 43 passed in 1,243 s beside a layout), swap_keep in both builds, swap_deadline in the min
+build, and the mutants whose lines changed (M05 and M06 in pk_rpt, M22 in
+pk_csr_table, M24 in pk_csr_config, all killed, `scripts/mutant_run.sh` with
+their ids). swap_keep failed in both builds on the RTL before V14 (61
+errors, every kept allocation granted its backlog a second time at map 26)
+and passes on this one. The long list, synthesis and the gate-level checks
+have not run on it.
+
 ### Layout
 
 `make pnr` runs the stock OpenROAD flow on ASAP7 once per unit, with the unit
@@ -202,15 +214,21 @@ clock tree as a neighbour's flop would.
 | pk_ctx | 12,912 | 18 | 1,472 | 5,056 | 31% | +444.9 ps | +11.5 ps | +720.3 ps | +8.5 ps | 0 | 0 | 127 min | before V11 |
 | pk_rpt | 18,556 | 4 | 2,426 | 1,124 | 42% | +524.6 ps | +27.1 ps | +835.6 ps | +0.4 ps | 0 | 0 | 74 min | before V14 |
 | pk_notice | 12,395 | 5 | 1,288 | 1,358 | 44% | +501.3 ps | +11.6 ps | +821.6 ps | +3.8 ps | 0 | 0 | 60 min | current |
+| pk_stat | 22,920 | 28 | 1,726 | 7,865 | 27% | +485.0 ps | +44.1 ps | +924.2 ps | +16.4 ps | 0 | 0 | 80 min | current |
+| pk_plan | 17,269 | 10 | 2,215 | 2,094 | 37% | +175.5 ps | +39.1 ps | +819.2 ps | +2.0 ps | 0 | 0 | 64 min | current |
 
 Each row is one `make pnr UNIT=<unit>` run with the unit port delays taken
 from a unit flop's clock pin and a hold margin of 10 ps. Cells are the
 flow's standard-cell count of the finished layout, without fillers. pk_tbase
 and pk_ctx ran two at a time with four cores each, beside simulations and
 synthesis at a load of 10 to 23 on 8 cores. pk_rpt and pk_notice ran
-together with four cores each, later beside a third layout at three cores,
-synthesis and simulations, at a load of 14 to 18, so all run times are those
-of a loaded machine. With the minimum port delays taken from a flop's clock
+together with four cores each, then pk_plan in the place of pk_rpt, and
+pk_stat with three cores beside them, with synthesis and simulations, at a
+load of 2 to 18, so all run times are
+those of a loaded machine. pk_stat ran with a macro halo of 4 and 25%
+utilization, after a halo of 2 at 30% left cells between two register-file
+tiles in detailed placement (DPL-0036) and a halo of 6 found no macro tiling
+(MPL-0003). With the minimum port delays taken from a flop's clock
 pin, the clock tree step of pk_rpt found 141 hold endpoints under the 10 ps
 margin and inserted 191 hold buffers, where the ideal-clock delays had left
 1,077 endpoints and stopped at the buffer limit. The pk_rpt layout is of the
