@@ -541,6 +541,9 @@ test.
    * - ``c_fifo_full``
      - pk_fifo_chk
      - a push is offered to a full FIFO (any instance)
+   * - ``c_rpt_kept``
+     - pk_rpt_chk
+     - a report after a swap counts a run from before it for an allocation the swap kept in place
    * - ``c_rpt_stall``
      - pk_rpt_chk
      - a report waits on ``s_rpt_tready`` after initialization

@@ -125,15 +125,16 @@ RTL" below ran on it.
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | before V11 | `make xcheck` |
 | Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words (build 875 s, run 976 s, 4.7 GB) | before V11 | `make gate` |
 | Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 48 s, run 493 s) | before V14 | `make xcheck-gate` |
-| Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,703 of 3,709), 99.6% of branches (4,483 of 4,503), every file at 90% or more, 44 of 44 cover points | before V14 | `make coverage` |
+| Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,729 of 3,735), 99.6% of branches (4,512 of 4,532), every file at 90% or more, 45 of 45 cover points | current | `make coverage JOBS=8` |
 
 The saturate_64 figures come from a passing run with seed 7 (below), with
 every unit connected (200 frames, 35,040 strobes all on their words, 197 maps
 compared record by record with the reference model, 0 errors).
 
 The coverage figures are the lcov counts of `verilator_coverage --write-info`
-over the instrumented run of the CI list inside the CI run below (`make
-coverage JOBS=8`, 42 of 42 passed). On an earlier revision the earlier report
+over one instrumented run of the CI list of both builds on the current RTL
+(`make coverage JOBS=8`, 43 of 43 passed, about 18 minutes on a quiet
+machine). On an earlier revision the earlier report
 of one run's data counted only Verilator's branch
 points and gave 99.7% of lines (3,700 of 3,711) and 98.9% of branches (1,395
 of 1,410). The trace counts every point of a line that holds more than one as
@@ -186,7 +187,7 @@ On this revision, which adds the moved bits (V14), we ran `make lint` and
 JOBS=3`, 43 of 43 passed in 1,243 s beside a layout), swap_keep in both builds, swap_deadline in the min
 build, and the mutants whose lines changed (M05 and M06 in pk_rpt, M22 in
 pk_csr_table, M24 in pk_csr_config, all killed, `scripts/mutant_run.sh` with
-their ids). swap_keep failed in both builds on the RTL before V14 (61
+their ids), `make xcheck` and `make coverage` (row above). swap_keep failed in both builds on the RTL before V14 (61
 errors, every kept allocation granted its backlog a second time at map 26)
 and passes on this one. The long list, synthesis and the gate-level checks
 have not run on it.
