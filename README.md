@@ -134,7 +134,9 @@ compared record by record with the reference model, 0 errors).
 The coverage figures are the lcov counts of `verilator_coverage --write-info`
 over one instrumented run of the CI list of both builds on the current RTL
 (`make coverage JOBS=8`, 43 of 43 passed, about 18 minutes on a quiet
-machine). On an earlier revision the earlier report
+machine). That run failed its report on the new cover point c_rpt_kept,
+which the test plan did not list yet, and `make coverage-report` gave the
+figures from the same data once the plan had it. On an earlier revision the earlier report
 of one run's data counted only Verilator's branch
 points and gave 99.7% of lines (3,700 of 3,711) and 98.9% of branches (1,395
 of 1,410). The trace counts every point of a line that holds more than one as
@@ -184,13 +186,14 @@ endpoints.
 
 On this revision, which adds the moved bits (V14), we ran `make lint` and
 `make elab` of both builds, the CI list of both builds (`make test-both
-JOBS=3`, 43 of 43 passed in 1,243 s beside a layout), swap_keep in both builds, swap_deadline in the min
-build, and the mutants whose lines changed (M05 and M06 in pk_rpt, M22 in
-pk_csr_table, M24 in pk_csr_config, all killed, `scripts/mutant_run.sh` with
-their ids), `make xcheck` and `make coverage` (row above). swap_keep failed in both builds on the RTL before V14 (61
+JOBS=3`, 43 of 43 passed in 1,243 s beside a layout), swap_keep in both
+builds, swap_deadline in the min build, the mutants whose lines changed (M05
+and M06 in pk_rpt, M22 in pk_csr_table and M24 in pk_csr_config, all killed,
+`scripts/mutant_run.sh` with their ids), `make xcheck` and `make coverage`
+(row above). swap_keep failed in both builds on the RTL before V14 (61
 errors, every kept allocation granted its backlog a second time at map 26)
-and passes on this one. The long list, synthesis and the gate-level checks
-have not run on it.
+and passes on this one. The long list, `make formal`, the whole mutant table,
+synthesis and the gate-level checks have not run on it.
 
 ### Layout
 
