@@ -228,6 +228,13 @@ Weaknesses
   so its figures are more lenient than a count of Verilator's own branch
   points. The same data gives 98.9% of branches that way (1,395 of 1,410)
   against 99.6% in the trace.
+- The filter of the coverage report merges points of one kind on one line,
+  because the trace gives no column. In the data of ``make coverage`` on the
+  current RTL this hides two arms that never ran, the inner ``?:`` of
+  ``hit_l0`` and ``hit_l1`` in ``rtl/units/pk_brx_queue.v`` (lines 167 and
+  168), which picks lane 1 during a realignment. The annotated sources in
+  ``build/cov/annotated`` show both misses, so no test of the CI list reached
+  a realignment on lane 1 in pk_brx_queue.
 - The record RAM of pk_map now gives its read data straight from the row
   multiplexer, valid only in the data cycle, which pk_map and pk_stat_rx
   respect. In the flat netlist of ``make synth`` (current RTL, before

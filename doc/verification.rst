@@ -472,25 +472,34 @@ Verilator line and branch coverage and the cover properties of the checkers
 merges the data files with ``verilator_coverage``. The merged data is written
 as an lcov trace file (``--write-info``), and the cover properties go to a
 second trace file of their own (``--filter-type user``).
-``scripts/coverage_report.py`` keeps the RTL files of the trace
-(``rtl/pk_top.v`` and every file in ``rtl/units`` and ``rtl/common``), removes
-the excluded lines, writes ``build/cov/rtl.info`` and checks the figures, and
-``lcov --list`` prints the lines and branches of each file from it.
-Testbench files, checkers and the macro models in ``rtl/common/macros`` are
-not counted. ``verilator_coverage`` also writes annotated sources, with every
-point and its count, to ``build/cov/annotated``.
+
+``lcov --extract`` keeps the RTL files of the trace and leaves out the macro
+models in ``rtl/common/macros``, so testbench files and checkers are not
+counted. ``scripts/coverage_report.py filter`` then merges the copies of each
+point and removes the excluded lines, and ``lcov --add-tracefile`` writes what
+is left as ``build/cov/rtl.info``. Every figure of the report comes from lcov
+on that file. ``lcov --list`` prints the lines and branches of each file, and
+``lcov --summary`` prints the total and checks it with ``--fail-under-lines``
+and ``--fail-under-branches``. ``scripts/coverage_report.py check`` compares
+the counts that lcov wrote for each file in ``rtl.info`` with the target,
+looks for the data file of every test and counts the cover points.
+``verilator_coverage`` also writes annotated sources, with every point and its
+count, to ``build/cov/annotated``.
 
 The counts are those of ``verilator_coverage --write-info``. A point is merged
 over every instance and parameter set of its module, so a file's figure is
-that of the module wherever it runs. A line is hit when a hit point starts on
-it or spans it. Every point of a line that holds more than one point is a
-branch, so both arms of an ``if`` and of a ``?:`` count, as do ``case`` items
-that share a line. Note that the ``else`` arm of an ``if`` starts on the line
-of the ``if``, so the line of an ``if`` whose own arm never runs still counts
-as hit when the ``else`` arm runs, and only its branch shows the miss. A point
-compiled into two builds (a unit testbench and the top level) also appears
-twice on its line, which makes the line a branch, so the branch count of a
-file grows with the builds that run it.
+that of the module wherever it runs. Every build adds its own copy of a point,
+and the filter merges the copies that share a line, block and kind and keeps
+the highest count. A line is hit when a hit point starts on it or spans it.
+Every point of a line that holds more than one point is a branch, so both arms
+of an ``if`` and of a ``?:`` count. Note that the ``else`` arm of an ``if``
+starts on the line of the ``if``, so the line of an ``if`` whose own arm never
+runs still counts as hit when the ``else`` arm runs, and only its branch shows
+the miss. A line that two builds run holds two copies of its point, so it
+carries a branch that the same line run by one build would not have. The trace
+gives no column, so two points of one kind on one line (two ``case`` items or
+two nested ``?:``) are merged into one branch, and a miss of one is hidden while
+the other is hit.
 
 The switch is ``COVERAGE=1`` in the environment of ``scripts/test.sh``,
 ``scripts/unit.sh`` and ``dv/tb/run_top.sh``. It adds the two options to every
@@ -506,9 +515,10 @@ reason. So are the tile wrappers, which hold only a generate choice of macro
 instances and give Verilator nothing to count. A figure under the target
 stays in ``dv/known_failures.list`` as a line ``coverage <file> lines <percent>
 branches <percent>`` followed by the reason, and it passes only while both
-figures are at least the listed ones. A cover point that is not hit is listed
-as ``coverage <cover point> missed`` and its reason. The report prints UNMET or
-MISSED beside every such figure, listed or not.
+figures are at least the listed ones. The total is checked by lcov alone and
+cannot be listed. A cover point that is not hit is listed as ``coverage <cover
+point> missed`` and its reason. The report prints UNMET or MISSED beside every
+such figure, listed or not.
 
 A test of ``dv/known_failures.list`` that fails ends in ``$fatal`` before
 Verilator writes its data file, so its missing file is printed with the test's
@@ -517,12 +527,13 @@ name and does not fail the report. ``rtl/pk_top.v`` and
 instances, generate choices and continuous assignments, which Verilator does
 not count.
 
-The report fails when any other test of the list leaves no data file, when an
-RTL file has no data, on a line of the trace, exclusion or known-failure files
-that it cannot parse, on a cover point without a label, on an exclusion that
-matches no point, on a figure under the target or a missed cover point that is
-not listed, when ``lcov`` fails, and when the cover points in the data and in
-the table below differ.
+The report prints a FAIL line and exits non-zero when any other test of the
+list leaves no data file, when an RTL file has no data, when a file it reads is
+missing, when lcov cannot read a trace file, on a line of the exclusion or
+known-failure files that it cannot parse (an exclusion without a reason is
+one), on a cover point without a label, on an exclusion that matches no point,
+on a figure under the target or a missed cover point that is not listed, and
+when the cover points in the data and in the table below differ.
 
 Cover points
 ------------
