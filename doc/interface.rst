@@ -1782,6 +1782,13 @@ A write command to a read-only table, a TABLE of 6 or 7 or an INDEX out of range
 answers SLVERR and does nothing. A read of the allocation context waits for a
 gap between DBA passes, so it can take up to about 1,500 ``clk`` cycles.
 
+A read of an active table, and a write of a shadow table, which reads the
+active entry first, wait for a cycle in which the DBA does not read that table.
+During a run the DBA reads at most 16 SLA entries in a row (one ONU's
+allocations) and at most 256 ONU entries in a row (one pass), so the command
+takes at most 16 ``clk`` cycles longer on the SLA tables and 256 longer on the
+ONU tables than outside a run.
+
 Allocation context entry (read through the window): 23:0 estimate, 39:24 last
 report frame, 55:40 last grant frame, then three history entries at 75:56, 95:76
 and 115:96, each with the grant in its bits 16:0 and the frame tag in 19:17.

@@ -209,8 +209,18 @@ Weaknesses
   OPEN_LEAD 8 and CLOSE_LAG 40 the shortest burst must be at least 11 words.
 - A TBL_CMD write of the SLA shadow table reads the active entry first, as an
   ONU write does, to find the allocations a swap keeps. During a DBA run that
-  read waits for a cycle without a DBA read, so the write can take much longer
-  than outside a run. The longest wait has not been measured.
+  read waits for a cycle without a DBA read. The sweep reads one ONU's
+  allocations in a row and leaves the SLA port free in the ONU's end slot, and
+  it reads each ONU entry once per pass, so the wait is at most 16 cycles for
+  the SLA table and 256 for the ONU table. Both bounds rest on the COUNT limit
+  of the commit check, which holds for every ONU in service. unit_csr (``make
+  test TEST=unit_csr``, current RTL, seed 1, with the full and the min
+  parameters) keeps the DBA ports as busy as the sweep can. With bursts of 16
+  SLA reads running freely for 4,660 cycles, the worst wait of 11 SLA writes
+  and their 11 active reads was 16 cycles. With each burst started by the
+  command, the worst wait was 16 cycles for SLA commands and 256 for ONU
+  commands. A shadow write takes 6 cycles from the command to its end outside
+  a run, so an SLA write takes at most 22 cycles and an ONU write at most 262.
 - The last grant frame is kept in 16 bits, so an allocation that gets no grant
   for 65,536 frames can wait up to POLL_PERIOD frames longer for its poll.
 - A request of the AXI crossing can be taken a second time after a reset of

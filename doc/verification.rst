@@ -136,8 +136,9 @@ Unit tests
        2,048 and 3,000, SLVERR cases and each reset alone, blocks sharing a
        FIRST in consecutive ONUs, six shapes of overlapping blocks for the
        REFUSE.INDEX of ALLOC_RANGE, a reset in the SLA pass of a check, the
-       order and overlap of 32 pinned slots, and AXI responses held while
-       BREADY and RREADY stay low
+       order and overlap of 32 pinned slots, AXI responses held while
+       BREADY and RREADY stay low, and the wait of shadow writes and active
+       reads under the densest DBA reads of a run
    * - unit_ctx
      - random report, ONU and debug ops against a reference array, forwarding
        of back-to-back ops, DBA passes with debug reads in the gaps, history

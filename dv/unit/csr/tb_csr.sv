@@ -563,6 +563,50 @@ module tb_csr;
     end
   end
 
+  // DBA read pressure as a run can apply it. The SLA port reads the allocations of one ONU in a
+  // row, at most 16 after the commit check, and the ONU's end slot leaves a cycle free. The ONU
+  // port reads at most one entry per cycle for the 256 ONUs of a pass. With dba_align set, a
+  // table command starts in the cycle after a free one, the worst phase for the window.
+  bit dba_press = 1'b0;
+  bit dba_align = 1'b0;
+  int sla_burst_max = 16;
+  int onu_burst_max = 256;
+  int sla_burst = 0;  // reads in a row so far
+  int onu_burst = 0;
+
+  always @(negedge clk) begin
+    if (dba_press) begin
+      if (dba_align && dut.cmd_go) begin
+        dba_sla_rd_en = 1'b0;
+        dba_onu_rd_en = 1'b0;
+      end else begin
+        dba_sla_rd_en = (sla_burst < sla_burst_max);
+        dba_onu_rd_en = (onu_burst < onu_burst_max);
+      end
+      sla_burst = dba_sla_rd_en ? sla_burst + 1 : 0;
+      onu_burst = dba_onu_rd_en ? onu_burst + 1 : 0;
+      dba_sla_rd_addr = 10'($urandom);
+      dba_onu_rd_addr = 8'($urandom);
+    end
+  end
+
+  // Window wait of the last table command
+  int win_denied = 0;  // cycles in which the active port refused the window
+  int win_cycles = 0;  // cycles from the command to its end
+
+  always @(posedge clk) begin
+    if (dut.cmd_go) begin
+      win_denied <= 0;
+      win_cycles <= 0;
+    end else if (dut.u_table.win_state_reg != 3'd0) begin
+      win_cycles <= win_cycles + 1;
+      if ((dut.u_table.sla_win_rd && !dut.u_table.sla_win_gnt) ||
+          (dut.u_table.onu_win_rd && !dut.u_table.onu_win_gnt)) begin
+        win_denied <= win_denied + 1;
+      end
+    end
+  end
+
   // Superframe starts on request, and the swap monitor.
   int   swaps = 0;
   logic sf_prev = 1'b0;
@@ -2056,6 +2100,109 @@ module tb_csr;
     wr(R_IRQ_EN, saved);
   endtask
 
+  // SHADOW WRITES DURING A DBA RUN
+  localparam int RUN_CYCLES = 4660;
+
+  int write_cycles[2];  // window cycles of an SLA and an ONU shadow write outside a run
+
+  // Reads the active entry, then writes the shadow entry, keeping the allocation or not.
+  task automatic write_in_run(input int table_no, input int index, input int bound,
+                              inout int worst);
+    logic [127:0] act;
+    logic [127:0] e;
+    tbl_read(table_no + 2, index, act);
+    check(win_denied <= bound, $sformatf(
+          "active read of table %0d waits %0d cycles, at most %0d", table_no + 2, win_denied, bound));
+    if (win_denied > worst) worst = win_denied;
+
+    e = {$urandom, $urandom, $urandom, $urandom};
+    if (table_no == 0 && $urandom_range(0, 1)) begin
+      e[`PK_SLA_EN]  = act[`PK_SLA_EN];
+      e[`PK_SLA_ONU] = act[`PK_SLA_ONU];
+    end
+    if (table_no == 1) e[127:64] = '0;
+    tbl_write(table_no, index, e, OKAY);
+    check(win_denied <= bound, $sformatf(
+          "write of table %0d waits %0d cycles, at most %0d", table_no, win_denied, bound));
+    check_eq(win_cycles, write_cycles[table_no] + win_denied, "write cycles beyond the wait");
+    if (win_denied > worst) worst = win_denied;
+    if (table_no == 0) begin
+      check_eq(moved_bits[!dut.bank_sel][index],
+               !(e[`PK_SLA_EN] && act[`PK_SLA_EN] && (e[`PK_SLA_ONU] == act[`PK_SLA_ONU])),
+               $sformatf("moved bit %0d of a write during a run", index));
+    end
+    tbl_read(table_no, index, entry);
+    check_eq(entry, e, $sformatf("shadow entry %0d of table %0d written during a run", index,
+                                 table_no));
+  endtask
+
+  function automatic int pick_alloc();
+    return $urandom_range(0, 1) ? $urandom_range(0, 7) : $urandom_range(0, 1023);
+  endfunction
+
+  task automatic test_write_in_run();
+    longint start;
+    int writes;
+    int worst_free;
+    int worst_aligned;
+    int worst_onu;
+    int worst_long;
+    phase = "shadow write during a DBA run";
+    rd_check(R_CTRL, 32'd0);
+
+    // Outside a run
+    dba_noise = 1'b0;
+    dba_sla_rd_en = 1'b0;
+    dba_onu_rd_en = 1'b0;
+    for (int t = 0; t < 2; t++) begin
+      tbl_read(t, 9, entry);
+      tbl_write(t, 9, entry, OKAY);
+      check_eq(win_denied, 0, "no wait outside a run");
+      write_cycles[t] = win_cycles;
+    end
+
+    // Free-running bursts for the length of a run
+    worst_free = 0;
+    writes = 0;
+    sla_burst = 0;
+    onu_burst = 0;
+    dba_align = 1'b0;
+    dba_press = 1'b1;
+    start = cyc;
+    while (cyc - start < RUN_CYCLES) begin
+      write_in_run(0, pick_alloc(), 16, worst_free);
+      writes++;
+    end
+
+    // Bursts aligned to each command
+    worst_aligned = 0;
+    dba_align = 1'b1;
+    for (int k = 0; k < 6; k++) write_in_run(0, pick_alloc(), 16, worst_aligned);
+    check_eq(worst_aligned, 16, "aligned SLA bursts hold the window for 16 cycles");
+    worst_onu = 0;
+    for (int k = 0; k < 3; k++) write_in_run(1, $urandom_range(0, 255), 256, worst_onu);
+    check_eq(worst_onu, 256, "aligned ONU bursts hold the window for 256 cycles");
+
+    // The run never reads 40 SLA entries in a row. This burst only shows that the wait is
+    // counted in full.
+    worst_long = 0;
+    sla_burst_max = 40;
+    write_in_run(0, pick_alloc(), 40, worst_long);
+    check_eq(worst_long, 40, "a burst of 40 SLA reads holds the window for 40 cycles");
+    sla_burst_max = 16;
+
+    dba_press = 1'b0;
+    dba_align = 1'b0;
+    dba_sla_rd_en = 1'b0;
+    dba_onu_rd_en = 1'b0;
+    $display("shadow write during a DBA run: %0d SLA writes in %0d cycles, worst wait %0d cycles",
+             writes, RUN_CYCLES, worst_free);
+    $display("shadow write during a DBA run: worst wait %0d cycles aligned (SLA), %0d (ONU)",
+             worst_aligned, worst_onu);
+    $display("shadow write during a DBA run: SLA write %0d cycles, ONU write %0d cycles outside a run",
+             write_cycles[0], write_cycles[1]);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2101,6 +2248,7 @@ module tb_csr;
     test_check_reset_sweep();
     test_check_pin_order();
     test_response_stall();
+    test_write_in_run();
 
     if (errors == 0 && checks > 500) $display("PASS tb_csr (%0d checks)", checks);
     else $display("FAIL tb_csr: %0d errors in %0d checks", errors, checks);
