@@ -1784,7 +1784,7 @@ gap between DBA passes, so it can take up to about 1,500 ``clk`` cycles.
 
 A read of an active table, and a write of a shadow table, which reads the
 active entry first, wait for a cycle in which the DBA does not read that table.
-During a run the DBA reads at most 16 SLA entries in a row (one ONU's
+A read of an active table also waits for copy-back to end. During a run the DBA reads at most 16 SLA entries in a row (one ONU's
 allocations) and at most 256 ONU entries in a row (one pass), so the command
 takes at most 16 ``clk`` cycles longer on the SLA tables and 256 longer on the
 ONU tables than outside a run.
