@@ -94,10 +94,14 @@ Targets and checks not yet run
   two-state.
 - ``make coverage`` runs the CI list instrumented, and the instrumented
   simulations take about 1.45 times the CPU time of plain ones. Branches no
-  test of the CI list takes: a slip during a plan run (pk_plan), the
-  saturating arm of ``mod_sat`` (pk_stat), the reset arm of
-  ``frame_tag_reg`` (pk_brx_queue), a read answered with SLVERR
-  (pk_csr_axil), and unreachable ``default`` items in pk_csr_axil and pk_map.
+  test of the CI list takes: the saturating arm of ``mod_sat`` (pk_stat),
+  the reset arm of ``frame_tag_reg`` (pk_brx_queue), a read answered with
+  SLVERR (pk_csr_axil), and unreachable ``default`` items in pk_csr_axil and
+  pk_map. The slip during a plan run in pk_plan, missing from the last
+  ``make coverage``, is now taken six times by unit_plan. We saw this in an
+  instrumented run of unit_plan alone (``COVERAGE=1 scripts/unit.sh
+  unit_plan``, current RTL). The figures of ``make coverage`` were not
+  measured again.
 - The CI run takes 36 min 38 s (``bash .ci/run`` on a clean clone), over the
   half hour aimed at. This is the best figure of the CI in its full form,
   with the instrumented CI list in place of the plain one. Most of it is the
@@ -218,10 +222,15 @@ Weaknesses
   runs and is not applied.
 - Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
   finds it by its line number alone, and a moved line will need a new draw.
-- pk_plan lets a cutoff in the realign cycle start a clean run after the slip
-  has closed the run in progress. strobe_realign covers it at the top level,
-  but unit_plan has no case with a slip and a cutoff in one cycle, nor one
-  where a realign lands before a run reaches its observation step.
+- pk_plan takes ``run_start`` only while it is idle, but pk_rpt takes a
+  cutoff from the cycle after ``dba_done`` on and can raise ``run_start``
+  three cycles after it. pk_plan needs at least three more cycles to close
+  the run before, and longer while it still places grants. A realign that
+  brings a cutoff into that time (CUTOFF 0 or 1) would start pk_dba and the
+  obstacle collection of a run that pk_plan ignores, so that frame gets no
+  map, and grants and obstacles of the ignored run can stay in the FIFOs of
+  pk_plan for the next map. We found this by reasoning and have not
+  simulated it. unit_plan starts every run after the one before has closed.
 - The coverage report takes its counts from the lcov trace of
   ``verilator_coverage``. It marks the line of an ``if`` as hit when only the
   ``else`` arm runs, and it counts a line that two builds share as a branch,

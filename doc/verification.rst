@@ -177,7 +177,11 @@ Unit tests
        apart), and the directed cases listed below
    * - unit_plan
      - burst merging and placement against an independent placement model,
-       with and without pinned bursts and quiet windows
+       with and without pinned bursts and quiet windows, and the kept pinned
+       grants. Slips come between the cutoff and ``run_start``, with the
+       cutoff, before and in the cycle the observation step ends, in the EqD
+       window and during placement. Two of them also carry the next cutoff,
+       and a run without a slip follows each
    * - unit_map
      - CRC-32, frame order, deadline, abort at the abort point, slot states,
        slip, framer backpressure, descriptor and record reads of the ring

@@ -8,6 +8,17 @@ module tb_plan;
   localparam int RUNS = 60;
   localparam int WATCHDOG = 4_000_000;
 
+  // Where a run meets its slip.
+  typedef enum int {
+    SLIP_NONE,
+    SLIP_BEFORE_START,  // between the cutoff and run_start
+    SLIP_AT_CUTOFF,
+    SLIP_BEFORE_OBS,  // after run_start, with the window list held back
+    SLIP_AT_OBS,  // in the cap_valid cycle
+    SLIP_IN_EQD,
+    SLIP_IN_PLACE
+  } slip_e;
+
   // DUT SIGNALS
   logic         clk = 1'b0;
   logic         rst = 1'b1;
@@ -56,6 +67,13 @@ module tb_plan;
   logic [ 31:0] map_frame;
   logic         map_close;
   logic         ev_pin_drop;
+  logic         pin_kept_valid;
+  logic [  9:0] pin_kept_alloc;
+  logic [ 16:0] pin_kept_words;
+  logic         slip_on_cap = 1'b0;
+
+  // A slip in the cycle the observation step ends can only follow cap_valid.
+  wire          slip_in = tb_slip || (slip_on_cap && cap_valid);
 
   always #1 clk = ~clk;
 
@@ -64,7 +82,7 @@ module tb_plan;
       .rst(rst),
       .tb_frame(tb_frame),
       .tb_cutoff(tb_cutoff),
-      .tb_slip(tb_slip),
+      .tb_slip(slip_in),
       .run_start(run_start),
       .cfg_profiles(cfg_profiles),
       .cfg_ovh_max(cfg_ovh_max),
@@ -106,7 +124,10 @@ module tb_plan;
       .map_tag(map_tag),
       .map_frame(map_frame),
       .map_close(map_close),
-      .ev_pin_drop(ev_pin_drop)
+      .ev_pin_drop(ev_pin_drop),
+      .pin_kept_valid(pin_kept_valid),
+      .pin_kept_alloc(pin_kept_alloc),
+      .pin_kept_words(pin_kept_words)
   );
 
   // STIMULUS AND MODEL STATE
@@ -156,6 +177,7 @@ module tb_plan;
   gnt_t grp_gnt[$][$];
   bit [63:0] exp_rec[$], got_rec[$];
   bit [98:0] exp_desc[$], got_desc[$];
+  bit [26:0] exp_kept[$], got_kept[$];
   int exp_drops, got_drops;
   int exp_free, exp_k, exp_pinned;
   bit cap_seen, open_seen, close_seen;
@@ -163,6 +185,11 @@ module tb_plan;
   int n_splits, n_cuts, n_skips, max_recs, n_windows;
   int cycles;
   bit discard;
+  int list_hold = -1;
+  int eqd_open_cycles;
+  bit cut_pending;
+  int cut_pending_frame;
+  int n_slip_runs;
 
   function automatic int ovh(int p);
     return guard[p] + pre[p] + delim[p];
@@ -236,6 +263,7 @@ module tb_plan;
     exp_k = 0;
     exp_pinned = 0;
     obs.delete();
+    exp_kept.delete();
     foreach (qws[i]) used += qws[i].words;
     foreach (pins[i]) begin
       int pstop = pins[i].offset + ovh(pins[i].prof) + pins[i].words;
@@ -255,6 +283,7 @@ module tb_plan;
         obs.push_back(o);
         used += pstop - pins[i].offset;
         exp_pinned++;
+        exp_kept.push_back({pins[i].alloc[9:0], pins[i].words[16:0]});
       end
     end
     while (qi < qws.size()) begin
@@ -463,7 +492,8 @@ module tb_plan;
   // The window list always comes, an empty one as one beat of no words, and
   // sometimes late.
   task automatic drive_lists();
-    repeat ($urandom_range(0, 1) * $urandom_range(0, 12)) @(negedge clk);
+    repeat ((list_hold >= 0) ? list_hold : $urandom_range(0, 1) * $urandom_range(0, 12))
+      @(negedge clk);
     if (qws.size() == 0) begin
       qw_valid = 1'b1;
       qw_start = 17'($urandom());
@@ -528,7 +558,13 @@ module tb_plan;
         end
         break;
       end
-      while (!eqd_ready) @(negedge clk);
+      // The window shuts 16 cycles after map_open.
+      repeat (20) if (!eqd_ready) @(negedge clk);
+      if (!eqd_ready) begin
+        $display("ERROR EqD update %0d not taken", i);
+        errors++;
+        break;
+      end
       @(negedge clk);
     end
     eqd_valid = 1'b0;
@@ -562,6 +598,8 @@ module tb_plan;
       if (rec_valid) got_rec.push_back(rec_data);
       if (burst_valid) got_desc.push_back(burst_data);
       if (ev_pin_drop) got_drops++;
+      if (pin_kept_valid) got_kept.push_back({pin_kept_alloc, pin_kept_words});
+      if (eqd_ready) eqd_open_cycles++;
       if (map_open) open_seen = 1;
       if (map_close) close_seen = 1;
       if (cap_valid) begin
@@ -612,14 +650,78 @@ module tb_plan;
       $display("ERROR run %0d: %0d pinned drops, expected %0d", run, got_drops, exp_drops);
       errors++;
     end
+    if (got_kept != exp_kept) begin
+      $display("ERROR run %0d: %0d kept pinned grants, expected %0d", run, got_kept.size(),
+               exp_kept.size());
+      errors++;
+    end
   endfunction
 
+  // SLIP INJECTION
+  // The slip of a run in progress may carry the cutoff of the next frame, as
+  // a realign does with a CUTOFF of 0 or 1. The next run then starts from it.
+  task automatic pulse_slip(bit with_cut);
+    int next_frame;
+    tb_slip = 1'b1;
+    if (with_cut) begin
+      next_frame = $urandom();
+      tb_cutoff = 1'b1;
+      tb_frame = 32'(next_frame);
+      cut_pending = 1;
+      cut_pending_frame = next_frame;
+    end
+    @(negedge clk);
+    tb_slip = 1'b0;
+    if (with_cut) begin
+      tb_cutoff = 1'b0;
+      tb_frame  = 32'(next_frame + 1);
+    end
+  endtask
+
+  task automatic slip_late(int run, slip_e at);
+    $display("ERROR run %0d: the %s slip came too late", run, at.name());
+    errors++;
+  endtask
+
+  task automatic inject_slip(int run, slip_e at, bit with_cut);
+    int eqd_recs = (eqds.size() < `PK_MAX_EQD_UPD) ? eqds.size() : `PK_MAX_EQD_UPD;
+    case (at)
+      SLIP_BEFORE_OBS: begin
+        repeat ($urandom_range(1, 10)) @(negedge clk);
+        if (cap_seen) slip_late(run, at);
+        pulse_slip(with_cut);
+      end
+      SLIP_AT_OBS: begin
+        slip_on_cap = 1'b1;
+        while (!cap_seen) @(negedge clk);
+        slip_on_cap = 1'b0;
+      end
+      SLIP_IN_EQD, SLIP_IN_PLACE: begin
+        while (!open_seen) @(negedge clk);
+        while (at == SLIP_IN_PLACE && got_rec.size() <= eqd_recs && !close_seen) @(negedge clk);
+        // Records of the map must still be to come.
+        if (close_seen || got_rec.size() >= exp_rec.size() ||
+            (at == SLIP_IN_EQD && got_desc.size() != 0)) begin
+          slip_late(run, at);
+        end
+        pulse_slip(with_cut);
+      end
+      default: ;
+    endcase
+  endtask
+
   // ONE RUN
-  task automatic do_run(int run, int mode, bit slip);
+  // A slip after the cutoff cycle, up to the cycle the observation step ends,
+  // discards the run. A cutoff in the slip cycle belongs to the new time, so
+  // its run plans normally, and a later slip leaves the map whole for pk_map
+  // to abort.
+  task automatic do_run(int run, int mode, slip_e slip_at, bit slip_cut);
     int budget, rec_budget;
     int n_eqd;
     int cut_frame = $urandom();
     bit [31:0] want_frame;
+    bit from_slip = cut_pending;
+    string how;
     gen_profiles(run % 7 == 3);
     gen_obstacles(mode);
     model_obstacles();
@@ -634,26 +736,40 @@ module tb_plan;
     end
     budget = exp_free - exp_k * ovh_max();
     rec_budget = `PK_MAX_RECORDS - exp_pinned - exp_k;
-    gen_grants(budget, rec_budget, (run % 3 == 0) ? 100 : $urandom_range(5, 100), run % 5 == 4);
+    gen_grants(budget, rec_budget,
+               (run % 3 == 0 || slip_at == SLIP_IN_PLACE) ? 100 : $urandom_range(5, 100),
+               run % 5 == 4);
     model_place();
     got_rec.delete();
     got_desc.delete();
+    got_kept.delete();
     got_drops = 0;
+    eqd_open_cycles = 0;
     cap_seen = 0;
     open_seen = 0;
     close_seen = 0;
-    discard = slip;
-    if (slip) exp_rec.delete();
-    if (slip) exp_desc.delete();
+    discard = slip_at inside {SLIP_BEFORE_START, SLIP_BEFORE_OBS, SLIP_AT_OBS};
+    if (discard) exp_rec.delete();
+    if (discard) exp_desc.delete();
+    list_hold = (slip_at == SLIP_BEFORE_OBS) ? 20 : -1;
+    if (slip_at != SLIP_NONE) n_slip_runs++;
 
     @(negedge clk);
-    tb_frame  = 32'(cut_frame);
-    tb_cutoff = 1'b1;
-    @(negedge clk);
-    tb_cutoff = 1'b0;
-    tb_frame  = 32'(cut_frame + 1);
-    repeat ($urandom_range(1, 30)) @(negedge clk);
-    if (slip) begin
+    if (from_slip) begin
+      cut_frame = cut_pending_frame;
+      cut_pending = 0;
+    end else begin
+      tb_frame  = 32'(cut_frame);
+      tb_cutoff = 1'b1;
+      tb_slip   = (slip_at == SLIP_AT_CUTOFF);
+      @(negedge clk);
+      tb_cutoff = 1'b0;
+      tb_slip   = 1'b0;
+      tb_frame  = 32'(cut_frame + 1);
+    end
+    // pk_rpt raises run_start two cycles after the cutoff at the earliest.
+    repeat ((slip_at == SLIP_AT_CUTOFF) ? 1 : $urandom_range(1, 30)) @(negedge clk);
+    if (slip_at == SLIP_BEFORE_START) begin
       tb_slip = 1'b1;
       @(negedge clk);
       tb_slip = 1'b0;
@@ -664,6 +780,7 @@ module tb_plan;
       begin
         @(negedge clk);
         run_start = 1'b0;
+        inject_slip(run, slip_at, slip_cut);
       end
       drive_eqd();
       begin
@@ -673,35 +790,49 @@ module tb_plan;
       end
     join
     want_frame = 32'(cut_frame + 2);
-    if (slip) begin
-      repeat (10) @(posedge clk);
-      while (dut.state_reg != 4'd0) @(posedge clk);
-    end else begin
-      while (!close_seen) @(posedge clk);
-      @(posedge clk);
-    end
+    // A missing map_close shows as an error, not as a hang.
+    repeat (10) @(posedge clk);
+    while (dut.state_reg != 4'd0) @(posedge clk);
+    repeat (2) @(posedge clk);
     if (!cap_seen) begin
       $display("ERROR run %0d: no cap_valid", run);
       errors++;
     end
-    if (open_seen == slip || close_seen == slip) begin
-      $display("ERROR run %0d: map_open %0d map_close %0d with slip %0d", run, open_seen,
-               close_seen, slip);
+    if (open_seen == discard || close_seen == discard) begin
+      $display("ERROR run %0d: map_open %0d map_close %0d with slip %s", run, open_seen,
+               close_seen, slip_at.name());
       errors++;
     end
-    if (!slip && (map_frame != want_frame || map_tag != want_frame[2:0])) begin
+    if (discard && eqd_open_cycles != 0) begin
+      $display("ERROR run %0d: eqd_ready high in %0d cycles of a discarded run", run,
+               eqd_open_cycles);
+      errors++;
+    end
+    if (!discard && (map_frame != want_frame || map_tag != want_frame[2:0])) begin
       $display("ERROR run %0d: map frame %0d tag %0d, expected %0d", run, map_frame, map_tag,
                want_frame);
       errors++;
     end
     compare(run);
     if (got_rec.size() > max_recs) max_recs = got_rec.size();
-    $display("run %0d mode %0d slip %0d: %0d records, %0d bursts, %0d obstacles, %0d drops", run,
-             mode, slip, got_rec.size(), got_desc.size(), exp_k, got_drops);
+    how = slip_at.name();
+    if (slip_cut) how = {how, " with a cutoff"};
+    if (from_slip) how = {how, " from the cutoff of the slip"};
+    $display("run %0d mode %0d %s: %0d records, %0d bursts, %0d obstacles, %0d drops", run, mode,
+             how, got_rec.size(), got_desc.size(), exp_k, got_drops);
     repeat ($urandom_range(1, 50)) @(posedge clk);
   endtask
 
   initial begin
+    slip_e corners[7] = '{
+        SLIP_AT_CUTOFF,
+        SLIP_BEFORE_OBS,
+        SLIP_AT_OBS,
+        SLIP_IN_EQD,
+        SLIP_IN_PLACE,
+        SLIP_BEFORE_OBS,
+        SLIP_IN_PLACE
+    };
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -710,11 +841,20 @@ module tb_plan;
     rst = 1'b0;
     repeat (5) @(negedge clk);
     for (int run = 0; run < RUNS; run++) begin
-      do_run(run, (run < 10) ? 0 : (run % 4), run == 20 || run == 41);
+      do_run(run, (run < 10) ? 0 : (run % 4), (run == 20 || run == 41) ? SLIP_BEFORE_START :
+             SLIP_NONE, 0);
     end
+
+    // SLIP CORNERS
+    // Each slip is followed by a run without one, which must plan normally.
+    foreach (corners[c]) begin
+      do_run(RUNS + 2 * c, c % 3, corners[c], c >= 5);
+      do_run(RUNS + 2 * c + 1, (c + 1) % 4, SLIP_NONE, 0);
+    end
+
     $display("splits %0d, cut grants %0d, obstacles stepped over %0d, most records %0d", n_splits,
              n_cuts, n_skips, max_recs);
-    $display("window parts %0d", n_windows);
+    $display("window parts %0d, runs with a slip %0d", n_windows, n_slip_runs);
     if (n_splits == 0 || n_cuts == 0 || n_windows == 0) begin
       $display("ERROR no burst was split at an obstacle");
       errors++;
