@@ -225,6 +225,11 @@ Weaknesses
   command, the worst wait was 16 cycles for SLA commands and 256 for ONU
   commands. A shadow write takes 6 cycles from the command to its end outside
   a run, so an SLA write takes at most 22 cycles and an ONU write at most 262.
+- A read of an active table also waits for copy-back to end, and copy-back
+  reads only in cycles without a DBA read. With a CUTOFF below about 1,300
+  words copy-back can overlap the next run, so such a read can wait much
+  longer than the bounds above. This comes from reading the RTL and has not
+  been measured.
 - The last grant frame is kept in 16 bits, so an allocation that gets no grant
   for 65,536 frames can wait up to POLL_PERIOD frames longer for its poll.
 - A request of the AXI crossing can be taken a second time after a reset of
