@@ -45,11 +45,6 @@ Targets and checks not yet run
   indexes, the update queue counts and the value RAM addresses, and one for
   the unused upper address bits, while the flow's own elaboration of the same
   build reports none.
-- The unit sections of ``syn/sta.tcl`` found no cells in the hierarchical
-  netlist, whose paths use ``/`` below a unit, and now take the unit from the
-  start of each cell name. The fixed script was rerun alone on the flat and
-  the hierarchical netlist of the same ``make synth`` runs (current RTL), with
-  the same slack as before, but ``make synth`` has not run again with it.
 - Hold before placement at the fast corner is -2.3 ps on 148 endpoints
   (``make synth``, current RTL), all write pins of register files driven
   straight from flops, with ideal clocks and no wires: 67 on the list RAM of
@@ -129,13 +124,14 @@ Targets and checks not yet run
   window cannot replace (Arrival monitor in the specification).
   The reduced layout run uses an expected-burst list of 32 entries
   (29,852 cells from the same step with ``VERILOG_TOP_PARAMS="DEPTH 32"``).
-  ``make synth SYNTH_HIERARCHICAL=1`` on the RTL before the moved bits gives
-  pk_mon 52,718 cells and 7,498 flops (91,210 and 13,899 before the register
-  files). pk_csr (61,825) and pk_range (50,622) are also over the limit at
-  full size. pk_rpt grew from 6,368 to 17,018 cells with its record of six
-  runs and had 17,280 cells and 2,905 flops with the swap marks. The two
-  banks of moved bits in pk_rpt (2,048 flops with their read selects) and the
-  two block vectors in pk_csr (512 flops) have not been synthesized or timed.
+  ``make synth SYNTH_HIERARCHICAL=1`` on the current RTL gives pk_mon 53,127
+  cells and 7,498 flops (91,210 and 13,899 before the register files).
+  pk_csr (64,604) and pk_range (50,079) are also over the limit at full size.
+  pk_rpt grew from 6,368 to 17,018 cells with its record of six runs, and the
+  moved bits take it from 17,280 to 31,217 cells and from 2,905 to 4,961
+  flops, because its two 1,024-bit banks are flops under the wrapper's flop
+  limit and each is read through a 1,024-to-1 multiplexer. A RAM tile for the
+  banks would save most of that, and we have not built it.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a port-to-port path in a
   unit keeps 875 ps.

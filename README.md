@@ -116,11 +116,11 @@ RTL" below ran on it.
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | before V14 | `make test TEST=range_drift SEED=1` |
 | Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V14 | `make test TEST=mon_dense SEED=1` |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | before V14 | `make test TEST=notice_load SEED=1` |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +161.6 ps / +896.8 ps | before V14 | `make synth` |
-| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (148 endpoints, flops straight to register-file write pins) | before V14 | `make synth` |
-| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.6 ps / +1,755.6 ps | before V14 | `make synth` |
-| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | before V14 | `make synth` |
-| Standard cells and macros | | 272,851 cells (44,068 flops), 167 macros, 91,262 um2 (37,501 um2 of cells) | before V14 | `make synth` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +185.5 ps / +896.8 ps | current | `make synth` |
+| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (148 endpoints, flops straight to register-file write pins) | current | `make synth` |
+| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.7 ps / +1,755.6 ps | current | `make synth` |
+| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | current | `make synth` |
+| Standard cells and macros | | 289,791 cells (46,658 flops), 167 macros, 93,428 um2 (39,666 um2 of cells) | current | `make synth` |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 unbounded proofs pass (93 s, 2 jobs) | before V11 | `make formal` |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | before V11 | `make xcheck` |
 | Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words (build 875 s, run 976 s, 4.7 GB) | before V11 | `make gate` |
@@ -171,16 +171,18 @@ on the RTL just before. Every one of these figures is the same as before V11.
 The other 25 runs of the long list ran before the search fix only.
 
 The timing figures come from synthesis only, without placement or wires, from
-one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the RTL
-before V14, which took 28 minutes at a load of 11 to 17 on 8 cores. The
-`s_axil_aclk` slack includes the bound of 1,875 ps on every path between the
-two clocks. The block grew from 250,639 cells on the earlier RTL to 308,372
-before V11, mostly in pk_mon, whose expected-burst list and event queues
-doubled (V1 and V3 of the design review). It is down to 272,851 cells because
-the monitor now holds its list payload, decision times and op and suspension
-queues in five register files. Before V11 the clk figures were +236.7 ps
-setup at the slow corner and -1.7 ps hold at the fast corner on 99
-endpoints.
+one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the current
+RTL, which took 17 minutes at a load of 9 to 15 on 8 cores beside three
+layouts and simulations. The `s_axil_aclk` slack includes the bound of
+1,875 ps on every path between the two clocks. The block grew from 250,639
+cells on the earlier RTL to 308,372 before V11, mostly in pk_mon, whose
+expected-burst list and event queues doubled (V1 and V3 of the design
+review). The monitor's register files for its list payload, decision times
+and op and suspension queues brought it down to 272,851 cells before V14, and
+the moved bits of pk_rpt and the moved-block vectors of pk_csr (V14) add
+16,940 cells and 2,590 flops. The same command before V14 gave +161.6 ps
+setup at the slow corner, and before V11 +236.7 ps setup and -1.7 ps hold at
+the fast corner on 99 endpoints.
 
 ### Current RTL
 
@@ -345,53 +347,53 @@ after reset. `make xcheck` runs in CI.
 
 ### Cells per unit
 
-From `make synth SYNTH_HIERARCHICAL=1` on the RTL before V14, which keeps the
+From `make synth SYNTH_HIERARCHICAL=1` on the current RTL, which keeps the
 units apart (table written by `scripts/synth_units.py`). The "before" columns
-come from the same command on the RTL before V11. The run gives 283,702 cells
-against 272,851 flat, because the units are not optimized across their
-boundaries, and a worst `clk` slack of +187.5 ps at the slow corner (+279.8 ps
-before V11).
+come from the same command on the RTL before V14. The run gives 300,610 cells
+against 289,791 flat, because the units are not optimized across their
+boundaries, and a worst `clk` slack of +271.0 ps at the slow corner (+187.5 ps
+before V14). It took 14 minutes at a load of about 14.
 
-| Unit | Cells before | Cells | Flops before | Flops | Macros before | Macros | Cell area (um2) | Macro area (um2) |
-|---|---|---|---|---|---|---|---|---|
-| u_csr | 60,079 | 61,825 | 9,229 | 9,229 | 18 | 18 | 8,325 | 14,617 |
-| u_map | 12,480 | 12,430 | 998 | 998 | 64 | 64 | 1,441 | 17,612 |
-| u_mon | 91,210 | 52,718 | 13,899 | 7,498 | 0 | 5 | 7,255 | 559 |
-| u_stat | 9,112 | 9,156 | 1,354 | 1,354 | 28 | 28 | 1,198 | 7,705 |
-| u_range | 50,716 | 50,622 | 7,603 | 7,604 | 7 | 7 | 6,813 | 1,734 |
-| u_dba | 25,930 | 25,949 | 6,375 | 6,375 | 8 | 8 | 4,307 | 2,202 |
-| u_ctx | 8,609 | 8,609 | 1,788 | 1,788 | 18 | 18 | 1,300 | 4,953 |
-| u_plan | 14,955 | 15,264 | 2,354 | 2,354 | 10 | 10 | 2,111 | 1,981 |
-| u_rpt | 17,018 | 17,280 | 2,883 | 2,905 | 4 | 4 | 2,313 | 1,101 |
-| u_brx | 19,782 | 18,915 | 3,554 | 3,554 | 0 | 0 | 2,683 | 0 |
-| u_notice | 9,092 | 9,142 | 882 | 882 | 5 | 5 | 1,066 | 1,330 |
-| u_tbase | 1,470 | 1,470 | 170 | 170 | 0 | 0 | 190 | 0 |
-| top | 322 | 322 | 22 | 22 | 0 | 0 | 36 | 0 |
-| total | 320,775 | 283,702 | 51,111 | 44,733 | 162 | 167 | 39,037 | 53,794 |
+| Unit | Cells before | Cells | Flops before | Flops | Macros | Cell area (um2) | Macro area (um2) |
+|---|---|---|---|---|---|---|---|
+| u_csr | 61,825 | 64,604 | 9,229 | 9,765 | 18 | 8,705 | 14,617 |
+| u_map | 12,430 | 12,540 | 998 | 998 | 64 | 1,454 | 17,612 |
+| u_mon | 52,718 | 53,127 | 7,498 | 7,498 | 5 | 7,310 | 559 |
+| u_stat | 9,156 | 9,230 | 1,354 | 1,354 | 28 | 1,201 | 7,705 |
+| u_range | 50,622 | 50,079 | 7,604 | 7,604 | 7 | 6,753 | 1,734 |
+| u_dba | 25,949 | 26,126 | 6,375 | 6,375 | 8 | 4,312 | 2,202 |
+| u_ctx | 8,609 | 8,609 | 1,788 | 1,788 | 18 | 1,300 | 4,953 |
+| u_plan | 15,264 | 15,238 | 2,354 | 2,354 | 10 | 2,108 | 1,981 |
+| u_rpt | 17,280 | 31,217 | 2,905 | 4,961 | 4 | 4,078 | 1,101 |
+| u_brx | 18,915 | 18,906 | 3,554 | 3,554 | 0 | 2,688 | 0 |
+| u_notice | 9,142 | 9,142 | 882 | 882 | 5 | 1,066 | 1,330 |
+| u_tbase | 1,470 | 1,470 | 170 | 170 | 0 | 190 | 0 |
+| top | 322 | 322 | 22 | 22 | 0 | 36 | 0 |
+| total | 283,702 | 300,610 | 44,733 | 47,325 | 167 | 41,200 | 53,794 |
 
-Against the same command on the earlier RTL, u_mon went from 42,925 to
-91,210 cells before V11 (64-entry list and larger queues) and u_rpt from
-6,368 to 17,018 (the record of six runs and the history marks). The register
-files bring u_mon down to 52,718 cells, and the swap marks add 22 flops to
-u_rpt. u_csr, u_mon and u_range are still over the 40,000 cells of a unit
-layout.
+The moved bits cost u_rpt 13,937 cells: two banks of 1,024 bits in flops,
+each read through a 1,024-to-1 multiplexer for every report. They sit under
+the 4,096-bit flop limit of the RAM wrapper, so they are not macros. u_csr
+gains 536 flops for the two moved-block vectors and the compare of each
+shadow write. Over the RTL before V11, u_mon went from 91,210 to 52,718 cells
+with its register files (42,925 on the earlier RTL). u_csr, u_mon and u_range
+are over the 40,000 cells of a unit layout, and u_rpt is now close to it.
 
 ### Worst clk paths
 
-From `make synth` (flat) on the RTL before V14, slow corner, before placement,
+From `make synth` (flat) on the current RTL, slow corner, before placement,
 as printed by the unit sections of `syn/sta.tcl`. The table gives the worst
-`clk` path into each of the six units with the least slack, with the number
-of gates between the two flops. The CRC of pk_map and pk_range still lead.
-u_mon, sixth before V11 at +369.0 ps, is now at +479.0 ps.
+`clk` path into each of the six units with the least slack. The per-ONU
+queue flags of pk_range and the CRC of pk_map lead.
 
-| Slack | Gates | From | To |
-|---|---|---|---|
-| +161.6 ps | 32 | `_455549_`, a renamed flop | `u_map.crc_reg[8]` |
-| +182.8 ps | 33 | `u_range.u_upd.buf_count_reg[3]` | `u_range.pqueued_reg[254]` |
-| +231.0 ps | 32 | `_455527_`, a renamed flop | `u_plan.desc_last_reg[16]` |
-| +287.6 ps | 31 | `u_dba.u_pass.r_weight_reg[5]` | `u_dba.u_pass.a_new_hi_reg[36]` |
-| +306.6 ps | 31 | `g_stat.u_stat.u_rmw.res_data[49]` | `g_stat.u_stat.u_rmw.res_data[91]` |
-| +342.6 ps | 33 | `u_csr.u_config.u_check.state_reg[3]` | `u_csr.u_config.u_check.u_budget.sum_a_reg[31]` |
+| Slack | From | To |
+|---|---|---|
+| +185.5 ps | `u_range.walk_idx_reg[1]` | `u_range.pqueued_reg[102]` |
+| +192.3 ps | `_484274_`, a renamed flop | `u_map.crc_reg[26]` |
+| +311.9 ps | `g_notice.u_notice.x_tag_reg[3]` | write data of the notice list RAM |
+| +317.5 ps | `_484256_`, a renamed flop | `u_mon.u_list.open_count_reg[6]` |
+| +325.3 ps | `_484252_`, a renamed flop | `u_plan.desc_last_reg[16]` |
+| +346.9 ps | `u_dba.u_pass.r_weight_reg[1]` | `u_dba.u_pass.a_prev_lo_reg[36]` |
 
 ### CI time
 
