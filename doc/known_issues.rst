@@ -169,7 +169,7 @@ Verification gaps
   ranging traffic or debug reads alongside.
 - The 2,048-cycle cutoff hold of a swap frame is checked at run time only (a
   cutoff while pk_range still scans the ONUs of a swap fails every top-level
-  test). No test changes all 256 ONUs in one commit with a low CUTOFF.
+  test).
 - swap_deadline ends at the refusal of DEADLINE 8,047 when the block admits
   that table, because the block and the model then hold different tables. On
   such an RTL the maps of its swap frames are not measured.

@@ -62,7 +62,7 @@ scoreboard still compares every record and strobe with the model.
      - drift_window
    * - Swaps with CUTOFF 0 and with moved allocations
      - swap_move, swap_keep
-     - swap_deadline, swap_move, swap_keep, commit_cutoff
+     - swap_deadline, swap_move, swap_keep, swap_all, commit_cutoff
    * - Notices and pinned grants
      - notice_short (both builds)
      - notice_load, notice_late, notice_corner, notice_reset, notice_qw
@@ -779,6 +779,22 @@ their counts and grants against values worked out from the specification.
        queued by frame t - 2, the newest report that the run planning t can
        have seen. The largest excess is printed with its map (both builds in
        the long list, full build in the CI list)
+   * - swap_all
+     - 1,024 backlogged allocations on 256 ONUs with CUTOFF 0 and DEADLINE
+       8,048, then one commit that changes every ONU. By ONU number mod 4 it
+       gives a new preset EqD, profile 1 for profile 0, a block of three
+       allocations for four, or a block that starts one allocation earlier
+       with the allocation its neighbour gave up and profile 2. 64
+       allocations report an empty queue from frame cycle 1,698 of the swap
+       frame, all accepted at least 100 cycles before the hold, so none may
+       get more than POLL_WORDS in the map that frame plans, and some must
+       have had more in the map before it. In the
+       full build the notice port must go low exactly 2,048 cycles later in
+       the swap frame than in the frame before. Every map and strobe against
+       the model, every enabled estimate read back against the model about
+       once a frame up to the tenth frame after the swap, every map from the
+       frame before the swap complete by its deadline with no abort, and an
+       EqD update for each ONU with a new preset (both builds, long list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around

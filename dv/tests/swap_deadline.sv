@@ -3,8 +3,9 @@
   // allocations and 512 grant records, the maps planned in two swap frames must still be
   // complete by the deadline.
 
-  // Maps first to last against the deadline of the frame that planned each one.
-  function automatic int swap_maps_expect(int first, int last, int swaps[2]);
+  // Maps first to last against the deadline of the frame that planned each one. A map of a
+  // swap frame must hold the given number of grant records, any number when it is negative.
+  function automatic int swap_maps_expect(int first, int last, int swaps[2], int records = 512);
     int worst = 0;
     $display("map  done in frame  frame cycle  deadline  records  swap frame");
     for (int t = first; t <= last; t++) begin
@@ -21,8 +22,9 @@
         fail($sformatf("map %0d complete in frame %0d cycle %0d (aborted %0d), deadline cycle %0d of frame %0d",
                        t, sink.map_done_frame[s], sink.map_done_fcycle[s], sink.map_aborted[s], deadline, t - 2));
       if (swapped) begin
-        if (sink.map_ngrant[s] != 512)
-          fail($sformatf("map %0d of swap frame %0d holds %0d grant records, not 512", t, t - 2, sink.map_ngrant[s]));
+        if (records >= 0 && sink.map_ngrant[s] != records)
+          fail($sformatf("map %0d of swap frame %0d holds %0d grant records, not %0d", t, t - 2, sink.map_ngrant[s],
+                         records));
         if (sink.map_done_fcycle[s] > worst) worst = sink.map_done_fcycle[s];
       end
     end

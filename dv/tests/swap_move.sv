@@ -9,10 +9,13 @@
   // Waits for a stretch with no swap, cutoff or run, so a report and its read-back see the
   // same estimate in the block and in the model.
   task automatic swap_quiet_time();
-    int cutoff = cutoff_now();
-    if (tb_fcycle < 3000) wait_frame_cycle(tb_frame, 3000);
-    else if (tb_fcycle >= cutoff - 2000 && tb_fcycle < cutoff + 9000) wait_frame_cycle(tb_frame, cutoff + 9000);
-    else if (tb_fcycle >= 65000) wait_frame_cycle(tb_frame + 1, 3000);
+    forever begin
+      int cutoff = cutoff_now();
+      if (tb_fcycle < 3000) wait_frame_cycle(tb_frame, 3000);
+      else if (tb_fcycle >= cutoff - 2000 && tb_fcycle < cutoff + 9000) wait_frame_cycle(tb_frame, cutoff + 9000);
+      else if (tb_fcycle >= 65000) wait_frame_cycle(tb_frame + 1, 3000);
+      else return;
+    end
   endtask
 
   task automatic swap_est_expect(int a, string when);
