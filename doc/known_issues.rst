@@ -183,7 +183,7 @@ Verification gaps
   would cross the frame end. The specification and the RANGE_FIT check do.
 - For PROFILE refusals the block reports an overhead failure first, the model
   the lowest profile failing either rule, so REFUSE.INDEX can differ.
-- Some cover points are weak (``c_tb_realign_lane1``, ``c_stat_sweep``).
+- The cover point ``c_stat_sweep`` is weak.
 - The mutant table has a single row in the commit check (M21, in
   pk_csr_check_profile, proved equivalent), so no mutant measures how well
   unit_csr and the commit tests catch a fault in the check's rules.
@@ -218,6 +218,13 @@ Weaknesses
   runs and is not applied.
 - Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
   finds it by its line number alone, and a moved line will need a new draw.
+- pk_brx decides the strobes of the realign cycle in the strobe cycle, from
+  the flywheel, because it sees the strobe only through the register in
+  pk_tbase. A strobe on the word of that cycle (word 1 of the new frame after
+  a lane 1 strobe, word 2 after lane 0) is therefore dropped as late, and a
+  strobe that the flywheel would have reached in that cycle still fires, also
+  at a slip that discards its frame. brx_realign and the slip of unit_brx keep
+  that cycle free of strobes, so no test measures it.
 - pk_plan lets a cutoff in the realign cycle start a clean run after the slip
   has closed the run in progress. strobe_realign covers it at the top level,
   but unit_plan has no case with a slip and a cutoff in one cycle, nor one

@@ -184,10 +184,14 @@ Unit tests
    * - unit_tbase
      - the three frame phases, lock, missing strobe, slip and realign in the
        cycle after the strobe, strobes in consecutive cycles and one cycle ahead
-       of word 0, cutoff and deadline pulses (also at 0), snapshots around strobes
+       of word 0, cutoff and deadline pulses (also at 0), snapshots around
+       strobes, and twenty realigns in lane 1 in a row
    * - unit_brx
      - strobes on their words and lanes, leads across a frame boundary, dead
-       frames skipped, slip
+       frames skipped, slip, and in brx_realign the first alignment after
+       reset in either lane with strobes queued on both sides of it, which
+       fire on both lanes of the cycle after the realign or are dropped as
+       late
    * - unit_notice
      - notices at nine in ten cycles against a model of the store and the
        read-out: every miss cause, back-to-back notices to one cell, demand

@@ -410,6 +410,29 @@ module tb_brx;
     end
   endtask
 
+  task automatic check_outputs(longint c);
+    check_kind(0, c, brx_reset, brx_reset_lane, brx_profile);
+    check_kind(1, c, brx_lock_open, brx_lock_open_lane, 0);
+    check_kind(2, c, brx_lock_close, brx_lock_close_lane, 0);
+    if (!brx_reset && brx_profile != 2'd0) begin
+      errors++;
+      $display("ERROR cycle %0d: brx_profile %0d without brx_reset", c, brx_profile);
+    end
+  endtask
+
+  // Descriptors of frame f into its slot
+  task automatic write_frame(int f);
+    ring_count[f%4] = 10'(burst_count[f]);
+    for (int b = 0; b < burst_count[f]; b++)
+    ring_desc[f%4][b] = {
+      8'($urandom_range(0, 255)),
+      2'(burst_profile[f][b]),
+      18'(burst_offset[f][b][2]),
+      18'(burst_offset[f][b][1]),
+      18'(burst_offset[f][b][0])
+    };
+  endtask
+
   // SCENARIO
   int seed;
 
@@ -459,15 +482,7 @@ module tb_brx;
         end
         ring_state[f%4] = 2'd1;
         ring_tag[f%4]   = 3'(f);
-        ring_count[f%4] = 10'(burst_count[f]);
-        for (int b = 0; b < burst_count[f]; b++)
-        ring_desc[f%4][b] = {
-          8'($urandom_range(0, 255)),
-          2'(burst_profile[f][b]),
-          18'(burst_offset[f][b][2]),
-          18'(burst_offset[f][b][1]),
-          18'(burst_offset[f][b][0])
-        };
+        write_frame(f);
       end
       if (c == deliver_cycle[f] && ring_state[f%4] == 2'd1 && ring_tag[f%4] == 3'(f)) begin
         if (f == DEAD_FRAME) ring_state[f%4] = 2'd3;
@@ -499,20 +514,32 @@ module tb_brx;
     end
   endfunction
 
-  initial begin
-    longint c;
-    bit     strobe;
-    bit     lane;
-    int     missed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    count_fired = '{0, 0, 0};
-    count_edge  = '{0, 0, 0, 0};
+  task automatic clear_ring();
     for (int s = 0; s < 4; s++) begin
       ring_state[s] = 2'd0;
       ring_tag[s]   = 3'd0;
       ring_count[s] = 10'd0;
     end
+  endtask
+
+  // Strobes of every kind not yet fired
+  function automatic int count_missed();
+    longint c;
+    count_missed = 0;
+    for (int k = 0; k < KINDS; k++) begin
+      if (expect_q[k].first(c)) begin
+        do begin if (!expect_q[k][c].fired) count_missed++;
+            end while (expect_q[k].next(c));
+      end
+    end
+  endfunction
+
+  task automatic run_stream();
+    longint c;
+    bit     strobe;
+    bit     lane;
+    int     missed;
+    clear_ring();
     make_profiles();
     build_scenario();
     for (int f = 0; f <= LAST_FRAME; f++)
@@ -532,13 +559,7 @@ module tb_brx;
       frame_strobe      = strobe;
       frame_strobe_lane = strobe ? lane : 1'($urandom_range(0, 1));
       #0.1;
-      check_kind(0, c, brx_reset, brx_reset_lane, brx_profile);
-      check_kind(1, c, brx_lock_open, brx_lock_open_lane, 0);
-      check_kind(2, c, brx_lock_close, brx_lock_close_lane, 0);
-      if (!brx_reset && brx_profile != 2'd0) begin
-        errors++;
-        $display("ERROR cycle %0d: brx_profile %0d without brx_reset", c, brx_profile);
-      end
+      check_outputs(c);
       if (tb_slip != (c == slip_cycle + 1)) begin
         errors++;
         $display("ERROR cycle %0d: slip pulse %0d", c, tb_slip);
@@ -551,13 +572,7 @@ module tb_brx;
     end
 
     // RESULT
-    missed = 0;
-    for (int k = 0; k < KINDS; k++) begin
-      if (expect_q[k].first(c)) begin
-        do begin if (!expect_q[k][c].fired) missed++;
-            end while (expect_q[k].next(c));
-      end
-    end
+    missed = count_missed();
     $display("expected %0d, fired reset %0d open %0d close %0d, missed %0d", expected_total,
              count_fired[0], count_fired[1], count_fired[2], missed);
     $display("before word 0 %0d, after word 99999 %0d, late %0d of %0d, discarded %0d",
@@ -574,6 +589,203 @@ module tb_brx;
       $display("FAIL unit_brx: scenario did not reach every case");
     else if (errors != 0) $display("FAIL unit_brx: %0d errors", errors);
     else $display("PASS unit_brx");
+  endtask
+
+  // FIRST ALIGNMENT WITH QUEUED STROBES
+  // Each segment starts from reset, so the first strobe aligns the time base
+  // without a slip and every queued strobe stays live. Frame 0 of the free
+  // run holds strobes up to the strobe cycle. Frame 1 starts at the strobe,
+  // and its first strobes fall on the two-word cycle after the realign cycle.
+  localparam int SEGMENTS = 12;
+  localparam int LANE0_SEGMENTS = 3;  // the last segments align in lane 0
+
+  longint align_cycle;
+  bit     align_lane;
+  longint segment_end;
+  int     count_align_fire[2][2];  // fired in the cycle after the realign, by strobe and fire lane
+
+  // Free-running word u lies in cycle floor(2 u / 3), lane (u mod 3 == 1).
+  // After the strobe, word u of the count from word 0 of frame 1 lies in
+  // align_cycle + floor(2 (u + align_lane) / 3). The realign cycle itself
+  // fires what the flywheel saw in the strobe cycle, so the scenario keeps
+  // both timelines clear of it.
+  task automatic expect_aligned(int k, int f, longint w, int profile);
+    longint u;
+    longint c;
+    bit     lane;
+    bit     live;
+    u    = f * FRAME_WORDS + w;
+    c    = floor_div(2 * u, 3);
+    lane = word_lane(u);
+    live = 1'b1;
+    if (c == align_cycle + 1 || c < 2) begin
+      errors++;
+      $display("ERROR: scenario puts a free-running strobe in cycle %0d", c);
+    end
+    if (c > align_cycle) begin
+      u    = (f - 1) * FRAME_WORDS + w + align_lane;
+      c    = align_cycle + floor_div(2 * u, 3);
+      lane = word_lane(u);
+      live = (c > align_cycle + 1);
+      if (c == align_cycle + 1) begin
+        errors++;
+        $display("ERROR: scenario puts a strobe on the word of the realign cycle");
+      end
+    end
+    if (!live) expected_late++;
+    else if (expect_q[k].exists(c)) begin
+      errors++;
+      $display("ERROR: scenario has two strobes of kind %0d in cycle %0d", k, c);
+    end else begin
+      expect_q[k][c] = '{lane, profile, f, 1'b0};
+      expected_total++;
+    end
+  endtask
+
+  // One word of free-running cycle c, either word when it holds two
+  function automatic longint word_in_cycle(longint c);
+    word_in_cycle = (3 * c + 1) / 2;
+    if (floor_div(2 * (word_in_cycle + 1), 3) == c) word_in_cycle += $urandom_range(0, 1);
+  endfunction
+
+  // Frame 0 gets a dense run of strobes ending in the strobe cycle or the one
+  // before it. Frame 1 starts each kind on one of the two words after the
+  // realign cycle, the lanes rotating over the segments. A late segment
+  // instead adds strobes that the realign leaves behind (frame 0 after the
+  // strobe cycle, words 0 and below of frame 1) and starts frame 1 later.
+  task automatic make_aligned_segment(int s, bit late);
+    longint ws;
+    longint first_word;
+    longint w;
+    int     ahead;
+    int     behind;
+    int     after;
+    for (int k = 0; k < KINDS; k++) expect_q[k].delete();
+    expected_total = 0;
+    expected_late  = 0;
+    align_lane     = (s < SEGMENTS - LANE0_SEGMENTS);
+    ws             = $urandom_range(3000, 30000);
+    align_cycle    = floor_div(2 * ws, 3);
+    first_word     = align_lane ? 2 : 3;
+    ahead          = $urandom_range(3, 8);
+    behind         = late ? $urandom_range(1, 2) : 0;
+    after          = 40;
+
+    burst_count[0] = ahead + behind;
+    burst_count[1] = after;
+    for (int k = 0; k < KINDS; k++) begin
+      w = word_in_cycle(align_cycle - $urandom_range(0, 1));
+      for (int b = ahead - 1; b >= 0; b--) begin
+        burst_offset[0][b][k] = w;
+        w -= (b > ahead - 4) ? $urandom_range(2, 5) : $urandom_range(2, 400);
+      end
+      w = ws + $urandom_range(10, 30000);
+      for (int b = ahead; b < ahead + behind; b++) begin
+        burst_offset[0][b][k] = w;
+        w += $urandom_range(2, 30000);
+      end
+      if (late) w = int'($urandom_range(0, 4)) - 4;
+      else w = first_word + ((k + s) % 3 == 2 ? $urandom_range(0, 1) : (k + s) % 3);
+      for (int b = 0; b < after; b++) begin
+        burst_offset[1][b][k] = w;
+        if (late && b == 0) w = 40 + $urandom_range(0, 20);
+        else w += (b < 20) ? $urandom_range(2, 5) : $urandom_range(2, 500);
+      end
+    end
+    for (int f = 0; f < 2; f++)
+      for (int b = 0; b < burst_count[f]; b++) begin
+        burst_profile[f][b] = $urandom_range(0, 3);
+        for (int k = 0; k < KINDS; k++)
+          expect_aligned(k, f, burst_offset[f][b][k], (k == 0) ? burst_profile[f][b] : 0);
+      end
+    segment_end = 0;
+    for (int k = 0; k < KINDS; k++)
+      if (align_cycle + burst_offset[1][after-1][k] > segment_end)
+        segment_end = align_cycle + burst_offset[1][after-1][k];
+    segment_end += 100;
+  endtask
+
+  task automatic deliver_aligned();
+    for (int f = 0; f < 2; f++) begin
+      ring_state[f] = 2'd2;
+      ring_tag[f]   = 3'(f);
+      write_frame(f);
+    end
+  endtask
+
+  task automatic run_aligned();
+    int total = 0;
+    int total_late = 0;
+    int missed = 0;
+    bit late;
+    for (int s = 0; s < SEGMENTS; s++) begin
+      @(negedge clk);
+      rst          = 1'b1;
+      frame_strobe = 1'b0;
+      clear_ring();
+      late = (s % 4 == 3);
+      make_aligned_segment(s, late);
+      deliver_aligned();
+      count_late = 0;
+      repeat (4) @(negedge clk);
+
+      for (longint c = 0; c < segment_end; c++) begin
+        @(negedge clk);
+        rst = 1'b0;
+        frame_strobe      = (c == align_cycle);
+        frame_strobe_lane = frame_strobe ? align_lane : 1'($urandom_range(0, 1));
+        #0.1;
+        check_outputs(c);
+        if (tb_slip || tb_realign != (c == align_cycle + 1) ||
+            (tb_realign && tb_realign_lane != align_lane)) begin
+          errors++;
+          $display("ERROR cycle %0d: slip %0d, realign %0d lane %0d", c, tb_slip, tb_realign,
+                   tb_realign_lane);
+        end
+        if (c == align_cycle + 2) begin
+          for (int k = 0; k < KINDS; k++)
+            if (expect_q[k].exists(c) && expect_q[k][c].fired)
+              count_align_fire[align_lane][expect_q[k][c].lane]++;
+        end
+        count_late += ev_late;
+      end
+
+      if (count_late != expected_late) begin
+        errors++;
+        $display("ERROR segment %0d: %0d late strobes counted, %0d expected", s, count_late,
+                 expected_late);
+      end
+      $display("segment %0d: strobe in cycle %0d lane %0d, %0d strobes, %0d late, missed %0d", s,
+               align_cycle, align_lane, expected_total, expected_late, count_missed());
+      missed += count_missed();
+      total += expected_total;
+      total_late += expected_late;
+    end
+
+    // RESULT
+    if (missed != 0) errors++;
+    $display("expected %0d, fired reset %0d open %0d close %0d, missed %0d, late %0d", total,
+             count_fired[0], count_fired[1], count_fired[2], missed, total_late);
+    $display("fired after a lane 1 realign in lane 0 %0d, lane 1 %0d; after lane 0 %0d, %0d",
+             count_align_fire[1][0], count_align_fire[1][1], count_align_fire[0][0],
+             count_align_fire[0][1]);
+    if (count_align_fire[1][0] < 6 || count_align_fire[1][1] < 6 || count_align_fire[0][0] < 1 ||
+        count_align_fire[0][1] < 1 || total_late < 3)
+      $display("FAIL brx_realign: scenario did not reach every case");
+    else if (errors != 0) $display("FAIL brx_realign: %0d errors", errors);
+    else $display("PASS brx_realign");
+  endtask
+
+  initial begin
+    string test_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "unit_brx";
+    void'($urandom(seed));
+    count_fired      = '{0, 0, 0};
+    count_edge       = '{0, 0, 0, 0};
+    count_align_fire = '{'{0, 0}, '{0, 0}};
+    if (test_name == "brx_realign") run_aligned();
+    else run_stream();
     $finish;
   end
 

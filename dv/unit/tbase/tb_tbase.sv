@@ -453,6 +453,20 @@ module tb_tbase;
     commit_pass = 1'b0;
     run_until(segment_start + start_cycle(26));
 
+    // SEGMENT 5
+    // Twenty strobes in lane 1, 3 to 20,000 words apart, so the first aligns
+    // and every later one slips. Short distances land a strobe in the first
+    // cycles of the new time.
+    rst = 1'b1;
+    w   = $urandom_range(1000, 30000);
+    for (int k = 0; k < 20; k++) begin
+      while (mod_pos(w, 3) != 1) w++;
+      plan_strobe(w);
+      w += ($urandom_range(0, 3) == 0) ? $urandom_range(2, 6) : $urandom_range(2, 20000);
+    end
+    do_reset();
+    run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 1000);
+
     // RESULT
     $display("slips %0d, missing %0d, locks %0d, snapshots %0d, cutoffs %0d, deadlines %0d",
              count_slip, count_missing, count_lock, count_snap, count_cutoff, count_deadline);
@@ -464,7 +478,7 @@ module tb_tbase;
              count_zero_realign[1]);
     $display("swaps %0d, cutoffs at the swap hold %0d", count_swaps, count_hold_cutoff);
     if (count_slip < 4 || count_missing < 2 || count_lock < 4 || count_snap < 10 ||
-        count_phase[0] < 2 || count_phase[1] < 2 || count_phase[2] < 2 ||
+        count_phase[0] < 2 || count_phase[1] < 22 || count_phase[2] < 2 ||
         count_cutoff < 20 || count_deadline < 20 || count_early < 2 || count_strobe_snap < 5 ||
         count_zero_realign[0] < 1 || count_zero_realign[1] < 1 ||
         count_swaps < 3 || count_hold_cutoff < 2)
