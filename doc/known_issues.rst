@@ -9,12 +9,23 @@ reported without failing it.
 Failing tests
 -------------
 
-No test of the CI list or the long list is known to fail, and
-``dv/known_failures.list`` holds no test. The long list passed 43 of 43 runs
-of both builds in one ``make test-long-both`` run on the RTL before the
-window search fix of pk_range and the moved bits of pk_rpt (V14), and the 18
-of them that ask for ranging windows or give a figure passed again after the
-search fix (README). The runs made after the moved bits are listed in the
+- unit_brx_edge (brx_realign_edge) fails. pk_brx decides the strobes of the
+  realign cycle in the strobe cycle, from the flywheel, because it sees the
+  strobe only through the register in pk_tbase. A strobe on the word of that
+  cycle (word 1 of the new frame after a lane 1 strobe, word 2 after lane 0)
+  is therefore dropped as late, and a strobe that the flywheel would have
+  reached in that cycle still fires, where the new time has passed its word.
+  The case puts a reset strobe on the new word of that cycle after one first
+  alignment, and it does not fire. After another it puts there a reset
+  strobe due on the old count, and it fires. By reasoning the same cycle
+  also fires at a slip, for a frame that the slip discards. brx_realign and
+  the slip of unit_brx keep that cycle free of strobes.
+
+No other test of the CI list or the long list is known to fail. The long
+list passed 43 of 43 runs of both builds in one ``make test-long-both`` run
+on the RTL before the window search fix of pk_range and the moved bits of
+pk_rpt (V14), and the 18 of them that ask for ranging windows or give a
+figure passed again after the search fix (README). The runs made after the moved bits are listed in the
 README under Current RTL.
 
 Targets and checks not yet run
@@ -218,13 +229,6 @@ Weaknesses
   runs and is not applied.
 - Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
   finds it by its line number alone, and a moved line will need a new draw.
-- pk_brx decides the strobes of the realign cycle in the strobe cycle, from
-  the flywheel, because it sees the strobe only through the register in
-  pk_tbase. A strobe on the word of that cycle (word 1 of the new frame after
-  a lane 1 strobe, word 2 after lane 0) is therefore dropped as late, and a
-  strobe that the flywheel would have reached in that cycle still fires, also
-  at a slip that discards its frame. brx_realign and the slip of unit_brx keep
-  that cycle free of strobes, so no test measures it.
 - pk_plan lets a cutoff in the realign cycle start a clean run after the slip
   has closed the run in progress. strobe_realign covers it at the top level,
   but unit_plan has no case with a slip and a cutoff in one cycle, nor one

@@ -192,6 +192,9 @@ Unit tests
        reset in either lane with strobes queued on both sides of it, which
        fire on both lanes of the cycle after the realign or are dropped as
        late
+   * - unit_brx_edge
+     - strobes in the realign cycle of a first alignment, on its new word and
+       due on the old count (a known failure)
    * - unit_notice
      - notices at nine in ten cycles against a model of the store and the
        read-out: every miss cause, back-to-back notices to one cell, demand

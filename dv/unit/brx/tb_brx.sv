@@ -603,12 +603,12 @@ module tb_brx;
   bit     align_lane;
   longint segment_end;
   int     count_align_fire[2][2];  // fired in the cycle after the realign, by strobe and fire lane
+  bit     edge_case;
 
   // Free-running word u lies in cycle floor(2 u / 3), lane (u mod 3 == 1).
   // After the strobe, word u of the count from word 0 of frame 1 lies in
-  // align_cycle + floor(2 (u + align_lane) / 3). The realign cycle itself
-  // fires what the flywheel saw in the strobe cycle, so the scenario keeps
-  // both timelines clear of it.
+  // align_cycle + floor(2 (u + align_lane) / 3). A strobe is late when its
+  // word lies in the strobe cycle or before it.
   task automatic expect_aligned(int k, int f, longint w, int profile);
     longint u;
     longint c;
@@ -618,19 +618,15 @@ module tb_brx;
     c    = floor_div(2 * u, 3);
     lane = word_lane(u);
     live = 1'b1;
-    if (c == align_cycle + 1 || c < 2) begin
+    if (c < 2) begin
       errors++;
-      $display("ERROR: scenario puts a free-running strobe in cycle %0d", c);
+      $display("ERROR: scenario puts a strobe in cycle %0d", c);
     end
     if (c > align_cycle) begin
       u    = (f - 1) * FRAME_WORDS + w + align_lane;
       c    = align_cycle + floor_div(2 * u, 3);
       lane = word_lane(u);
-      live = (c > align_cycle + 1);
-      if (c == align_cycle + 1) begin
-        errors++;
-        $display("ERROR: scenario puts a strobe on the word of the realign cycle");
-      end
+      live = (c > align_cycle);
     end
     if (!live) expected_late++;
     else if (expect_q[k].exists(c)) begin
@@ -653,6 +649,10 @@ module tb_brx;
   // realign cycle, the lanes rotating over the segments. A late segment
   // instead adds strobes that the realign leaves behind (frame 0 after the
   // strobe cycle, words 0 and below of frame 1) and starts frame 1 later.
+  // The realign cycle is kept free of strobes, except in the edge case: its
+  // second segment puts a reset strobe on the word of that cycle, and its
+  // third one puts the last reset strobe of frame 0 in that cycle of the
+  // free-running count.
   task automatic make_aligned_segment(int s, bit late);
     longint ws;
     longint first_word;
@@ -675,6 +675,7 @@ module tb_brx;
     burst_count[1] = after;
     for (int k = 0; k < KINDS; k++) begin
       w = word_in_cycle(align_cycle - $urandom_range(0, 1));
+      if (edge_case && s == 2 && k == 0) w = word_in_cycle(align_cycle + 1);
       for (int b = ahead - 1; b >= 0; b--) begin
         burst_offset[0][b][k] = w;
         w -= (b > ahead - 4) ? $urandom_range(2, 5) : $urandom_range(2, 400);
@@ -686,6 +687,7 @@ module tb_brx;
       end
       if (late) w = int'($urandom_range(0, 4)) - 4;
       else w = first_word + ((k + s) % 3 == 2 ? $urandom_range(0, 1) : (k + s) % 3);
+      if (edge_case && s == 1 && k == 0) w = first_word - 1;
       for (int b = 0; b < after; b++) begin
         burst_offset[1][b][k] = w;
         if (late && b == 0) w = 40 + $urandom_range(0, 20);
@@ -713,7 +715,7 @@ module tb_brx;
     end
   endtask
 
-  task automatic run_aligned();
+  task automatic run_aligned(string name);
     int total = 0;
     int total_late = 0;
     int missed = 0;
@@ -770,10 +772,15 @@ module tb_brx;
              count_align_fire[1][0], count_align_fire[1][1], count_align_fire[0][0],
              count_align_fire[0][1]);
     if (count_align_fire[1][0] < 6 || count_align_fire[1][1] < 6 || count_align_fire[0][0] < 1 ||
-        count_align_fire[0][1] < 1 || total_late < 3)
-      $display("FAIL brx_realign: scenario did not reach every case");
-    else if (errors != 0) $display("FAIL brx_realign: %0d errors", errors);
-    else $display("PASS brx_realign");
+        count_align_fire[0][1] < 1 || total_late < 3) begin
+      $display("FAIL %s: scenario did not reach every case", name);
+      $fatal(1);
+    end
+    if (errors != 0) begin
+      $display("FAIL %s: %0d errors", name, errors);
+      $fatal(1);
+    end
+    $display("PASS %s", name);
   endtask
 
   initial begin
@@ -784,7 +791,8 @@ module tb_brx;
     count_fired      = '{0, 0, 0};
     count_edge       = '{0, 0, 0, 0};
     count_align_fire = '{'{0, 0}, '{0, 0}};
-    if (test_name == "brx_realign") run_aligned();
+    edge_case = (test_name == "brx_realign_edge");
+    if (test_name == "brx_realign" || edge_case) run_aligned(test_name);
     else run_stream();
     $finish;
   end
