@@ -1047,7 +1047,10 @@ entry in REFUSE.INDEX (0 for a rule that names no entry):
    * - 6
      - PROFILE
      - every profile's overhead is at least 4, and for each strobe kind the
-       lead spread rule of Burst layout holds
+       lead spread rule of Burst layout holds. INDEX is the lowest profile
+       with an overhead below 4. When every overhead holds, it is the lowest
+       profile whose RESET_LEAD, OPEN_LEAD or CLOSE_LAG exceeds the same
+       field of another profile by more than M - 1
    * - 12
      - MONITOR
      - the arrival monitor rule below holds (REFUSE.INDEX 0)

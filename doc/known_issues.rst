@@ -179,10 +179,9 @@ Verification gaps
 - rogue_early runs one DRIFT_WINDOW (200 bits, a margin of 7 words) on one
   profile. At the largest DRIFT_WINDOW of 65,535 bits the margin is 2,048
   words, and no top-level test has an ONU early by that much.
-- The model's window placement does not move a ranging window whose grant
-  would cross the frame end. The specification and the RANGE_FIT check do.
-- For PROFILE refusals the block reports an overhead failure first, the model
-  the lowest profile failing either rule, so REFUSE.INDEX can differ.
+- The REFUSE.INDEX rule of PROFILE in the specification was written from
+  what the block reports for ten profile sets (seven in commit_profile_index,
+  three in unit_csr), not from a sweep of profile values or a proof.
 - Some cover points are weak (``c_tb_realign_lane1``, ``c_stat_sweep``).
 - The mutant table has a single row in the commit check (M21, in
   pk_csr_check_profile, proved equivalent), so no mutant measures how well

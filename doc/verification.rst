@@ -302,6 +302,15 @@ from what the block saw.
        with CLOSE_LAG(0) at DELIM(0) + 8, answered at EqD 0 and EQD_MAX: both
        ranged, no unmatched delimiter and no rogue word. The same table with
        CLOSE_LAG(0) two words shorter is refused first
+   * - range_frame_end
+     - ranging at EQD_MAX 3,200 bits with RESP_TIME 24, so that the grant of
+       a two-part window would cross the frame end and the window moves to
+       word 99,900. With QW_ALLOW one word short of the moved second part
+       the table is refused with reason 11, and with exactly that part two
+       ONUs (EqD 0 and EQD_MAX) are ranged with their grants at word 0 of the
+       next frame. A discovery window of the same shape follows, also with
+       its grant at word 0. Every record and strobe is compared with the
+       model, and the EqD, context and monitor counters after ranging
 
 Directed cases of the second review
 -----------------------------------
@@ -739,6 +748,15 @@ their counts and grants against values worked out from the specification.
        pairs, with nested blocks at one FIRST and with a block past the end,
        and for PIN_OVERLAP with two bursts inside a long one and two at one
        OFFSET
+   * - commit_profile_index
+     - REFUSE.REASON and REFUSE.INDEX against the model for PROFILE with a
+       lead spread fault on profile 1 and an overhead of 3 on profile 2, the
+       same faults swapped, RESET_LEAD, OPEN_LEAD and CLOSE_LAG each with
+       two profiles above another by more than M - 1, an OPEN_LEAD fault on
+       profile 1 beside a RESET_LEAD fault on profile 3, and two profiles with
+       the same largest RESET_LEAD. ALLOC_ONU and PIN_FRAME each get their
+       two faults on a lower and a higher entry, in both orders. The mended
+       tables are then swapped in
    * - commit_cutoff
      - commits of CUTOFF from 50,000 to 0, from 0 to 1 and from 1 to 50,000,
        each with a new slot at the head of the pinned order, while notices

@@ -229,6 +229,7 @@ package pk_ref_pkg;
                                      output bit two);
     extern function longint word_pos(int unsigned frame, int word);
     extern function void window_decide(int unsigned n);
+    extern function bit window_place(int len, int ew, int b, int qw, output int w, output bit two);
     extern function void window_result();
     extern function void window_cancel();
     // A DISC_LOG read made while no window is outstanding, which pops the oldest entry.
@@ -501,7 +502,7 @@ package pk_ref_pkg;
     int pins[$];
     int pin_start[32];
     int pin_end[32];
-    int lead[3][4];
+    int lead[3][4];  // RESET_LEAD, OPEN_LEAD, CLOSE_LAG
     int min_delim = 255, min_front = 510, spread;
     bit [31:0] poll = reg_shadow['h088 >> 2];
     longint cutoff = reg_shadow['h080 >> 2] & 32'h1FFFF;
@@ -521,7 +522,7 @@ package pk_ref_pkg;
         min_front = shadow_prof_field(p, 0) + shadow_prof_field(p, 8);
       lead[0][p] = shadow_prof_field(p, 24);
       lead[1][p] = shadow_prof_field(p, 32);
-      lead[2][p] = -int'(shadow_prof_field(p, 40));
+      lead[2][p] = shadow_prof_field(p, 40);
     end
     for (int slot = 0; slot < 32; slot++) begin
       bit [31:0] a = reg_shadow[('h200 >> 2) + 2 * slot];
@@ -589,13 +590,21 @@ package pk_ref_pkg;
       end
     end
 
-    // PROFILE
+    // PROFILE, every overhead before any spread
+    // A spread names the lowest profile whose RESET_LEAD, OPEN_LEAD or CLOSE_LAG lies more
+    // than M - 1 above the same field of another profile.
+    for (int p = 0; p < 4; p++)
+      if (prof_ovh[p] < 4) begin
+        reason = 6;
+        index = p;
+        return;
+      end
     for (int p = 0; p < 4; p++) begin
       spread = 0;
       for (int k = 0; k < 3; k++)
         for (int q = 0; q < 4; q++)
           if (lead[k][p] - lead[k][q] > spread) spread = lead[k][p] - lead[k][q];
-      if (prof_ovh[p] < 4 || spread > min_delim + min_front - 1) begin
+      if (spread > min_delim + min_front - 1) begin
         reason = 6;
         index = p;
         return;
@@ -610,7 +619,7 @@ package pk_ref_pkg;
         reset_max = (lead[0][p] > reset_max) ? lead[0][p] : reset_max;
         open_min = (lead[1][p] < open_min) ? lead[1][p] : open_min;
         open_max = (lead[1][p] > open_max) ? lead[1][p] : open_max;
-        close_max = (-lead[2][p] > close_max) ? -lead[2][p] : close_max;
+        close_max = (lead[2][p] > close_max) ? lead[2][p] : close_max;
       end
       if (reset_max - open_min + 32 > 16 * shortest || open_max + close_max + 400 > 40 * shortest ||
           shadow_prof_field(0, 40) < shadow_prof_field(0, 16) + 8) begin
@@ -684,12 +693,9 @@ package pk_ref_pkg;
         int ew = ((reg_shadow['h09C >> 2] & 32'h3F_FFFF) + 31) / 32;
         int b = prof_ovh[0] + 8;
         int len = ew + (reg_shadow['h0A0 >> 2] & 32'hFFFF) + b;
-        bit fits = len <= qw;
-        if (!fits && len <= 2 * qw && len <= 100000) begin
-          int g = 100000 - qw + ew;
-          fits = !(g < 100000 && 100000 < g + b) || len - ew <= qw;
-        end
-        if (!fits) begin
+        int w;
+        bit two;
+        if (!window_place(len, ew, b, qw, w, two)) begin
           reason = 11;
           index = o;
         end
@@ -1564,6 +1570,7 @@ package pk_ref_pkg;
     int len;
     int w;
     int g;
+    bit two;
 
     if (period != 0) begin
       disc_count++;
@@ -1589,15 +1596,10 @@ package pk_ref_pkg;
 
     // placement
     len = ew + resp + b + (disc ? spread : 0);
-    if (len <= qw) begin
-      w = 100000 - len;
-      win_two = 0;
-    end else if (len <= 2 * qw && len <= 100000) begin
-      w = 100000 - qw;
-      win_two = 1;
-    end else return;
+    if (!window_place(len, ew, b, qw, w, two)) return;
 
     win_out = 1;
+    win_two = two;
     win_disc = disc;
     win_onu = disc ? 0 : onu;
     win_t = t;
@@ -1653,6 +1655,23 @@ package pk_ref_pkg;
         win_strobes[t].push_back('{kind: STB_CLOSE, frame: t, word: close_word, profile: 2'd0,
                                    cycle: 0, lane: 0});
     end
+  endfunction
+
+  // Opening word w of a window of len words, and whether it has two parts. A grant that would
+  // cross the frame end moves the window to 100,000 - ew.
+  function bit pk_ref_model::window_place(int len, int ew, int b, int qw, output int w,
+                                          output bit two);
+    two = 0;
+    w = 100000 - len;
+    if (len <= qw) return 1;
+    if (len > 2 * qw || len > 100000) return 0;
+    two = 1;
+    w = 100000 - qw;
+    if (w + ew < 100000 && 100000 < w + ew + b) begin
+      w = 100000 - ew;
+      return len - ew <= qw;
+    end
+    return 1;
   endfunction
 
   function void pk_ref_model::window_cancel();

@@ -1043,6 +1043,7 @@ module tb_top;
 `include "range_rst.sv"
 `include "mon_dense.sv"
 `include "range_split.sv"
+`include "range_frame_end.sv"
 `include "range_short.sv"
 `include "notice_short.sv"
 `include "report_return.sv"
@@ -1050,6 +1051,7 @@ module tb_top;
 `include "notice_expired.sv"
 `include "commit_range_fit.sv"
 `include "commit_index.sv"
+`include "commit_profile_index.sv"
 `include "commit_cutoff.sv"
 `include "swap_deadline.sv"
 `include "swap_move.sv"
@@ -1066,10 +1068,10 @@ module tb_top;
                            "notice_load", "notice_late", "notice_corner", "notice_reset",
                            "notice_qw", "range_drift", "range_max", "range_again",
                            "drift_window", "range_log", "range_rst", "strobe_realign",
-                           "mon_dense", "range_split", "strobe_short",
+                           "mon_dense", "range_split", "range_frame_end", "strobe_short",
                            "range_short", "notice_short",
                            "report_return", "stat_saturate", "notice_expired",
-                           "commit_range_fit", "commit_index", "commit_cutoff",
+                           "commit_range_fit", "commit_index", "commit_profile_index", "commit_cutoff",
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep"};
 
 `define PK_TEST(name) \
@@ -1115,6 +1117,7 @@ module tb_top;
   `PK_TEST(strobe_realign)
   `PK_TEST(mon_dense)
   `PK_TEST(range_split)
+  `PK_TEST(range_frame_end)
   `PK_TEST(strobe_short)
   `PK_TEST(range_short)
   `PK_TEST(notice_short)
@@ -1123,6 +1126,7 @@ module tb_top;
   `PK_TEST(notice_expired)
   `PK_TEST(commit_range_fit)
   `PK_TEST(commit_index)
+  `PK_TEST(commit_profile_index)
   `PK_TEST(commit_cutoff)
   `PK_TEST(swap_deadline)
   `PK_TEST(swap_move)

@@ -593,7 +593,13 @@ module pk_ref_test;
     model.ref_set_profile(2, {8'd80, 8'd32, 8'd64, 8'd32}, {16'd40, 8'd8});
     model.ref_set_profile(3, {8'd80, 8'd1, 8'd1, 8'd1}, {16'd40, 8'd8});
     expect_check("PROFILE overhead", 6, 3);
+    model.ref_set_profile(1, {8'd208, 8'd32, 8'd64, 8'd32}, {16'd40, 8'd8});
+    expect_check("PROFILE overhead ahead of a lower spread", 6, 3);
     model.ref_set_profile(3, {8'd80, 8'd32, 8'd64, 8'd32}, {16'd40, 8'd8});
+    model.ref_set_profile(1, {8'd80, 8'd32, 8'd64, 8'd32}, {16'd168, 8'd8});
+    // the larger CLOSE_LAG is named, as for the leads
+    expect_check("PROFILE CLOSE_LAG spread", 6, 1);
+    model.ref_set_profile(1, {8'd80, 8'd32, 8'd64, 8'd32}, {16'd40, 8'd8});
     model.ref_write_reg(12'h218, {1'b1, 14'd0, 17'd99000});
     model.ref_write_reg(12'h21C, {2'd0, 10'd5, 3'd0, 17'd900});
     expect_check("PIN_FRAME", 5, 3);
@@ -770,6 +776,60 @@ module pk_ref_test;
     finish_case();
   endtask
 
+  // EW 100, RESP_TIME 24 and B 136 give L 260 in two parts of up to 160 words. The grant at
+  // 99,940 would cross the frame end, so the window opens at 99,900 and its grant is word 0
+  // of frame 11. ONU 5 needs 1,600 bits, so its delimiter is at word 70 of frame 11.
+  task automatic case_ranging_frame_end();
+    ref_map m;
+    bit [63:0] want[$];
+    longint c;
+    bit lane;
+    start_case("ranging window past the frame end");
+    model.ref_write_reg(12'h09C, 3200);
+    model.ref_write_reg(12'h0A0, 24);
+    model.ref_write_reg(12'h090, 160);
+    model.ref_write_onu(5, onu_entry(1, 0, 0, 0, 1));
+    model.ref_write_sla(0, sla(1, 5, 640, 0, 100, 0));
+    model.ref_commit();
+    first_frame();
+
+    m = model.ref_run(8);
+    want = '{header(10)};
+    check_map(m, want);
+    model.ref_word_cycle(10, 99916, c, lane);
+    check_strobe(m, 0, STB_RESET, 99916, c, lane);
+    model.ref_word_cycle(10, 99988, c, lane);
+    check_strobe(m, 1, STB_OPEN, 99988, c, lane);
+    check("strobes of map 10", m.strobes.size(), 2);
+    check("quiet words of frame 10", model.ref_quiet_words(10), 100);
+    model.ref_map_delivered(10);
+    next_frame();
+    m = model.ref_run(9);
+    want = '{header(11), {4'h5, 8'd5, 18'd0, 17'd0, 17'd136}};
+    check_map(m, want);
+    model.ref_word_cycle(11, 160, c, lane);
+    check_strobe(m, 0, STB_CLOSE, 160, c, lane);
+    check("quiet words of frame 11", model.ref_quiet_words(11), 160);
+    model.ref_map_delivered(11);
+    next_frame();
+    m = model.ref_run(10);
+    want = '{header(12)};
+    check_map(m, want);
+    model.ref_map_delivered(12);
+    next_frame();
+
+    model.ref_word_cycle(11, 70, c, lane);
+    model.ref_measure(70, 0, c + 10);
+    check("window delimiter not unmatched", model.n_unmatched, 0);
+    model.ref_word_cycle(11, 159, c, lane);
+    model.ref_tick(c + 512);
+    check("ONU 5 context after ranging", model.ref_onu_ctx(5), {37'd0, 3'd2, 2'd0, 22'd1600});
+    m = model.ref_run(11);
+    want = '{header(13), eqd(5, 1600)};
+    check_map(m, want);
+    finish_case();
+  endtask
+
   // SWAPS AND THE ROGUE RULE
   // Allocations with 100 assured words a frame and a large backlog from frame 9, run up to
   // frame 15, whose commit for the swap at frame 16 the caller writes.
@@ -918,6 +978,7 @@ module pk_ref_test;
     case_commit_check();
     case_pinned();
     case_ranging();
+    case_ranging_frame_end();
     case_swap_history();
     case_swap_keep();
     case_rogue_margin();
