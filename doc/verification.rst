@@ -407,7 +407,8 @@ applied to a copy of the tree by ``scripts/mutant_run.sh`` and run against the
 unit test named in its row. A unit's rows are drawn once its own test passes,
 and the table is committed before any run. A fault that does not build, or
 whose line is gone, leaves the table; a survivor gets a new test or a written
-waiver in ``dv/mutants_waived.list``.
+waiver in ``dv/mutants_waived.list``. The table holds 46 rows, of which nine
+are proved equivalent and one (M70) is waived.
 
 A mutant is killed when its unit test fails in simulation, by a check, an
 assertion or the cycle watchdog. A build error or a wall-clock time-out is no
@@ -453,6 +454,20 @@ M70 is waived. The walk entry it changes is always a SET_STATE op, and
 changed bits never reach a port. eqy cannot show it, because the argument
 decode reads ``ctx_op_code``, an output port and so a cut point, and the words
 of the op FIFO differ between the two copies.
+
+The commit check has five rows. M21 was drawn with the register file, and
+M74 to M77 came later from its own files with
+``scripts/mutant_draw.sh csr_check 4 2412``, each run against unit_csr. M75
+(M computed as the smallest DELIM less the smallest GUARD + PREAMBLE) and M76
+(the overlap test of pinned bursts taking either condition rather than both)
+are killed by the PROFILE spread and PIN_OVERLAP refusals. M21 and M74 let a
+tie in the minimum or maximum search of the profile rule take the later
+profile, whose value is the same. M77 lets the loop that drives
+``pin_order`` run once past the last slot, and that pass drives only bits
+beyond the port, which both eqy and Verilator drop with a warning. All three
+are proved by ``dv/formal/eqy/combinational.sh``, which compares the module as
+it stands with every register matched by name. The same script fails on M75
+and M76.
 
 M15 turned the increment of a loop in pk_map into a decrement. That loop never
 ends, so synthesis cannot elaborate the module, and the row left the table as

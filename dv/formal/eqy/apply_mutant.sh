@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
 # Gold and gate copies of the file that a row of dv/mutants.tsv names, with the
-# row applied to the gate copy: apply_mutant.sh ID WORK_DIR
+# row applied to the gate copy: apply_mutant.sh ID WORK_DIR [TOP]
+# With TOP, the row must name the file of that module.
 # Prints the file's path in the tree, or a FAIL line and exits 1.
 set -u
 id=${1:?mutant id}
 work=${2:?work directory}
+top=${3:-}
 root=$(cd "$(dirname "$0")/../../.." && pwd)
 
 row=$(grep -P "^$id\t" "$root/dv/mutants.tsv")
@@ -13,6 +15,10 @@ if [ -z "$row" ]; then
   exit 1
 fi
 file=$(cut -f2 <<<"$row")
+if [ -n "$top" ] && [ "$(basename "$file" .v)" != "$top" ]; then
+  echo "FAIL $id: the row names $file, not the module $top"
+  exit 1
+fi
 line=$(cut -f3 <<<"$row")
 old=$(cut -f5 <<<"$row")
 new=$(cut -f6 <<<"$row")

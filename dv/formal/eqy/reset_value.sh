@@ -21,12 +21,8 @@ prepare=${PK_EQY_PREPARE:-prep -top $top}
 rm -rf "$work"
 
 # GOLD AND GATE COPIES
-if ! file=$("$root/dv/formal/eqy/apply_mutant.sh" "$id" "$work"); then
+if ! file=$("$root/dv/formal/eqy/apply_mutant.sh" "$id" "$work" "$top"); then
   echo "$file"
-  exit 1
-fi
-if [ "$(basename "$file" .v)" != "$top" ]; then
-  echo "FAIL $id: the row names $file, not the module $top"
   exit 1
 fi
 
