@@ -184,11 +184,14 @@ Verification gaps
 - For PROFILE refusals the block reports an overhead failure first, the model
   the lowest profile failing either rule, so REFUSE.INDEX can differ.
 - Some cover points are weak (``c_tb_realign_lane1``, ``c_stat_sweep``).
-- The commit check has five mutant rows (M21, M74 to M77). Two are killed by
-  unit_csr and three are proved equivalent, so only the PROFILE spread and
-  PIN_OVERLAP rules have a mutant that measures how well unit_csr catches a
-  fault. The other refusal rules, the start map and the pinned order have
-  none.
+- The commit check has five mutant rows (M21, M74, M75, M76, M78). Two are
+  killed by unit_csr and three are proved equivalent, so only the PROFILE
+  spread and PIN_OVERLAP rules have a mutant that measures how well unit_csr
+  catches a fault. The other refusal rules, the start map and the pinned
+  order have none.
+- The proof of M78 holds because Yosys gives the read past the last profile
+  no effect. Verilog leaves that read undefined, so another synthesis tool
+  could make the mutated search differ.
 - The checker of the start map binds to pk_csr_check and reaches into
   ``u_table`` by hierarchical names, so a rename in pk_csr_check_table breaks
   the testbench build rather than the RTL lint.

@@ -455,19 +455,29 @@ changed bits never reach a port. eqy cannot show it, because the argument
 decode reads ``ctx_op_code``, an output port and so a cut point, and the words
 of the op FIFO differ between the two copies.
 
-The commit check has five rows. M21 was drawn with the register file, and
-M74 to M77 came later from its own files with
-``scripts/mutant_draw.sh csr_check 4 2412``, each run against unit_csr. M75
-(M computed as the smallest DELIM less the smallest GUARD + PREAMBLE) and M76
-(the overlap test of pinned bursts taking either condition rather than both)
-are killed by the PROFILE spread and PIN_OVERLAP refusals. M21 and M74 let a
-tie in the minimum or maximum search of the profile rule take the later
-profile, whose value is the same. M77 lets the loop that drives
-``pin_order`` run once past the last slot, and that pass drives only bits
-beyond the port, which both eqy and Verilator drop with a warning. All three
-are proved by ``dv/formal/eqy/combinational.sh``, which compares the module as
-it stands with every register matched by name. The same script fails on M75
-and M76.
+The commit check has five rows. M21 was drawn with the register file. M74 to
+M77 were drawn from the check's own files with
+``scripts/mutant_draw.sh csr_check 4 2412`` and run against unit_csr. M77 let
+the loop that drives ``pin_order`` run once past the last slot. The lint of
+pk_csr in unit_csr fails on that out-of-range selection (SELRANGE), so the row
+left the table as one that does not build, and M78 took its place, drawn with
+``scripts/mutant_draw.sh csr_check 1 77``. M75 (M computed as the smallest
+DELIM less the smallest GUARD + PREAMBLE) and M76 (the overlap test of pinned
+bursts taking either condition rather than both) are killed by the PROFILE
+spread and PIN_OVERLAP refusals. M21 and M74 let a tie in the minimum or
+maximum search of the profile rule take the later profile, whose value is the
+same. M78 lets that search read a fifth profile, past the last one. The read
+has no defined value. Yosys gives it no effect on the minimum or maximum, and
+unit_csr passes under Verilator. The three survivors are proved by
+``dv/formal/eqy/combinational.sh``, which compares the module as it stands with
+every register matched by name. The same script fails on M75 and M76.
+
+On the current RTL, ``scripts/mutant_run.sh`` with the ids of these rows took
+995 to 1,493 s a row (``JOBS=2`` for M74 to M77, with M77 ending at 1,734 s on
+its lint failure, and 1,158 s for M78 alone), on a machine loaded by other
+builds. Nearly all of it is building unit_csr, so each row adds about one
+unit_csr run to the mutant step of CI. Run alone, the proofs of M74 and M78
+took 14 s and 11 s.
 
 M15 turned the increment of a loop in pk_map into a decrement. That loop never
 ends, so synthesis cannot elaborate the module, and the row left the table as
