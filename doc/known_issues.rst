@@ -194,9 +194,14 @@ Verification gaps
   what the block reports for ten profile sets (seven in commit_profile_index,
   three in unit_csr), not from a sweep of profile values or a proof.
 - The cover point ``c_stat_sweep`` is weak.
-- The mutant table has a single row in the commit check (M21, in
-  pk_csr_check_profile, proved equivalent), so no mutant measures how well
-  unit_csr and the commit tests catch a fault in the check's rules.
+- The commit check has five mutant rows (M21, M74, M75, M76, M78). Two are
+  killed by unit_csr and three are proved equivalent, so only the PROFILE
+  spread and PIN_OVERLAP rules have a mutant that measures how well unit_csr
+  catches a fault. The other refusal rules, the start map and the pinned
+  order have none.
+- The proof of M78 holds because Yosys gives the read past the last profile
+  no effect. Verilog leaves that read undefined, so another synthesis tool
+  could make the mutated search differ.
 - The checker of the start map binds to pk_csr_check and reaches into
   ``u_table`` by hierarchical names, so a rename in pk_csr_check_table breaks
   the testbench build rather than the RTL lint.
