@@ -795,6 +795,16 @@ their counts and grants against values worked out from the specification.
        queued by frame t - 2, the newest report that the run planning t can
        have seen. The largest excess is printed with its map (both builds in
        the long list, full build in the CI list)
+   * - realign_busy
+     - slips under backlog from 1,024 saturated allocations on 128 silent
+       ONUs, 19 with CUTOFF 0 and 8 with CUTOFF 1, so that the realigned
+       frame takes its cutoff in the cycle after the strobe. Each strobe is
+       placed at its own offset, from 1,000 cycles before to 64 cycles after
+       the frame cycle in which the map of the frame before ended at the
+       framer. The two maps planned after each slip must arrive whole with
+       grants, and every record and strobe is compared with the model. The
+       test prints how the map of the slipped frame's own run ended (full
+       build in the long list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around

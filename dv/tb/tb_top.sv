@@ -1055,6 +1055,7 @@ module tb_top;
 `include "swap_move.sv"
 `include "swap_keep.sv"
 `include "rogue_early.sv"
+`include "realign_busy.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1070,7 +1071,8 @@ module tb_top;
                            "range_short", "notice_short",
                            "report_return", "stat_saturate", "notice_expired",
                            "commit_range_fit", "commit_index", "commit_cutoff",
-                           "swap_deadline", "swap_move", "rogue_early", "swap_keep"};
+                           "swap_deadline", "swap_move", "rogue_early", "swap_keep",
+                           "realign_busy"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1128,6 +1130,7 @@ module tb_top;
   `PK_TEST(swap_move)
   `PK_TEST(rogue_early)
   `PK_TEST(swap_keep)
+  `PK_TEST(realign_busy)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -57,6 +57,17 @@
     if (!value[0]) fail($sformatf("STATUS.LOCKED clear after two strobes in place in frame %0d", g + 2));
   endtask
 
+  // Silent ONUs keep the monitor out of the way, and with MISS_LIMIT 0 they stay in service.
+  task automatic silent_population(int onus, int allocs, int assured_words, bit sat);
+    int ready;
+    reg_write(REG_MISS_LIMIT, 0);
+    population(onus, allocs, assured_words, 16, sat, ready);
+    wait_frame(ready + 2);
+    for (int o = 0; o < onus; o++) pop.silent[o] = 1'b1;
+    pop.reports_on = 1'b0;
+    wait_frame(tb_frame + 2);
+  endtask
+
   // Waits for the start of the next frame whose number is m modulo 3.
   task automatic wait_frame_mod3(int m);
     do wait_frame(tb_frame + 1); while (tb_frame % 3 != m);
@@ -68,19 +79,12 @@
   task automatic test_strobe_realign();
     localparam int ONUS = 4;
     localparam int OCC = 64 * 40;
-    int ready;
     int sf;
     int f;
     longint s;
 
     start_up();
-    reg_write(REG_MISS_LIMIT, 0);
-    population(ONUS, 2, 300, 16, 1'b0, ready);
-    wait_frame(ready + 2);
-    // Silent ONUs keep the monitor out of the way, and with MISS_LIMIT 0 they stay in service.
-    for (int o = 0; o < ONUS; o++) pop.silent[o] = 1'b1;
-    pop.reports_on = 1'b0;
-    wait_frame(tb_frame + 2);
+    silent_population(ONUS, 2, 300, 1'b0);
 
     // SLIP IN MID-FRAME
     // Flywheel frame f accepts tag f - 3 in the strobe cycle, realigned frame f + 1 drops it
