@@ -60,6 +60,7 @@ module pk_framer_sink (
   int maps_aborted = 0;
   int maps_empty = 0;
   int last_frame = -1;
+  int discarded_through = -1;  // maps up to this frame were discarded by a slip
   longint beats_seen = 0;
 
   // PARSER STATE
@@ -251,7 +252,7 @@ module pk_framer_sink (
                        tb_top.cycle - abort_cycle));
     end else begin
       maps_aborted++;
-      if (tb_top.tb_running && tb_top.cycle < abort_cycle)
+      if (tb_top.tb_running && tb_top.cycle < abort_cycle && frame > discarded_through)
         fail($sformatf("map aborted %0d cycles before its abort point", abort_cycle - tb_top.cycle));
     end
     map_aborted[slot] = abort;

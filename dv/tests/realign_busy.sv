@@ -24,6 +24,8 @@
     realign_at(s);
     busy_slips++;
 
+    // The map of frame g + 2 may be closed with an abort mark as soon as the slip comes.
+    sink.discarded_through = g + 2;
     wait_cycles(s + 2 - cycle);
     brx.clear();
     sink.last_frame = -1;
