@@ -29,12 +29,12 @@ Failing tests
   this run does not show whether a slip from -300 to +64 cycles fails on its
   own.
 
-No other test of the CI list or the long list is known to fail. The long
-list passed 43 of 43 runs of both builds in one ``make test-long-both`` run on the RTL before the
-window search fix of pk_range and the moved bits of pk_rpt (V14), and the 18
-of them that ask for ranging windows or give a figure passed again after the
-search fix (README). The runs made after the moved bits are listed in the
-README under Current RTL.
+No other test of the CI list or the long list is known to fail. The long list
+passed 43 of 43 runs of both builds in one ``make test-long-both`` run on the
+RTL before the window search fix of pk_range and the moved bits of pk_rpt
+(V14), and the 18 of them that ask for ranging windows or give a figure passed
+again after the search fix (README). The runs made after the moved bits are
+listed in the README under Current RTL.
 
 Targets and checks not yet run
 ------------------------------
