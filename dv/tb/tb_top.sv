@@ -1058,6 +1058,7 @@ module tb_top;
 `include "swap_keep.sv"
 `include "swap_all.sv"
 `include "rogue_early.sv"
+`include "realign_busy.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1074,7 +1075,7 @@ module tb_top;
                            "report_return", "stat_saturate", "notice_expired",
                            "commit_range_fit", "commit_index", "commit_profile_index", "commit_cutoff",
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
-                           "swap_all"};
+                           "swap_all", "realign_busy"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1135,6 +1136,7 @@ module tb_top;
   `PK_TEST(rogue_early)
   `PK_TEST(swap_keep)
   `PK_TEST(swap_all)
+  `PK_TEST(realign_busy)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
