@@ -105,17 +105,17 @@ RTL" below ran on it.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | before V14 | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | before V14 | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst | before V14 | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | before V14 | `make test TEST=share_1024 SEED=1` |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | before V14 | `make test TEST=map_deadline SEED=1` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | before V14 | `make test TEST=map_deadline SEED=1` |
-| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | before V14 | `make test TEST=strobe_cross SEED=1` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | current | `make test TEST=saturate_64 SEED=7` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | current | `make test TEST=saturate_64 SEED=7` |
+| Surplus share against weight | within 2% | 0.01% at worst | current | `make test TEST=saturate_64 SEED=7` |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | current | `make test TEST=share_1024 SEED=1` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | current | `make test TEST=map_deadline SEED=1` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | current | `make test TEST=map_deadline SEED=1` |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | current | `make test TEST=strobe_cross SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | before V11 | `make test TEST=unit_dba SEED=1` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | before V14 | `make test TEST=range_drift SEED=1` |
-| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V14 | `make test TEST=mon_dense SEED=1` |
-| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | before V14 | `make test TEST=notice_load SEED=1` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
+| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | current | `make test TEST=mon_dense SEED=1` |
+| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | current | `make test TEST=notice_load SEED=1` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +185.5 ps / +896.8 ps | current | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (148 endpoints, flops straight to register-file write pins) | current | `make synth` |
 | Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.7 ps / +1,755.6 ps | current | `make synth` |
@@ -144,31 +144,19 @@ a branch, including a point that two builds share, so its branch count is
 about three times larger. It also marks the line of an `if` as hit when only
 the `else` arm runs, which adds five lines.
 
-The long list (`make test-long-both JOBS=2`) passed 43 of 43 runs, 29 in the
-full build and 14 in the min build, in 3,495 s at a load of 11 to 18 on 8
-cores (of which 221 s built the two simulators side by side). It ran on the
-RTL before V14 and before the window search fix of pk_range, which now forms
-its ONU number from the first ONU of the group. Its longest runs were range_drift (619 s), saturate_64 (608 s) and
-report_return (600 s in the full build, 448 s in the min build).
+The long list (`make test-long-both JOBS=2`) passed 45 of 45 runs, 30 in the
+full build and 15 in the min build, on the current RTL in 3,680 s at a load
+of 9 to 20 on 8 cores, beside three layouts and a synthesis (of which 387 s
+built the min simulator; the full one came from the compiler cache). Its
+longest runs were range_drift (669 s), saturate_64 (631 s) and report_return
+(533 s in the full build, 377 s in the min build). The rows above that name a
+long test come from this run and print the same figures as before V14.
 report_return takes ONU 0 out of service for exactly 9, 17 and 100 frames and
-compares all 15 estimates on its return with the model.
-
-After the window search fix (still before V14) we then ran again, each with its own `make test` and two
-at a time, the 18 runs of the long list whose tests ask for ranging or
-discovery windows (`RANGE_CMD`) or give a row above:
-
-- range_drift, range_again and notice_qw in the full build
-- range_max, range_rst, range_split and range_log in both builds
-- saturate_64, share_1024 and map_deadline in the full build
-- mon_dense and notice_load in both builds
-
-All 18 passed and printed the same lines as in the long list apart from run
-times, so the rows of saturate_64, share_1024, map_deadline, notice_load,
-range_drift and mon_dense come from these runs, with the seed of each row.
-strobe_cross belongs to the CI list and ran on that RTL in the same
-way (`make test TEST=strobe_cross SEED=1`, 163 s), with the same output as
-on the RTL just before. Every one of these figures is the same as before V11.
-The other 25 runs of the long list ran before the search fix only.
+compares all 15 estimates on its return with the model. strobe_cross belongs
+to the CI list, and its row comes from the CI list run named under Current
+RTL. The tests added since then (swap_all, range_frame_end,
+commit_profile_index and realign_busy) ran alone, each with its own `make
+test` (doc/verification.rst), and realign_busy fails (known issues).
 
 The timing figures come from synthesis only, without placement or wires, from
 one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the current
@@ -202,8 +190,8 @@ synthesis and the gate-level checks have not run on it.
 `make pnr` runs the stock OpenROAD flow on ASAP7 once per unit, with the unit
 as the top, from `syn/config.mk` and `syn/constraint.sdc` (`make pnr
 UNIT=pk_rpt` runs one unit into `build/pnr/<unit>`), and
-`scripts/pnr_report.py` prints the table. The block has 272,851 cells (`make
-synth`, RTL before V14). About
+`scripts/pnr_report.py` prints the table. The block has 289,791 cells (`make
+synth`, current RTL). About
 30,000 cells route in an hour on our machines and 60,000 need 18 GB, so the
 block is not laid out whole. `PNR_UNITS` lists the nine units under 40,000
 cells (pk_tbase, pk_rpt, pk_ctx, pk_stat, pk_notice, pk_map, pk_plan, pk_brx
