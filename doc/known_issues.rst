@@ -20,6 +20,15 @@ Failing tests
   strobe due on the old count, and it fires. By reasoning the same cycle
   also fires at a slip, for a frame that the slip discards. brx_realign and
   the slip of unit_brx keep that cycle free of strobes.
+- A fix for unit_brx_edge was built and passed unit_brx_edge, unit_brx,
+  unit_tbase, strobe_cross and strobe_realign in both builds, but it is not
+  in this revision. In the realign cycle it drives the receiver strobe ports
+  from the registered frame strobe through the compares of the queue head,
+  where today every strobe port comes straight from a flop, and that path
+  has not been synthesized or timed. A fix that keeps the strobe ports on
+  flops needs the frame strobe a cycle earlier than its input register
+  gives it, so the realign cycle may instead be defined in the specification
+  as a cycle that follows the old time.
 
 - realign_busy fails in the full build (seed 1, ``make test-long BUILD=full
   TEST=realign_busy``, on the RTL of this branch). Its first slip comes
