@@ -105,7 +105,12 @@ export PLACE_DENSITY = $(or $(DENSITY_$(UNIT)),0.60)
 # global route and detailed placement after the repair can give a few
 # picoseconds back (pk_rpt left global route at -2.5 ps on a macro write data
 # pin at BC).
-export HOLD_SLACK_MARGIN = 10
+# The fake macros have one liberty view for both corners, so a port or flop
+# feeding a macro pin loses about 30 ps of hold from WC to BC. pk_rpt's
+# layout ended at -9.8 ps at BC on a FIFO write data pin fed from tb_frame
+# after a repair to 10 ps at WC, so its margin is larger.
+HOLD_MARGIN_pk_rpt = 50
+export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),10)
 
 # REPORTS
 # Worst setup and hold slack of each corner, and the unrouted nets.
