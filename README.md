@@ -210,25 +210,36 @@ clock tree as a neighbour's flop would.
 | pk_notice | 12,395 | 5 | 1,288 | 1,358 | 44% | +501.3 ps | +11.6 ps | +821.6 ps | +3.8 ps | 0 | 0 | 60 min | current |
 | pk_stat | 22,920 | 28 | 1,726 | 7,865 | 27% | +485.0 ps | +44.1 ps | +924.2 ps | +16.4 ps | 0 | 0 | 80 min | current |
 | pk_plan | 17,269 | 10 | 2,215 | 2,094 | 37% | +175.5 ps | +39.1 ps | +819.2 ps | +2.0 ps | 0 | 0 | 64 min | current |
+| pk_brx | 19,262 | 0 | 2,685 | 0 | 41% | +486.0 ps | +13.9 ps | +984.6 ps | +18.2 ps | 0 | 0 | 75 min | current |
 
 Each row is one `make pnr UNIT=<unit>` run with the unit port delays taken
 from a unit flop's clock pin and a hold margin of 10 ps. Cells are the
-flow's standard-cell count of the finished layout, without fillers. pk_tbase
-and pk_ctx ran two at a time with four cores each, beside simulations and
-synthesis at a load of 10 to 23 on 8 cores. pk_rpt and pk_notice ran
-together with four cores each, then pk_plan in the place of pk_rpt, and
-pk_stat with three cores beside them, with synthesis and simulations, at a
-load of 2 to 18, so all run times are
-those of a loaded machine. pk_stat ran with a macro halo of 4 and 25%
-utilization, after a halo of 2 at 30% left cells between two register-file
-tiles in detailed placement (DPL-0036) and a halo of 6 found no macro tiling
-(MPL-0003). With the minimum port delays taken from a flop's clock
-pin, the clock tree step of pk_rpt found 141 hold endpoints under the 10 ps
-margin and inserted 191 hold buffers, where the ideal-clock delays had left
-1,077 endpoints and stopped at the buffer limit. The pk_rpt layout is of the
-RTL before its moved bits (V14), which add two banks of 1,024 bits. pk_tbase
-and pk_ctx have not changed since, except that `pk_ram_1r1w` now leaves out
-an unused output register in its REQ_REG form.
+flow's standard-cell count of the finished layout, without fillers. No run
+time comes from a quiet machine. pk_tbase and pk_ctx ran two at a time with
+four cores each, beside simulations and synthesis at a load of 10 to 23 on 8
+cores. pk_rpt and pk_notice ran together with four cores each, then pk_plan
+in the place of pk_rpt, and pk_stat with three cores beside them, at a load
+of 2 to 18. pk_brx ran with four cores beside the current pk_rpt run, a
+pk_dba run with three cores, the long list, two synthesis runs and unit and
+top-level simulations, at a load of 8 to 20. pk_stat ran with a macro halo of
+4 and 25% utilization, after a halo of 2 at 30% left cells between two
+register-file tiles in detailed placement (DPL-0036) and a halo of 6 found no
+macro tiling (MPL-0003). With the minimum port delays taken from a flop's
+clock pin, the clock tree step of pk_rpt found 141 hold endpoints under the
+10 ps margin and inserted 191 hold buffers, where the ideal-clock delays had
+left 1,077 endpoints and stopped at the buffer limit.
+
+The pk_rpt row is of the RTL before its moved bits (V14). On the current RTL
+the unit has 32,867 cells, and its layout (104 minutes in the same loaded
+run as pk_brx) routed with 0 DRC errors and 0 unrouted nets, setup slack of
++550.5 ps at WC and +825.8 ps at BC and hold slack of +22.2 ps at WC, but
+-9.8 ps of hold at BC on a write data pin of its FIFO RAM fed straight from
+the `tb_frame` port, so `make pnr` fails it. The fake macros have one
+liberty view for both corners, so such a pin loses about 30 ps of hold from
+WC to BC while the repair works at WC. `syn/config.mk` now gives pk_rpt a
+hold margin of 50 ps for its next run. pk_tbase and pk_ctx have not changed
+since their runs, except that `pk_ram_1r1w` now leaves out an unused output
+register in its REQ_REG form.
 
 #### Reduced unit runs
 
