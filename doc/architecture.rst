@@ -378,9 +378,18 @@ Run start
 ~~~~~~~~~
 
 pk_rpt marks the FIFO position at ``tb_cutoff``, applies every report before
-the mark, waits until the last op has reached the RAM and then pulses
-``rpt_drained``. That pulse starts pk_dba and pk_plan. Reports after the mark
-stay in the FIFO until ``dba_done``.
+the mark, waits until the last op has reached the RAM and pk_plan is idle,
+and then pulses ``rpt_drained``. That pulse starts pk_dba and pk_plan.
+Reports after the mark stay in the FIFO until ``dba_done``.
+
+A realign can bring a cutoff while the run before is still going. pk_rpt
+keeps that cutoff (its frame, its frame modulo 3 and the number of reports
+then in the FIFO) and starts its drain at ``dba_done``. pk_dba latches the
+run's frame from ``run_frame`` and ``run_mod3`` of pk_rpt at ``run_cutoff``,
+which pulses when a drain starts, and not at ``tb_cutoff``, so a cutoff
+during a run does not change the frame that run plans. pk_plan latches
+the frame at ``tb_cutoff`` and takes it at ``run_start``, which comes after
+the run before has closed.
 
 Capacity and grants
 ~~~~~~~~~~~~~~~~~~~

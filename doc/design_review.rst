@@ -302,6 +302,20 @@ the reference model together.
        moving another), unit_csr (moved bits and blocks of two commits),
        swap_keep and swap_move (every estimate against the model of this
        rule, full build)
+   * - V15
+     - A realign whose cutoff came before ``dba_done`` of the run before got
+       no run, because pk_rpt dropped that cutoff, and no map. pk_dba
+       latched the new frame in the middle of its run, so pass 3 read and
+       wrote the history of another slot, and pk_plan placed records past
+       the frame end. pk_rpt could also start a run before pk_plan had
+       closed the run before.
+     - serious
+     - pk_rpt keeps a cutoff that comes during a run and starts its drain at
+       ``dba_done``. It gives pk_dba the run's frame when a drain starts,
+       and pulses ``rpt_drained`` only while pk_plan is idle.
+     - realign_busy (27 slips with CUTOFF 0 and 1 around the end of a
+       backlogged map, every record and strobe against the model, full
+       build), strobe_realign, map_deadline, unit_rpt, unit_plan
 
 Budgets checked by the review
 -----------------------------

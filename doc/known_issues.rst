@@ -21,26 +21,6 @@ Failing tests
   also fires at a slip, for a frame that the slip discards. brx_realign and
   the slip of unit_brx keep that cycle free of strobes.
 
-- realign_busy fails in the full build (seed 1, ``make test-long BUILD=full
-  TEST=realign_busy``, on the RTL of this branch). Its first slip comes
-  1,000 cycles before the frame cycle in which the map of the frame before
-  ended (frame cycle 3,021 of frame 33, CUTOFF 0, 1,024 saturated
-  allocations). About 550 cycles after the strobe the ``a_frame_end``
-  assertion of pk_plan fails, because pk_plan gives a record that ends past
-  the frame, and the simulation stops there after 81 s.
-- A diagnostic run of the same binary with ``+verilator+error+limit+100000``,
-  so that assertions do not stop it, ran all 27 slips (6.5 million cycles,
-  about 290 s). The realigned cutoff got no map after the slips at offsets
-  -1,000, -700 and -500 with CUTOFF 0 and at -500 and -150 with CUTOFF 1, and
-  the next map came in its place. pk_plan failed ``a_frame_end`` 126 times
-  and ``a_time_order`` 3 times after the first three slips, and
-  ``a_list_drained_at_cutoff`` of pk_notice failed 90 times, about once a
-  frame from the first slip on. The scoreboard found mismatches after 24 of
-  the 27 slips (61,143 in all), and none after the CUTOFF 1 slips at -3, 0
-  and +16. Every later offset ran on a block already upset by the first slip, so
-  this run does not show whether a slip from -300 to +64 cycles fails on its
-  own.
-
 No other test of the CI list or the long list is known to fail. The long
 list passed 43 of 43 runs of both builds in one ``make test-long-both`` run
 on the RTL before the window search fix of pk_range and the moved bits of
@@ -268,16 +248,15 @@ Weaknesses
   runs and is not applied.
 - Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
   finds it by its line number alone, and a moved line will need a new draw.
-- pk_plan takes ``run_start`` only while it is idle, but pk_rpt takes a
-  cutoff from the cycle after ``dba_done`` on and can raise ``run_start``
-  three cycles after it. pk_plan needs at least three more cycles to close
-  the run before, and longer while it still places grants. We found this by
-  reading the RTL, and realign_busy now shows it at the ports. A realign with
-  CUTOFF 0 that brings a cutoff before the run before has closed gives no
-  map for the frame that cutoff planned, and records past the frame end come
-  out of pk_plan in the run after (Failing tests). With CUTOFF 1 the slips
-  at -500 and -150 also lost their map. unit_plan starts every run after the
-  one before has closed.
+- pk_rpt keeps one cutoff that comes during a run. A second cutoff before
+  that run ends (two realigns within one run) replaces the first, so the
+  frame of the first gets no run, and the pinned list that pk_notice read
+  out at the first is still waiting when the second run starts. We found
+  this by reading the RTL, and no test makes it.
+- A kept cutoff starts its run when the run before has ended, up to one run
+  length late. With the span from CUTOFF to DEADLINE near its lower bound of
+  6,000 cycles, the map of that run can then miss DEADLINE and be aborted.
+  We found this by reading the RTL, and no test makes it.
 - The coverage report takes its counts from the lcov trace of
   ``verilator_coverage``. It marks the line of an ``if`` as hit when only the
   ``else`` arm runs, and it counts a line that two builds share as a branch,

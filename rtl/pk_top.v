@@ -124,6 +124,10 @@ module pk_top #(
   wire [`PK_OP_W-1:0] rpt_op_code;
   wire [63:0] rpt_op_arg;
   wire rpt_drained;
+  wire rpt_run_cutoff;
+  wire [`PK_FRAME_W-1:0] rpt_run_frame;
+  wire [1:0] rpt_run_mod3;
+  wire plan_idle;
   wire rpt_init_done;
   wire ev_rpt_accepted;
   wire [`PK_DROP_N-1:0] ev_rpt_drop;
@@ -572,7 +576,11 @@ module pk_top #(
       .ctx_op_code(rpt_op_code),
       .ctx_op_arg(rpt_op_arg),
       .dba_done(dba_done),
+      .plan_idle(plan_idle),
       .rpt_drained(rpt_drained),
+      .run_cutoff(rpt_run_cutoff),
+      .run_frame(rpt_run_frame),
+      .run_mod3(rpt_run_mod3),
       .rpt_init_done(rpt_init_done),
       .ev_accepted(ev_rpt_accepted),
       .ev_drop(ev_rpt_drop)
@@ -616,9 +624,9 @@ module pk_top #(
       .clk(clk),
       .rst(rst),
       .dba_init_done(dba_init_done),
-      .tb_frame(tb_frame),
-      .tb_cutoff(tb_cutoff),
-      .tb_mod3(tb_mod3),
+      .tb_frame(rpt_run_frame),
+      .tb_cutoff(rpt_run_cutoff),
+      .tb_mod3(rpt_run_mod3),
       .tb_slip(tb_slip),
       .run_start(rpt_drained),
       .cfg_profiles(cfg_profiles),
@@ -714,6 +722,7 @@ module pk_top #(
       .map_tag(map_tag),
       .map_frame(map_frame),
       .map_close(map_close),
+      .idle(plan_idle),
       .ev_pin_drop(ev_pin_drop),
       .pin_kept_valid(pin_kept_valid),
       .pin_kept_alloc(pin_kept_alloc),

@@ -50,6 +50,7 @@ module pk_plan #(
     output wire [   `PK_TAG_W-1:0] map_tag,
     output wire [ `PK_FRAME_W-1:0] map_frame,
     output wire                    map_close,
+    output wire                    idle,
     output wire                    ev_pin_drop,
     output wire                    pin_kept_valid,
     output wire [ `PK_ALLOC_W-1:0] pin_kept_alloc,
@@ -655,5 +656,6 @@ module pk_plan #(
   assign map_tag = map_frame_reg[`PK_TAG_W-1:0];
   assign map_frame = map_frame_reg;
   assign map_close = map_close_reg && !discard_reg;
+  assign idle = (state_reg == S_IDLE);
 
 endmodule

@@ -34,7 +34,11 @@ module pk_rpt (
     output wire [    `PK_OP_W-1:0] ctx_op_code,
     output wire [            63:0] ctx_op_arg,
     input  wire                    dba_done,
+    input  wire                    plan_idle,
     output wire                    rpt_drained,
+    output wire                    run_cutoff,
+    output wire [ `PK_FRAME_W-1:0] run_frame,
+    output wire [             1:0] run_mod3,
     output wire                    rpt_init_done,
     output wire                    ev_accepted,
     output wire [  `PK_DROP_N-1:0] ev_drop
@@ -95,6 +99,24 @@ module pk_rpt (
   reg drained_reg;
   reg init_done_reg;
   wire drain_end;
+
+  // A cutoff that comes before dba_done of the run before is kept and
+  // drained once that run is done, so that the realigned frame still gets
+  // its run.
+  reg kept_reg;
+  reg [CNT_W-1:0] kept_left_reg;  // reports before the kept cutoff still in the FIFO
+  reg [`PK_FRAME_W-1:0] kept_frame_reg;
+  reg [1:0] kept_mod3_reg;
+  reg drain_cutoff_reg;
+  reg [`PK_FRAME_W-1:0] drain_frame_reg;
+  reg [1:0] drain_mod3_reg;
+
+  wire hold_end = (state_reg == ST_HOLD) && dba_done;
+  wire drain_start = ((state_reg == ST_FREE) && tb_cutoff) || (hold_end && (kept_reg || tb_cutoff));
+  wire keep_cutoff = tb_cutoff && ((state_reg == ST_DRAIN) ||
+      ((state_reg == ST_HOLD) && (!dba_done || kept_reg)));
+  wire [`PK_FRAME_W-1:0] start_frame = kept_reg ? kept_frame_reg : tb_frame;
+  wire [1:0] start_mod3 = kept_reg ? kept_mod3_reg : tb_mod3;
 
   wire pop_allowed = (state_reg == ST_FREE) ||
       ((state_reg == ST_DRAIN) && (mark_left_reg != {CNT_W{1'b0}}));
@@ -258,9 +280,9 @@ module pk_rpt (
       run_old_reg <= {RUNS{1'b0}};
       swap_frame_reg <= {`PK_FR16_W{1'b0}};
     end else begin
-      if (tb_cutoff) begin
-        cut_frame_reg <= tb_frame[`PK_FR16_W-1:0];
-        cut_slot_reg  <= (tb_mod3 == 2'd0) ? 2'd2 : (tb_mod3 == 2'd1) ? 2'd0 : 2'd1;
+      if (drain_start) begin
+        cut_frame_reg <= start_frame[`PK_FR16_W-1:0];
+        cut_slot_reg  <= (start_mod3 == 2'd0) ? 2'd2 : (start_mod3 == 2'd1) ? 2'd0 : 2'd1;
       end
       if (drain_end) run_valid_reg <= {run_valid_reg[RUNS-2:0], 1'b1};
       if (cfg_swap) begin
@@ -386,20 +408,20 @@ module pk_rpt (
   assign ctx_op_arg  = {4'd0, opq_out[54:43], opq_out[42:27], 5'd0, opq_out[26:0]};
 
   // DRAIN AND HOLD
-  // A cutoff that comes before the previous run's dba_done is ignored, and
-  // the mark of that run stays.
   wire pipe_empty = !req_valid_reg && !d1_valid_reg && !d2_valid_reg && !d3_valid_reg &&
       (opq_count == 4'd0);
   assign drain_end = (state_reg == ST_DRAIN) && (mark_left_reg == {CNT_W{1'b0}}) && pipe_empty &&
-      (settle_reg == 3'd0);
+      (settle_reg == 3'd0) && plan_idle;
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg     <= ST_FREE;
-      mark_left_reg <= {CNT_W{1'b0}};
-      settle_reg    <= 3'd0;
-      drained_reg   <= 1'b0;
-      init_done_reg <= 1'b0;
+      state_reg        <= ST_FREE;
+      mark_left_reg    <= {CNT_W{1'b0}};
+      settle_reg       <= 3'd0;
+      drained_reg      <= 1'b0;
+      init_done_reg    <= 1'b0;
+      kept_reg         <= 1'b0;
+      drain_cutoff_reg <= 1'b0;
     end else begin
       init_done_reg <= 1'b1;
       drained_reg   <= drain_end;
@@ -407,9 +429,25 @@ module pk_rpt (
       if (ctx_op_valid && ctx_op_ready) settle_reg <= SETTLE;
       else if (settle_reg != 3'd0) settle_reg <= settle_reg - 1'b1;
 
+      drain_cutoff_reg <= drain_start;
+      if (drain_start) begin
+        drain_frame_reg <= start_frame;
+        drain_mod3_reg  <= start_mod3;
+      end
+
+      if (keep_cutoff) begin
+        kept_reg       <= 1'b1;
+        kept_left_reg  <= fifo_count - fifo_pop;
+        kept_frame_reg <= tb_frame;
+        kept_mod3_reg  <= tb_mod3;
+      end else begin
+        if (drain_start) kept_reg <= 1'b0;
+        if (fifo_pop) kept_left_reg <= kept_left_reg - 1'b1;
+      end
+
       case (state_reg)
         ST_FREE: begin
-          if (tb_cutoff) begin
+          if (drain_start) begin
             state_reg     <= ST_DRAIN;
             mark_left_reg <= fifo_count - fifo_pop;
           end
@@ -419,13 +457,21 @@ module pk_rpt (
           if (drain_end) state_reg <= ST_HOLD;
         end
         default: begin
-          if (dba_done) state_reg <= ST_FREE;
+          if (drain_start) begin
+            state_reg     <= ST_DRAIN;
+            mark_left_reg <= kept_reg ? kept_left_reg : fifo_count;
+          end else if (dba_done) begin
+            state_reg <= ST_FREE;
+          end
         end
       endcase
     end
   end
 
   assign rpt_drained   = drained_reg;
+  assign run_cutoff    = drain_cutoff_reg;
+  assign run_frame     = drain_frame_reg;
+  assign run_mod3      = drain_mod3_reg;
   assign rpt_init_done = init_done_reg;
 
 endmodule

@@ -71,7 +71,11 @@ module tb_rpt;
       .ctx_op_code    (ctx_op_code),
       .ctx_op_arg     (ctx_op_arg),
       .dba_done       (dba_done),
+      .plan_idle      (1'b1),
       .rpt_drained    (rpt_drained),
+      .run_cutoff     (),
+      .run_frame      (),
+      .run_mod3       (),
       .rpt_init_done  (rpt_init_done),
       .ev_accepted    (ev_accepted),
       .ev_drop        (ev_drop)

@@ -186,7 +186,7 @@ the fast corner on 99 endpoints.
 
 ### Current RTL
 
-On this revision, which adds the moved bits (V14), we ran `make lint` and
+On the revision that adds the moved bits (V14) we ran `make lint` and
 `make elab` of both builds, the CI list of both builds (`make test-both
 JOBS=3`, 43 of 43 passed in 1,243 s beside a layout), swap_keep in both
 builds, swap_deadline in the min build, the mutants whose lines changed (M05
@@ -196,6 +196,14 @@ and M06 in pk_rpt, M22 in pk_csr_table and M24 in pk_csr_config, all killed,
 errors, every kept allocation granted its backlog a second time at map 26)
 and passes on this one. The long list, `make formal`, the whole mutant table,
 synthesis and the gate-level checks have not run on it.
+
+The revision that keeps a cutoff arriving during a run (V15) changes pk_rpt,
+pk_plan and the wiring of pk_top. On it we ran realign_busy, strobe_realign
+and map_deadline in the full build (`make test-long BUILD=full TEST=<name>`),
+unit_rpt and unit_plan (`make test TEST=<name>`) and `make lint` of both builds.
+realign_busy failed on the RTL before it and passes on this one, with no
+scoreboard error in its 27 slips. The other tests, the min build, the mutants,
+`make formal`, `make coverage`, synthesis and layout have not run on it.
 
 ### Layout
 
