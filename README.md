@@ -100,32 +100,34 @@ allocations a swap leaves in place (V14), the window search fix of pk_range
 and the pinned-slot option of pk_csr. At full size the window search is the
 same logic as before (a Yosys equivalence check), and the slot option leaves
 the full build's logic as it was (see the known issues for how far that was
-checked). "Current" is this revision. Only the runs named under "Current
-RTL" below ran on it.
+checked). Rows marked "before V15" ran on the RTL with all of those but
+before pk_rpt kept a cutoff that comes during a run (V15), which changes
+pk_rpt, pk_plan and the cutoff that pk_dba takes. "Current" is this
+revision. Only the runs named under "Current RTL" below ran on it.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | current | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | current | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst | current | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | current | `make test TEST=share_1024 SEED=1` |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | current | `make test TEST=map_deadline SEED=1` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | current | `make test TEST=map_deadline SEED=1` |
-| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | current | `make test TEST=strobe_cross SEED=1` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | before V15 | `make test TEST=saturate_64 SEED=7` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | before V15 | `make test TEST=saturate_64 SEED=7` |
+| Surplus share against weight | within 2% | 0.01% at worst | before V15 | `make test TEST=saturate_64 SEED=7` |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | before V15 | `make test TEST=share_1024 SEED=1` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | before V15 | `make test TEST=map_deadline SEED=1` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | before V15 | `make test TEST=map_deadline SEED=1` |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | before V15 | `make test TEST=strobe_cross SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | before V11 | `make test TEST=unit_dba SEED=1` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
-| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | current | `make test TEST=mon_dense SEED=1` |
-| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | current | `make test TEST=notice_load SEED=1` |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +185.5 ps / +896.8 ps | current | `make synth` |
-| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (148 endpoints, flops straight to register-file write pins) | current | `make synth` |
-| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.7 ps / +1,755.6 ps | current | `make synth` |
-| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | current | `make synth` |
-| Standard cells and macros | | 289,791 cells (46,658 flops), 167 macros, 93,428 um2 (39,666 um2 of cells) | current | `make synth` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | before V15 | `make test TEST=range_drift SEED=1` |
+| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V15 | `make test TEST=mon_dense SEED=1` |
+| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | before V15 | `make test TEST=notice_load SEED=1` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +185.5 ps / +896.8 ps | before V15 | `make synth` |
+| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (148 endpoints, flops straight to register-file write pins) | before V15 | `make synth` |
+| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.7 ps / +1,755.6 ps | before V15 | `make synth` |
+| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | before V15 | `make synth` |
+| Standard cells and macros | | 289,791 cells (46,658 flops), 167 macros, 93,428 um2 (39,666 um2 of cells) | before V15 | `make synth` |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 unbounded proofs pass (93 s, 2 jobs) | before V11 | `make formal` |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | before V11 | `make xcheck` |
 | Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words (build 875 s, run 976 s, 4.7 GB) | before V11 | `make gate` |
 | Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 48 s, run 493 s) | before V14 | `make xcheck-gate` |
-| Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,729 of 3,735), 99.6% of branches (4,512 of 4,532), every file at 90% or more, 45 of 45 cover points | current | `make coverage JOBS=8` |
+| Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,729 of 3,735), 99.6% of branches (4,512 of 4,532), every file at 90% or more, 45 of 45 cover points | before V15 | `make coverage JOBS=8` |
 
 The saturate_64 figures come from a passing run with seed 7 (below), with
 every unit connected (200 frames, 35,040 strobes all on their words, 197 maps
@@ -145,7 +147,7 @@ about three times larger. It also marks the line of an `if` as hit when only
 the `else` arm runs, which adds five lines.
 
 The long list (`make test-long-both JOBS=2`) passed 45 of 45 runs, 30 in the
-full build and 15 in the min build, on the current RTL in 3,680 s at a load
+full build and 15 in the min build, on the RTL before V15 in 3,680 s at a load
 of 9 to 20 on 8 cores, beside three layouts and a synthesis (of which 387 s
 built the min simulator; the full one came from the compiler cache). Its
 longest runs were range_drift (669 s), saturate_64 (631 s) and report_return
@@ -159,8 +161,8 @@ commit_profile_index and realign_busy) ran alone, each with its own `make
 test` (doc/verification.rst), and realign_busy fails (known issues).
 
 The timing figures come from synthesis only, without placement or wires, from
-one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the current
-RTL, which took 17 minutes at a load of 9 to 15 on 8 cores beside three
+one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the RTL
+before V15, which took 17 minutes at a load of 9 to 15 on 8 cores beside three
 layouts and simulations. The `s_axil_aclk` slack includes the bound of
 1,875 ps on every path between the two clocks. The block grew from 250,639
 cells on the earlier RTL to 308,372 before V11, mostly in pk_mon, whose
@@ -199,7 +201,7 @@ scoreboard error in its 27 slips. The other tests, the min build, the mutants,
 as the top, from `syn/config.mk` and `syn/constraint.sdc` (`make pnr
 UNIT=pk_rpt` runs one unit into `build/pnr/<unit>`), and
 `scripts/pnr_report.py` prints the table. The block has 289,791 cells (`make
-synth`, current RTL). About
+synth`, RTL before V15). About
 30,000 cells route in an hour on our machines and 60,000 need 18 GB, so the
 block is not laid out whole. `PNR_UNITS` lists the nine units under 40,000
 cells (pk_tbase, pk_rpt, pk_ctx, pk_stat, pk_notice, pk_map, pk_plan, pk_brx
@@ -217,7 +219,7 @@ clock tree as a neighbour's flop would.
 | pk_rpt | 18,556 | 4 | 2,426 | 1,124 | 42% | +524.6 ps | +27.1 ps | +835.6 ps | +0.4 ps | 0 | 0 | 74 min | before V14 |
 | pk_notice | 12,395 | 5 | 1,288 | 1,358 | 44% | +501.3 ps | +11.6 ps | +821.6 ps | +3.8 ps | 0 | 0 | 60 min | current |
 | pk_stat | 22,920 | 28 | 1,726 | 7,865 | 27% | +485.0 ps | +44.1 ps | +924.2 ps | +16.4 ps | 0 | 0 | 80 min | current |
-| pk_plan | 17,269 | 10 | 2,215 | 2,094 | 37% | +175.5 ps | +39.1 ps | +819.2 ps | +2.0 ps | 0 | 0 | 64 min | current |
+| pk_plan | 17,269 | 10 | 2,215 | 2,094 | 37% | +175.5 ps | +39.1 ps | +819.2 ps | +2.0 ps | 0 | 0 | 64 min | before V15 |
 | pk_brx | 19,262 | 0 | 2,685 | 0 | 41% | +486.0 ps | +13.9 ps | +984.6 ps | +18.2 ps | 0 | 0 | 75 min | current |
 
 Each row is one `make pnr UNIT=<unit>` run with the unit port delays taken
@@ -227,7 +229,7 @@ time comes from a quiet machine. pk_tbase and pk_ctx ran two at a time with
 four cores each, beside simulations and synthesis at a load of 10 to 23 on 8
 cores. pk_rpt and pk_notice ran together with four cores each, then pk_plan
 in the place of pk_rpt, and pk_stat with three cores beside them, at a load
-of 2 to 18. pk_brx ran with four cores beside the current pk_rpt run, a
+of 2 to 18. pk_brx ran with four cores beside the pk_rpt run below, a
 pk_dba run with three cores, the long list, two synthesis runs and unit and
 top-level simulations, at a load of 8 to 20. pk_stat ran with a macro halo of
 4 and 25% utilization, after a halo of 2 at 30% left cells between two
@@ -237,8 +239,8 @@ clock pin, the clock tree step of pk_rpt found 141 hold endpoints under the
 10 ps margin and inserted 191 hold buffers, where the ideal-clock delays had
 left 1,077 endpoints and stopped at the buffer limit.
 
-The pk_rpt row is of the RTL before its moved bits (V14). On the current RTL
-the unit has 32,867 cells, and its layout (104 minutes in the same loaded
+The pk_rpt row is of the RTL before its moved bits (V14). On the RTL after
+V14 and before V15 the unit has 32,867 cells, and its layout (104 minutes in the same loaded
 run as pk_brx) routed with 0 DRC errors and 0 unrouted nets, setup slack of
 +550.5 ps at WC and +825.8 ps at BC and hold slack of +22.2 ps at WC, but
 -9.8 ps of hold at BC on a write data pin of its FIFO RAM fed straight from
@@ -354,7 +356,7 @@ after reset. `make xcheck` runs in CI.
 
 ### Cells per unit
 
-From `make synth SYNTH_HIERARCHICAL=1` on the current RTL, which keeps the
+From `make synth SYNTH_HIERARCHICAL=1` on the RTL before V15, which keeps the
 units apart (table written by `scripts/synth_units.py`). The "before" columns
 come from the same command on the RTL before V14. The run gives 300,610 cells
 against 289,791 flat, because the units are not optimized across their
@@ -388,7 +390,7 @@ are over the 40,000 cells of a unit layout, and u_rpt is now close to it.
 
 ### Worst clk paths
 
-From `make synth` (flat) on the current RTL, slow corner, before placement,
+From `make synth` (flat) on the RTL before V15, slow corner, before placement,
 as printed by the unit sections of `syn/sta.tcl`. The table gives the worst
 `clk` path into each of the six units with the least slack. The per-ONU
 queue flags of pk_range and the CRC of pk_map lead.
