@@ -21,7 +21,8 @@ Failing tests
   also fires at a slip, for a frame that the slip discards. brx_realign and
   the slip of unit_brx keep that cycle free of strobes.
 - A fix for unit_brx_edge was built and passed unit_brx_edge, unit_brx,
-  unit_tbase, strobe_cross and strobe_realign in both builds, but it is not
+  unit_tbase, strobe_cross in the full build and strobe_realign in both
+  builds, but it is not
   in this revision. In the realign cycle it drives the receiver strobe ports
   from the registered frame strobe through the compares of the queue head,
   where today every strobe port comes straight from a flop, and that path
@@ -31,25 +32,27 @@ Failing tests
   as a cycle that follows the old time.
 
 No other test of the CI list or the long list is known to fail. The long
-list passed 43 of 43 runs of both builds in one ``make test-long-both`` run
-on the RTL before the window search fix of pk_range and the moved bits of
-pk_rpt (V14), and the 18 of them that ask for ranging windows or give a
-figure passed again after the search fix (README). The runs made after the moved bits are listed in the
-README under Current RTL.
+list passed 45 of 45 runs of both builds in one ``make test-long-both`` run
+on the RTL before V15 (README). The runs made on the current RTL are listed
+in the README under Current RTL.
 
 Targets and checks not yet run
 ------------------------------
 
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
-  pk_notice, pk_stat and pk_plan (README). The pk_rpt layout is of the RTL
-  before the moved bits (V14). pk_map stopped in global routing, still with
+  pk_notice, pk_stat, pk_plan and pk_brx (README). The pk_rpt layout is of
+  the RTL before the moved bits (V14). The layout of pk_rpt with the moved
+  bits (32,867 cells) routed with 0 DRC errors but ended with -9.8 ps of
+  hold at BC on a RAM write data pin fed from a port, and has a larger hold
+  margin for its next run. pk_map stopped in global routing, still with
   overflow after 22 of its 30 extra iterations (64 macros at 25%
   utilization), and was ended for lack of time. Its earlier run was also
-  stopped, in detailed placement. pk_brx, pk_dba and the reduced pk_range,
-  pk_mon and pk_csr have not been run. The layouts ran two or three at a
-  time beside simulations and synthesis at a load of 2 to 23 on 8 cores, so
-  no run time comes from a quiet machine.
+  stopped, in detailed placement. Its next run has a macro halo of 4, 20%
+  utilization and less derated layers in ``syn/config.mk``, and has not
+  started. The reduced pk_range and pk_mon have not been run. The layouts
+  ran two or three at a time beside simulations and synthesis at a load of 2
+  to 23 on 8 cores, so no run time comes from a quiet machine.
 - The reduced builds of pk_range and pk_mon are not simulated as whole
   units, and their layouts show area, timing and routability, not function.
   The 32 list entries of the reduced pk_mon are too few for the densest burst
@@ -123,17 +126,11 @@ Targets and checks not yet run
   instrumented list (1,097 s, of which the two simulator builds take about
   380 s each and range_short 491 s) and the mutant simulations (915 s).
   The last CI run took 61 min 12 s beside two layouts and a synthesis.
-- The long list has not run as a whole on the current RTL. It ran before the
-  window search fix of pk_range and the moved bits of pk_rpt (V14), 18 of its
-  runs again after the search fix, and after V14 only swap_keep (both
-  builds), swap_deadline (min build) and the CI list of both builds. The
-  search fix is the same logic at 256 ONUs (a Yosys equivalence check), but
-  the moved bits change the estimate after every swap, so the other long
-  tests that commit under traffic (commit_records, commit_cutoff,
-  commit_flag_clear, swap_move, report_return and the notice tests among
-  them) have not been shown to pass on it. swap_move, swap_deadline and
-  report_return passed in the full build on a trial merge of the RTL change
-  and the model change before both were merged.
+- The long list has not run as a whole on the current RTL. It passed as a
+  whole on the RTL before V15. V15 changes when pk_dba takes the cutoff (one
+  cycle after it, from pk_rpt) and holds a run until pk_plan is idle, and on
+  it only realign_busy, strobe_realign, map_deadline and the CI list have
+  run (README).
 - pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
   of the flow on the unit alone
   (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)
