@@ -208,6 +208,9 @@ Verification gaps
 - The proof of M78 holds because Yosys gives the read past the last profile
   no effect. Verilog leaves that read undefined, so another synthesis tool
   could make the mutated search differ.
+- After its CUTOFF 1 commit, realign_busy's maps carry 16 grants where those
+  after CUTOFF 0 carry 320. The model gives the same maps, so the scoreboard
+  passes them, and the cause has not been looked into.
 - The checker of the start map binds to pk_csr_check and reaches into
   ``u_table`` by hierarchical names, so a rename in pk_csr_check_table breaks
   the testbench build rather than the RTL lint.
