@@ -127,24 +127,23 @@ revision. Only the runs named under "Current RTL" below ran on it.
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | before V11 | `make xcheck` |
 | Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words (build 875 s, run 976 s, 4.7 GB) | before V11 | `make gate` |
 | Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 48 s, run 493 s) | before V14 | `make xcheck-gate` |
-| Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.8% of lines (3,729 of 3,735), 99.6% of branches (4,512 of 4,532), every file at 90% or more, 45 of 45 cover points | before V15 | `make coverage JOBS=8` |
+| Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.7% of lines (3,743 of 3,755), 99.4% of branches (4,533 of 4,560), every file at 90% or more, 45 of 45 cover points | current | `make coverage JOBS=8` |
 
 The saturate_64 figures come from a passing run with seed 7 (below), with
 every unit connected (200 frames, 35,040 strobes all on their words, 197 maps
 compared record by record with the reference model, 0 errors).
 
 The coverage figures are the lcov counts of `verilator_coverage --write-info`
-over one instrumented run of the CI list of both builds on the current RTL
-(`make coverage JOBS=8`, 43 of 43 passed, about 18 minutes on a quiet
-machine). That run failed its report on the new cover point c_rpt_kept,
-which the test plan did not list yet, and `make coverage-report` gave the
-figures from the same data once the plan had it. On an earlier revision the earlier report
-of one run's data counted only Verilator's branch
-points and gave 99.7% of lines (3,700 of 3,711) and 98.9% of branches (1,395
-of 1,410). The trace counts every point of a line that holds more than one as
-a branch, including a point that two builds share, so its branch count is
-about three times larger. It also marks the line of an `if` as hit when only
-the `else` arm runs, which adds five lines.
+over one instrumented run of the CI list of both builds on the current RTL,
+inside a clean-clone `bash .ci/run` (`make coverage JOBS=8`, 44 passed and
+the listed failure unit_brx_edge, 1,689 s at a load of 12 to 19 beside two
+layouts). lcov selects the RTL files and gives the totals, after a short
+filter applies the exclusions of `dv/coverage_exclusions.txt`. The trace
+counts every point of a line that holds more than one as a branch, including
+a point that two builds share, so its branch count is about three times
+Verilator's own. It also marks the line of an `if` as hit when only the
+`else` arm runs. An earlier count of Verilator's branch points alone gave
+98.9% of branches (1,395 of 1,410) on an earlier revision.
 
 The long list (`make test-long-both JOBS=2`) passed 45 of 45 runs, 30 in the
 full build and 15 in the min build, on the RTL before V15 in 3,680 s at a load
@@ -221,6 +220,7 @@ clock tree as a neighbour's flop would.
 | pk_stat | 22,920 | 28 | 1,726 | 7,865 | 27% | +485.0 ps | +44.1 ps | +924.2 ps | +16.4 ps | 0 | 0 | 80 min | current |
 | pk_plan | 17,269 | 10 | 2,215 | 2,094 | 37% | +175.5 ps | +39.1 ps | +819.2 ps | +2.0 ps | 0 | 0 | 64 min | before V15 |
 | pk_brx | 19,262 | 0 | 2,685 | 0 | 41% | +486.0 ps | +13.9 ps | +984.6 ps | +18.2 ps | 0 | 0 | 75 min | current |
+| pk_dba | 27,968 | 8 | 4,461 | 2,247 | 42% | +259.4 ps | +8.8 ps | +858.9 ps | +12.6 ps | 0 | 0 | 92 min | before V15 |
 
 Each row is one `make pnr UNIT=<unit>` run with the unit port delays taken
 from a unit flop's clock pin and a hold margin of 10 ps. Cells are the
@@ -229,9 +229,13 @@ time comes from a quiet machine. pk_tbase and pk_ctx ran two at a time with
 four cores each, beside simulations and synthesis at a load of 10 to 23 on 8
 cores. pk_rpt and pk_notice ran together with four cores each, then pk_plan
 in the place of pk_rpt, and pk_stat with three cores beside them, at a load
-of 2 to 18. pk_brx ran with four cores beside the pk_rpt run below, a
+of 2 to 18. pk_brx ran with four cores beside the pk_rpt run below, the
 pk_dba run with three cores, the long list, two synthesis runs and unit and
-top-level simulations, at a load of 8 to 20. pk_stat ran with a macro halo of
+top-level simulations, at a load of 8 to 20, and pk_dba then beside a
+pk_csr run and a clean-clone CI run, at a load of 9 to 19. The detailed
+route of pk_dba was held for about 15 minutes while memory was short. Its
+hold slack at WC (+8.8 ps) is under the 10 ps repair margin and still
+positive. V15 changes only where pk_dba's cutoff comes from, not pk_dba. pk_stat ran with a macro halo of
 4 and 25% utilization, after a halo of 2 at 30% left cells between two
 register-file tiles in detailed placement (DPL-0036) and a halo of 6 found no
 macro tiling (MPL-0003). With the minimum port delays taken from a flop's
