@@ -220,7 +220,7 @@ clock tree as a neighbour's flop would.
 | pk_stat | 22,920 | 28 | 1,726 | 7,865 | 27% | +485.0 ps | +44.1 ps | +924.2 ps | +16.4 ps | 0 | 0 | 80 min | current |
 | pk_plan | 17,269 | 10 | 2,215 | 2,094 | 37% | +175.5 ps | +39.1 ps | +819.2 ps | +2.0 ps | 0 | 0 | 64 min | before V15 |
 | pk_brx | 19,262 | 0 | 2,685 | 0 | 41% | +486.0 ps | +13.9 ps | +984.6 ps | +18.2 ps | 0 | 0 | 75 min | current |
-| pk_dba | 27,968 | 8 | 4,461 | 2,247 | 42% | +259.4 ps | +8.8 ps | +858.9 ps | +12.6 ps | 0 | 0 | 92 min | before V15 |
+| pk_dba | 27,968 | 8 | 4,461 | 2,247 | 42% | +259.4 ps | +8.8 ps | +858.9 ps | +12.6 ps | 0 | 0 | 92 min | current |
 
 Each row is one `make pnr UNIT=<unit>` run with the unit port delays taken
 from a unit flop's clock pin and a hold margin of 10 ps. Cells are the
@@ -233,7 +233,7 @@ of 2 to 18. pk_brx ran with four cores beside the pk_rpt run below, the
 pk_dba run with three cores, the long list, two synthesis runs and unit and
 top-level simulations, at a load of 8 to 20, and pk_dba then beside a
 pk_csr run and a clean-clone CI run, at a load of 9 to 19. The detailed
-route of pk_dba was held for about 15 minutes while memory was short. Its
+route of pk_dba was held for 10 minutes while memory was short. Its
 hold slack at WC (+8.8 ps) is under the 10 ps repair margin and still
 positive. V15 changes only where pk_dba's cutoff comes from, not pk_dba. pk_stat ran with a macro halo of
 4 and 25% utilization, after a halo of 2 at 30% left cells between two
