@@ -41,7 +41,7 @@ Targets and checks not yet run
 
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
-  pk_notice, pk_stat, pk_plan and pk_brx (README). The pk_rpt layout is of
+  pk_notice, pk_stat, pk_plan, pk_brx and pk_dba (README). The pk_rpt layout is of
   the RTL before the moved bits (V14). The layout of pk_rpt with the moved
   bits (32,867 cells) routed with 0 DRC errors but ended with -9.8 ps of
   hold at BC on a RAM write data pin fed from a port, and has a larger hold
@@ -273,12 +273,12 @@ Weaknesses
   points. The same data gives 98.9% of branches that way (1,395 of 1,410)
   against 99.6% in the trace.
 - The filter of the coverage report merges points of one kind on one line,
-  because the trace gives no column. In the data of ``make coverage`` on the
-  current RTL this hides two arms that never ran, the inner ``?:`` of
-  ``hit_l0`` and ``hit_l1`` in ``rtl/units/pk_brx_queue.v`` (lines 167 and
-  168), which picks lane 1 during a realignment. The annotated sources in
-  ``build/cov/annotated`` show both misses, so no test of the CI list reached
-  a realignment on lane 1 in pk_brx_queue.
+  because the trace gives no column, so a point that one line holds twice is
+  counted once. In the data of ``make coverage`` on the current RTL the inner
+  ``?:`` of ``hit_l0`` and ``hit_l1`` in ``rtl/units/pk_brx_queue.v``, which
+  picks lane 1 during a realignment, takes its lane 1 arm 27 times in
+  unit_brx (brx_realign) and never in a top-level test. The annotated
+  sources in ``build/cov/annotated`` show such counts.
 - The record RAM of pk_map now gives its read data straight from the row
   multiplexer, valid only in the data cycle, which pk_map and pk_stat_rx
   respect. In the flat netlist of ``make synth`` (current RTL, before
