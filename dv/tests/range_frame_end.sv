@@ -42,15 +42,7 @@
     frame_end_other = 0;
     note($sformatf("ranging window of %0d words, QW_ALLOW %0d, unmoved grant at words %0d to %0d", len,
                    RESP + b, 100000 - (RESP + b) + EW, 100000 - (RESP + b) + EW + b - 1));
-    onu_delay(0, 0);
-    onu_delay(1, EQD_MAX);
-    pop.meas_on = 1'b1;
-    pop.energy_on = 1'b1;
-    onus_ranging(0, ONUS, 1, 0);
-    for (int o = 0; o < ONUS; o++) begin
-      sla_set(o, 0, 64 * 200, 20000, 8, o);
-      pop.load[o] = 64 * 150;
-    end
+    two_onu_ranging(EQD_MAX, ONUS);
 
     // REFUSAL
     window_config(EQD_MAX, RESP, RESP + b - 1, SPREAD, 2);

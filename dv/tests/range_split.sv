@@ -1,3 +1,17 @@
+  // ONU 0 at EqD 0 and ONU 1 at eqd_max asked to range, with a light load on
+  // every ONU of the test.
+  task automatic two_onu_ranging(int eqd_max, int onus);
+    onu_delay(0, 0);
+    onu_delay(1, eqd_max);
+    pop.meas_on = 1'b1;
+    pop.energy_on = 1'b1;
+    onus_ranging(0, onus, 1, 0);
+    for (int o = 0; o < onus; o++) begin
+      sla_set(o, 0, 64 * 200, 20000, 8, o);
+      pop.load[o] = 64 * 150;
+    end
+  endtask
+
   // Ranging windows of two parts whose second part is one word long, on profile 0 with
   // CLOSE_LAG(0) at the least the monitor rule takes (DELIM(0) + 8), so the lock close falls
   // on the word after the window. The same table with CLOSE_LAG(0) two words shorter would
@@ -21,15 +35,7 @@
     note($sformatf("window of %0d words, first part %0d words, grant at word %0d", len, qw,
                    100000 - qw + EQD_MAX / 32));
     window_config(EQD_MAX, RESP, qw, 0, 2);
-    onu_delay(0, 0);
-    onu_delay(1, EQD_MAX);
-    pop.meas_on = 1'b1;
-    pop.energy_on = 1'b1;
-    onus_ranging(0, ONUS, 1, 0);
-    for (int o = 0; o < ONUS; o++) begin
-      sla_set(o, 0, 64 * 200, 20000, 8, o);
-      pop.load[o] = 64 * 150;
-    end
+    two_onu_ranging(EQD_MAX, ONUS);
 
     // REFUSAL
     profile_write(0, early_close);
