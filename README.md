@@ -187,12 +187,15 @@ and passes on this one. The long list, `make formal`, the whole mutant table,
 synthesis and the gate-level checks have not run on it.
 
 The revision that keeps a cutoff arriving during a run (V15) changes pk_rpt,
-pk_plan and the wiring of pk_top. On it we ran realign_busy, strobe_realign
-and map_deadline in the full build (`make test-long BUILD=full TEST=<name>`),
-unit_rpt and unit_plan (`make test TEST=<name>`) and `make lint` of both builds.
-realign_busy failed on the RTL before it and passes on this one, with no
-scoreboard error in its 27 slips. The other tests, the min build, the mutants,
-`make formal`, `make coverage`, synthesis and layout have not run on it.
+pk_plan and the wiring of pk_top, and is the current RTL. On it we ran a
+clean-clone `bash .ci/run` (lint and elaboration of both builds, `make
+formal` 10 of 10, `make coverage` with the CI list of both builds, `make
+xcheck` and the mutant table, CI time below), realign_busy in both builds,
+strobe_realign, map_deadline and saturate_64 with seed 7 in the full build
+(`make test-long BUILD=<build> TEST=<name>`), and unit_rpt and unit_plan.
+realign_busy failed on the RTL before V15 and passes on it, with no
+scoreboard error in its 27 slips. The rest of the long list, synthesis, the
+gate-level checks and the layouts ran on the RTL before V15.
 
 ### Layout
 
@@ -412,21 +415,24 @@ queue flags of pk_range and the CRC of pk_map lead.
 
 From one `bash .ci/run` on a clean clone with an empty HOME, on a machine with
 `nproc` 8 (Intel Xeon Processor @ 2.00GHz), run on the revision that added the
-model's history marks. Two unit layouts, a `make synth` and two single tests
-ran beside it, so every step is slower than on a quiet machine. Later commits
-change only documents and the layout settings.
+kept cutoff (V15). Two unit layouts and single tests ran beside it, at a load
+of 8 to 19, so every step is slower than on a quiet machine. The run failed
+in its last step: the eqy proof of M12 no longer closes on the current
+pk_plan. M12 is now listed as open (known issues), and later commits change
+only that list, documents, the layout settings and the set-up of two long
+tests.
 
 | Step | Make target | Wall time |
 |---|---|---|
-| Lint, both builds | `make lint BUILD=full`, `make lint BUILD=min` | 7 s and 6 s |
-| Elaboration, both builds | `make elab BUILD=full`, `make elab BUILD=min` | 8 s and 7 s |
-| Proofs (10), 2 jobs | `make formal FORMAL_JOBS=2` | 63 s |
-| CI list of both builds, instrumented, with the coverage report (42 runs, 42 passed), 8 jobs | `make coverage JOBS=8` | 1,696 s |
-| Start from X, RTL | `make xcheck` | 105 s |
-| Mutant table (42 rows) with its eqy proofs beside the simulations | `make mutants JOBS=8` | 1,780 s (34 killed, M11, M12, M16, M21, M42, M71 and M73 proved equivalent, M70 waived) |
-| Whole run | `bash .ci/run` | 61 min 12 s, exit 0 |
+| Lint, both builds | `make lint BUILD=full`, `make lint BUILD=min` | 6 s and 5 s |
+| Elaboration, both builds | `make elab BUILD=full`, `make elab BUILD=min` | 7 s and 6 s |
+| Proofs (10), 2 jobs | `make formal FORMAL_JOBS=2` | 40 s |
+| CI list of both builds, instrumented, with the coverage report (45 runs, 44 passed, unit_brx_edge a listed failure), 8 jobs | `make coverage JOBS=8` | 1,689 s |
+| Start from X, RTL | `make xcheck` | 50 s |
+| Mutant table (46 rows) with its eqy proofs beside the simulations | `make mutants JOBS=8` | about 1,100 s (36 killed, M11, M16, M21, M42, M71, M73, M74 and M78 proved equivalent, M70 waived, M12's proof failed) |
+| Whole run | `bash .ci/run` | 3,058 s (51 min), exit 2 |
 
-The best whole-run figure is still 36 min 38 s, from a run on an earlier
+The best whole-run figure is 36 min 38 s, from a run on an earlier
 revision with little else running.
 
 The generated C++ of the full top-level build went from 63.1 MB to 28.7 MB
