@@ -125,7 +125,8 @@ Targets and checks not yet run
   with the instrumented CI list in place of the plain one. Most of it is the
   instrumented list (1,097 s, of which the two simulator builds take about
   380 s each and range_short 491 s) and the mutant simulations (915 s).
-  The last CI run took 61 min 12 s beside two layouts and a synthesis.
+  The last CI run took 51 min beside two layouts and single tests, of
+  which the instrumented list took 1,689 s.
 - The long list has not run as a whole on the current RTL. It passed as a
   whole on the RTL before V15. V15 changes when pk_dba takes the cutoff (one
   cycle after it, from pk_rpt) and holds a run until pk_plan is idle, and on
