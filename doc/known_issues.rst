@@ -50,7 +50,11 @@ Targets and checks not yet run
   utilization), and was ended for lack of time. Its earlier run was also
   stopped, in detailed placement. Its next run has a macro halo of 4, 20%
   utilization and less derated layers in ``syn/config.mk``, and has not
-  started. The reduced pk_range and pk_mon have not been run. The layouts
+  started. The reduced pk_csr (4 slots, RTL before V15, unchanged since)
+  reached detailed routing, where the kernel ended it for lack of memory at
+  19.7 GB in the first pass (21.3 GB peak, 4,832 violations at 70% of the
+  pass) beside a CI run on this 23 GB machine. The reduced pk_range and
+  pk_mon have not been run. The layouts
   ran two or three at a time beside simulations and synthesis at a load of 2
   to 23 on 8 cores, so no run time comes from a quiet machine.
 - The reduced builds of pk_range and pk_mon are not simulated as whole

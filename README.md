@@ -261,7 +261,9 @@ register in its REQ_REG form.
 #### Reduced unit runs
 
 We lay out pk_range, pk_mon and pk_csr at a reduced size, because none of
-them fits a unit run here at full size. None has been laid out yet.
+them fits a unit run here at full size. None has been laid out yet. The one
+run of the reduced pk_csr was ended by the kernel for lack of memory in
+detailed routing (21.3 GB peak, known issues).
 `syn/config.mk` sets the size for that unit only, from the same sources and
 SDC, so `make pnr UNIT=pk_range`, `make pnr UNIT=pk_mon` and `make pnr
 UNIT=pk_csr` need no extra arguments. `make synth`, `make elab`, `make lint`
