@@ -31,8 +31,15 @@ endif
 # pk_csr is laid out with 4 pinned slots instead of 32, the largest power of
 # two under 40,000 cells. Each slot costs about 840 cells in the slot
 # registers, the commit check and the register reads, and 8 slots give 40,503.
+# Its 18 RAM macros are three quarters of its area, so at 40% utilization the
+# die was 227 um wide and detailed routing with 4 threads passed 21 GB. The
+# core is raised to 55% to shorten the port and RAM bus wires, and the run
+# uses 2 threads, because detailed routing holds its working memory per thread.
+# The override is needed because scripts/pnr.sh sets NUM_CORES on the command
+# line.
 ifeq ($(UNIT),pk_csr)
 export VERILOG_DEFINES = -D PK_UNIT_PINS=4
+override export NUM_CORES = 2
 endif
 
 # The macro models are only for simulation. Synthesis takes the liberty view.
@@ -85,6 +92,7 @@ UTILIZATION_pk_map = 20
 UTILIZATION_pk_plan = 35
 UTILIZATION_pk_brx = 40
 UTILIZATION_pk_dba = 40
+UTILIZATION_pk_csr = 55
 
 DENSITY_pk_top = 0.60
 DENSITY_pk_tbase = 0.60

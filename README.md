@@ -263,7 +263,8 @@ register in its REQ_REG form.
 We lay out pk_range, pk_mon and pk_csr at a reduced size, because none of
 them fits a unit run here at full size. None has been laid out yet. The one
 run of the reduced pk_csr was ended by the kernel for lack of memory in
-detailed routing (21.3 GB peak, known issues).
+detailed routing (21.3 GB peak, known issues), and its next run has a
+smaller die and fewer threads (below).
 `syn/config.mk` sets the size for that unit only, from the same sources and
 SDC, so `make pnr UNIT=pk_range`, `make pnr UNIT=pk_mon` and `make pnr
 UNIT=pk_csr` need no extra arguments. `make synth`, `make elab`, `make lint`
@@ -292,6 +293,43 @@ and every simulation build the full size.
   number. Each slot costs about 840 cells. 4 is the largest count under
   40,000 cells, and no count reaches the 35,000 we aim at for a layout,
   because 2 slots still give 35,459.
+
+The reduced pk_csr is also laid out at 55% utilization and with 2 threads
+instead of 4, both set in `syn/config.mk`. Its first run (`make pnr
+UNIT=pk_csr` on the RTL before V15, which has not changed pk_csr since) used
+40% and 4 threads. Synthesis gave 39,683 standard cells and 18 RAM macros,
+and the macros are 73% of the cell area, so the die was 227 um wide. Global
+routing left no overflow and used 14.8% of the routing resources, so
+congestion was not the cause. Its global route had 595,720 um of wire, more
+than three times that of pk_dba, most of it in port nets, buffered long nets
+and the RAM data buses that cross the die. The 4 slots are not the cause
+either, because 2 slots save only about 1,700 cells.
+
+The peak memory of detailed routing in our runs grows with the die area and
+the net count. pk_stat, with half the nets of pk_dba on a die 1.5 times as
+wide, needed more. A least-squares fit over the seven finished runs below
+gives 0.24 GB per 1,000 um2 of die and 0.21 GB per 1,000 nets, within 0.6 GB
+of each run. It predicts 22.7 GB for the first pk_csr run and 19.4 GB at 55%
+with 4 threads. The rest has to come from the thread count, because detailed
+routing keeps a working grid per thread. If all the growth above the 2 GB
+held before the first pass scales with the threads, 2 threads give about
+11 GB. That saving has not been measured here, and the run at 55% has not
+been made. `scripts/pnr.sh` still prints its own core count for this unit.
+
+| Unit | RTL | Nets | Die width | Threads | Peak memory |
+|---|---|---|---|---|---|
+| pk_notice | current | 14,742 | 79.8 um | 4 | 5.2 GB |
+| pk_brx | current | 18,323 | 82.6 um | 4 | 6.9 GB |
+| pk_rpt | before V14 | 18,366 | 94.3 um | 4 | 6.9 GB |
+| pk_plan | before V15 | 16,940 | 110.7 um | 4 | 7.2 GB |
+| pk_rpt | before V15 | 32,279 | 116.2 um | 4 | 10.6 GB |
+| pk_dba | current | 27,332 | 128.4 um | 3 | 10.8 GB |
+| pk_stat | current | 14,337 | 192.1 um | 3 | 12.8 GB |
+| pk_csr, 4 slots at 40% | before V15 | 44,798 | 227.3 um | 4 | 21.3 GB, ended after 70% of the first pass |
+
+Each row is the detailed routing step of one `make pnr UNIT=<unit>` run, with
+the nets and die of that step's log and the peak memory the flow's log
+reports for it.
 
 No reduced unit is simulated as a whole, and the three runs are for area,
 timing and routability only (see the known issues). unit_range runs the
@@ -346,7 +384,7 @@ flow's `synth_stat.txt`, which includes the macros.
 | pk_csr | 32 slots, 256 ONUs (full) | 60,674 | 9,225 | 18 | |
 | pk_csr | 32 slots, 128 ONUs | 59,148 | 8,967 | 18 | |
 | pk_csr | 8 slots | 40,503 | 6,087 | 18 | |
-| pk_csr | 4 slots | 37,145 | 5,570 | 18 | `make pnr UNIT=pk_csr` |
+| pk_csr | 4 slots | 37,145 | 5,570 | 18 | `make pnr UNIT=pk_csr` (55%, 2 threads) |
 | pk_csr | 2 slots | 35,459 | 5,313 | 18 | |
 
 ### Gate-level checks
