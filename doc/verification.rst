@@ -427,9 +427,11 @@ taken from a fixed operator list, half of them in control logic). Each is
 applied to a copy of the tree by ``scripts/mutant_run.sh`` and run against the
 unit test named in its row. A unit's rows are drawn once its own test passes,
 and the table is committed before any run. A fault that does not build, or
-whose line is gone, leaves the table; a survivor gets a new test or a written
-waiver in ``dv/mutants_waived.list``. The table holds 46 rows, of which nine
-are proved equivalent and one (M70) is waived.
+whose line is gone, leaves the table. A line that moved or was rewritten is
+not gone while the same logic is in the design, and the row then keeps its id
+and fault on the line that now does the job. A survivor gets a new test or a
+written waiver in ``dv/mutants_waived.list``. The table holds 51 rows. Eight
+survivors are proved equivalent, one (M12) is open and one (M70) is waived.
 
 A mutant is killed when its unit test fails in simulation, by a check, an
 assertion or the cycle watchdog. A build error or a wall-clock time-out is no
@@ -450,8 +452,9 @@ partition. eqy only warns when a name given as unmatched is not found, and
 then proves the rest, so the script fails the proof on that warning. The
 names are looked up in the top module alone, because eqy would also warn for
 every black box that lacks them. A survivor without a finished proof stays in
-``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``; the
-list is empty now.
+``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``. M12
+is there now, because its proof no longer closes since pk_plan gained its
+``idle`` output.
 
 The two reset mutants of pk_notice (M42, M71) are proved the same way. The
 cell written with the mutated register reaches the RAM only after the sweep,
@@ -499,6 +502,62 @@ its lint failure, and 1,158 s for M78 alone), on a machine loaded by other
 builds. Nearly all of it is building unit_csr, so each row adds about one
 unit_csr run to the mutant step of CI. Run alone, the proofs of M74 and M78
 took 14 s and 11 s.
+
+M01 to M04 were drawn from pk_ctx and M40 from pk_notice. Their lines later
+moved or were rewritten with the logic unchanged, and the rows left the table
+without a run. They are back with their first ids, classes and faults:
+
+- M01 to M03 are in pk_rmw, the read-modify-write pipeline that pk_ctx now
+  instantiates for the allocation and the ONU context. M01 resets the stage 1
+  valid to 1. M02 and M03 invert the address compare that forwards the last and
+  the second last RAM write into stage 2.
+- M04 inverts the NONE test of the ONU context's write decode. That test now
+  sets ``op_write`` of the ONU pipeline in pk_ctx (``ocx_take_write``), so the
+  fault now blocks the RAM write of every ONU op, where it used to reach only
+  the stage 2 forwarding.
+- M40 drops the negation of the cutoff term of ``s_ntc_tready``, which is now
+  ``tb_cutoff_soon``.
+
+pk_stat also instantiates pk_rmw, but M01 to M03 run against unit_ctx only, so
+they say nothing about unit_stat. ``scripts/mutant_run.sh`` with ``JOBS=2`` and
+these five ids killed all five on the current RTL, with the objects that the
+faults leave unchanged taken from ccache. On the same RTL unit_ctx and
+unit_notice pass without a fault (``make test TEST=unit_ctx SEED=1`` and
+``make test TEST=unit_notice SEED=1``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Killed by
+     - Failure
+     - Time
+   * - M01
+     - ``rtl/common/pk_rmw.v`` 89
+     - unit_ctx
+     - an ONU result without an op, right after the first reset
+     - 32 s
+   * - M02
+     - ``rtl/common/pk_rmw.v`` 118
+     - unit_ctx
+     - ``a_forward`` of the pk_rmw checker (stale entry in the modify step)
+     - 30 s
+   * - M03
+     - ``rtl/common/pk_rmw.v`` 119
+     - unit_ctx
+     - ``a_forward`` of the pk_rmw checker
+     - 7 s
+   * - M04
+     - ``rtl/units/pk_ctx.v`` 232
+     - unit_ctx
+     - a debug read of an ONU entry returned zero after a write
+     - 7 s
+   * - M40
+     - ``rtl/units/pk_notice.v`` 88
+     - unit_notice
+     - ``a_ready_high_otherwise`` of the notice checker
+     - 8 s
 
 M15 turned the increment of a loop in pk_map into a decrement. That loop never
 ends, so synthesis cannot elaborate the module, and the row left the table as
