@@ -216,12 +216,6 @@ Verification gaps
 - After its CUTOFF 1 commit, realign_busy's maps carry 16 grants where those
   after CUTOFF 0 carry 320. The model gives the same maps, so the scoreboard
   passes them, and the cause has not been looked into.
-- Mutant M12 (the reset value of ``grp_active_reg`` in pk_plan) survives
-  unit_plan and is listed as open. Its eqy proof with unmatched
-  ``state_reg`` and ``grp_active_reg`` passed on the RTL before V15 and
-  fails on the current RTL, where pk_plan has an ``idle`` output decoded
-  from ``state_reg``. The reset value is still read nowhere, by reading the
-  RTL, but no proof shows it now.
 - The checker of the start map binds to pk_csr_check and reaches into
   ``u_table`` by hierarchical names, so a rename in pk_csr_check_table breaks
   the testbench build rather than the RTL lint.

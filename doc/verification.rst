@@ -446,10 +446,18 @@ state machine that decides when it is read are left unmatched, and the abc pdr
 engine finds the invariant that the copies agree wherever the register is
 read. Submodules are black boxes, so their inputs are compared and their
 outputs are taken as equal. The bits of each signal are joined into one
-partition. eqy only warns when a name given as unmatched is not found, and
-then proves the rest, so the script fails the proof on that warning. The
-names are looked up in the top module alone, because eqy would also warn for
-every black box that lacks them. A survivor without a finished proof stays in
+partition. eqy cuts the design at every matched net. In pk_plan_obs (M11) and
+pk_plan (M12) some matched nets decode the state register exactly as the case
+statement does (``idle`` and ``obs_pop`` in pk_plan), and the optimization in
+``prep`` merges them with the case statement's own decodes, so the state
+machine would take its own state as a free input. These two proofs therefore
+elaborate with ``proc`` and ``opt_clean`` alone. The M12 setup was also run
+against M09 and against copies in which the reset value of ``rec_valid_reg``
+is 1 or ``run_start`` no longer clears ``grp_active_reg``, and it failed on
+each. eqy only warns when a name given as unmatched is not found, and then
+proves the rest, so the script fails the proof on that warning. The names are
+looked up in the top module alone, because eqy would also warn for every black
+box that lacks them. A survivor without a finished proof stays in
 ``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``; the
 list is empty now.
 
