@@ -169,9 +169,6 @@ Verification gaps
   be aimed from the ports, because an AXI write takes 5 to 6 cycles to cross.
   commit_flag_clear sweeps the clearing write around the swap from the ports,
   and unit_csr lines the two up in the same cycle.
-- Mutant M70 is the one waived mutant. The EqD bits it changes in a walk
-  entry never reach a port, because a walk entry is always a SET_STATE op,
-  and eqy cannot separate the ``ctx_op_code`` port from the argument decode.
 - The eqy proof of M11 is the longest of the mutant run. One abc pdr
   partition took 150 to 300 s at a load of 16 to 21 and 1,115 s at 25, so its
   limit is 2,700 s; the proof is not faster for it.

@@ -470,11 +470,30 @@ under an 8 GB address-space cap, and a simulator ended by a signal counts as a
 crash and no kill, because a mutated loop that never ends otherwise grows
 without bound.
 
-M70 is waived. The walk entry it changes is always a SET_STATE op, and
-``ctx_op_arg`` carries the EqD bits only of WRITE and SET_EQD ops, so the
-changed bits never reach a port. eqy cannot show it, because the argument
-decode reads ``ctx_op_code``, an output port and so a cut point, and the words
-of the op FIFO differ between the two copies.
+M70 carries the fault of the earlier row M08 on the line that now builds the
+walk entry of the op FIFO in pk_range, and sets the EqD field of that entry to
+ones. The entry is always a SET_STATE op, and ``ctx_op_arg`` carries the EqD
+field only of WRITE and SET_EQD ops. No other logic reads the words of the
+FIFO, so no port shows the change, and M70 survives unit_range.
+``dv/formal/eqy/M70/run.sh`` proves it equivalent at full size (256 ONUs). The
+op FIFO (16 words in flops) is flattened into the module, and its words, the
+entry and the read word are left unmatched, so every partition that reads the
+FIFO holds the words of both copies. As in the pk_notice proofs, the port
+``ctx_op_code`` gets buffers of its own, so the argument decode reads the code
+field of the word rather than a free input. abc pdr then finds the invariant
+that the copies agree in every word except in the EqD field of a SET_STATE op.
+No reset state is loaded, because the FIFO words have no reset and an unwritten
+word is undefined in the gold copy.
+
+The sat strategy runs first with a 5 s limit per solver call. The partitions
+that read the FIFO, and those of the 256-bit state vectors, pass on to abc pdr,
+because the SAT solver spent minutes on the index decode of those vectors,
+while abc pdr proves each of them in a few seconds. In two runs of
+``scripts/mutant_run.sh`` with the id M70 on the current RTL, on a machine
+loaded by other builds, the proof took 82 s and 80 s and M70 survived
+unit_range. The script was also run on a copy of the tree with the EqD field of
+the ``res_ok`` WRITE entry forced to ones instead, and failed there on
+``ctx_op_arg``.
 
 The commit check has five rows. M21 was drawn with the register file. M74 to
 M77 were drawn from the check's own files with
