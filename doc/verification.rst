@@ -430,8 +430,8 @@ and the table is committed before any run. A fault that does not build, or
 whose line is gone, leaves the table. A line that moved or was rewritten is
 not gone while the same logic is in the design, and the row then keeps its id
 and fault on the line that now does the job. A survivor gets a new test or a
-written waiver in ``dv/mutants_waived.list``. The table holds 51 rows. Nine
-survivors are proved equivalent and one (M70) is waived.
+written waiver in ``dv/mutants_waived.list``. The table holds 51 rows. 41 are
+killed and ten survivors are proved equivalent. None is waived or open.
 
 A mutant is killed when its unit test fails in simulation, by a check, an
 assertion or the cycle watchdog. A build error or a wall-clock time-out is no
@@ -593,6 +593,51 @@ registers run a fifth time, which only writes reset values to an index past
 the four slots. It survives unit_map and is proved equivalent through
 ``dv/formal/eqy/reset_value.sh`` with every net matched, because both copies
 elaborate alike.
+
+Rows that left the table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We went through the history of ``dv/mutants.tsv`` for every row that left it
+or changed more than its line number. No fault text of a kept row was
+rewritten. M21, M22 and M24 moved to the files that the register file was
+split into, with their text unchanged. These rows left:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Why it left
+     - Where its fault is now
+   * - M01 to M04
+     - the context pipelines of pk_ctx moved into pk_rmw, and M31 to M34 were
+       drawn in their place
+     - back under their own ids (above), killed by unit_ctx
+   * - M08
+     - its line in pk_range became the ``op_in`` assignment of the walk entry,
+       and M70 was drawn in its place
+     - M70 is the same fault on the same logic, proved equivalent
+   * - M15
+     - it does not build (above)
+     - replaced by M73
+   * - M17
+     - pk_tbase no longer forms an L1 word for the realign cycle, because
+       ``tb_l1_valid`` is low in that cycle, so no line does its job
+     - replaced by M72
+   * - M40
+     - ``s_ntc_tready`` was rewritten around ``tb_cutoff_soon``, and M71 was
+       drawn in its place
+     - back under its own id (above), killed by unit_notice
+   * - M43
+     - ``ev_ntc_miss`` was renamed ``ev_miss_reg``
+     - M54 is the same fault on the renamed register, killed by unit_notice
+   * - M77
+     - it does not build (the commit check rows above)
+     - replaced by M78
+
+Since M70 has its proof, no row is waived and ``dv/mutants_waived.list`` is
+empty. ``make mutants`` runs every row of the table, then the proofs, and ends
+with the counts of killed, proved, waived and open rows, and it fails when a
+row is neither killed nor proved and not listed.
 
 Coverage
 --------

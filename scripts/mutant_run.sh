@@ -108,6 +108,8 @@ fi
 # test or the proof is then wrong.
 open=0
 listed=0
+proved_count=0
+stale=0
 while read -r id verdict _; do
   proof=$(grep -E "^$id\b" dv/mutants_equivalent.list 2>/dev/null | awk '{print $2}')
   proved=""
@@ -121,11 +123,15 @@ while read -r id verdict _; do
         open=$((open + 1))
       fi
       ;;
-    GONE | BUILD-ERROR) ;;
+    GONE | BUILD-ERROR)
+      echo "$id did not run ($verdict), so its row must move with its line or leave the table"
+      stale=$((stale + 1))
+      ;;
     *)
       if [ -n "$proof" ]; then
         if [ "$proved" = PASS ]; then
           echo "$id proved equivalent by $proof"
+          proved_count=$((proved_count + 1))
         else
           echo "$id equivalence proof failed, see $builddir/proofs/$id.log"
           open=$((open + 1))
@@ -141,5 +147,12 @@ while read -r id verdict _; do
       ;;
   esac
 done <"$builddir/results.txt"
-echo "mutants: $killed killed, $waived waived, $listed open and listed, $open not killed and not listed"
-[ "$open" -eq 0 ]
+# Every selected row must have a result line.
+rows=$(wc -l <"$builddir/results.txt")
+expected=$(grep '^M[0-9]' "$table" | cut -f1 | while read -r id; do selected "$id" && echo "$id"; done | wc -l)
+if [ "$rows" -ne "$expected" ]; then
+  echo "FAIL mutants: $expected rows selected, $rows results"
+  stale=$((stale + expected - rows))
+fi
+echo "mutants: $rows rows, $killed killed, $proved_count proved equivalent, $waived waived, $listed open and listed, $stale gone or not building, $open not killed and not listed"
+[ "$open" -eq 0 ] && [ "$stale" -eq 0 ]

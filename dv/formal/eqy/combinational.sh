@@ -36,10 +36,4 @@ fi
 } >"$work/check.eqy"
 
 # PROOF
-(cd "$work" && timeout 3000 eqy -j 2 -f check.eqy -d eqy) >"$work/eqy.log" 2>&1
-if grep -q "DONE (PASS" "$work/eqy.log" && [ -f "$work/eqy/PASS" ]; then
-  echo "PASS $id: equivalent to $top"
-  exit 0
-fi
-echo "FAIL $id: equivalence not proved, see $work/eqy.log"
-exit 1
+exec "$root/dv/formal/eqy/run_eqy.sh" "$id" "$top" "$work" 3000

@@ -61,17 +61,4 @@ fi
 } >"$work/check.eqy"
 
 # PROOF
-(cd "$work" && timeout 900 eqy -j 2 -f check.eqy -d eqy) >"$work/eqy.log" 2>&1
-
-# eqy only warns about a name that matches no net and goes on, so a stale name
-# in the unmatched list is made a failure here.
-if grep -q "Cannot find" "$work/eqy.log"; then
-  echo "FAIL $id: a name given to eqy matched nothing, see $work/eqy.log"
-  exit 1
-fi
-if grep -q "DONE (PASS" "$work/eqy.log" && [ -f "$work/eqy/PASS" ]; then
-  echo "PASS $id: equivalent to $top"
-  exit 0
-fi
-echo "FAIL $id: equivalence not proved, see $work/eqy.log"
-exit 1
+exec "$root/dv/formal/eqy/run_eqy.sh" "$id" "$top" "$work" 900
