@@ -1,9 +1,64 @@
-  // Slips whose realigned cutoff comes close to the end of the run before it. Under backlog
-  // from 1,024 allocations and with CUTOFF 0 or 1, each realign is placed at its own offset
-  // from the cycle in which the map of the frame's run is expected to end at the framer. The
-  // frame entered by the realign and the next one must each get a whole map, which the
-  // scoreboard compares record by record with the model.
+  // Slips whose realigned cutoff comes close to the end of the run before it. With CUTOFF 0 or
+  // 1, each realign is placed at its own offset from the cycle in which the map of the frame's
+  // run is expected to end at the framer. The frame entered by the realign and the next one
+  // must each get a whole map, which the scoreboard compares record by record with the model.
+  // The allocations polled before the ONUs fall silent report saturated queues and are
+  // backlogged. No report comes after that, so a run more than STALE_FRAMES past an
+  // allocation's last report sets its estimate to 0 (Backlog estimate). The CUTOFF 0 slips come
+  // before that, and from the CUTOFF 1 slips on the maps carry only polls.
   int busy_slips = 0;
+  bit busy_watch = 1'b0;
+  int busy_report_frame[1024];  // frame of the allocation's last accepted report, -1 before
+
+  always @(posedge clk)
+    if (busy_watch && s_rpt_tvalid && s_rpt_tready && s_rpt_tdata[11:0] < 1024)
+      busy_report_frame[s_rpt_tdata[11:0]] = tb_frame;
+
+  function automatic int busy_reported();
+    int reported = 0;
+    foreach (busy_report_frame[a]) if (busy_report_frame[a] >= 0) reported++;
+    return reported;
+  endfunction
+
+  // Reported allocations whose estimate the run for frame n has not aged to 0.
+  function automatic int busy_live(int n);
+    int live = 0;
+    foreach (busy_report_frame[a]) begin
+      bit [15:0] age = 16'(n - busy_report_frame[a]);
+      if (busy_report_frame[a] >= 0 && (sh_stale == 0 || age <= sh_stale)) live++;
+    end
+    return live;
+  endfunction
+
+  // Grants of map t against the ages of the estimates. With FIXED and ASSURED at 0 an
+  // allocation without a live estimate can only be polled. When the run POLL_PERIOD - 1 frames
+  // before that of map t found at least POLL_PERIOD x POLL_LIMIT such allocations, the runs
+  // since then granted at most POLL_LIMIT of them each, so enough are due, and a run that finds
+  // no live estimate grants exactly POLL_LIMIT polls of POLL_WORDS. Between the first aged
+  // estimate and then a map may carry no grant at all, and nothing is checked.
+  function automatic string busy_grants_check(string where, int t);
+    int k = t % sink.RING;
+    int period = sh_poll & 'hFF;
+    int limit = (sh_poll >> 8) & 'hFF;
+    int words = (sh_poll >> 16) & 'hFFFF;
+    int live = busy_live(t - 2);
+
+    if (live == busy_reported()) begin
+      if (sink.map_ngrant[k] == 0)
+        fail($sformatf("%s: map %0d has no grant under backlog", where, t));
+      return "backlog";
+    end
+    if (live != 0 || 1024 - busy_live(t - 2 - (period - 1)) < period * limit)
+      return $sformatf("%0d live", live);
+    if (sink.map_ngrant[k] != limit)
+      fail($sformatf("%s: map %0d has %0d grants with every estimate aged, expected POLL_LIMIT %0d",
+                     where, t, sink.map_ngrant[k], limit));
+    for (int i = 0; i < sink.map_ngrant[k] && i < sink.MAX_GRANTS; i++)
+      if (sink.grant_len[k][i] != words)
+        fail($sformatf("%s: map %0d grant %0d to allocation %0d has %0d words, expected %0d",
+                       where, t, i, sink.grant_alloc[k][i], sink.grant_len[k][i], words));
+    return "polls";
+  endfunction
 
   // Slip in frame g at the given offset from the map end seen one frame earlier, then the
   // maps of the two runs that follow it.
@@ -12,6 +67,9 @@
     int mismatches = sb.errors;  // scoreboard errors before the slip
     int ended = sink.map_done_fcycle[(g + 1) % sink.RING];
     int slot = (g + 2) % sink.RING;
+    string where = $sformatf("CUTOFF %0d offset %0d", cutoff, offset);
+    string expected = (cutoff == 0) ? "backlog" : "polls";
+    string estimates[2];
     longint s;
     string seen;
 
@@ -42,18 +100,19 @@
     // maps of the realigned cutoff and the run after it
     for (int t = g + 3; t <= g + 4; t++) begin
       int k = t % sink.RING;
-      if (sink.map_frame[k] != t)
-        fail($sformatf("CUTOFF %0d offset %0d: no map %0d after the slip", cutoff, offset, t));
-      else if (sink.map_aborted[k])
-        fail($sformatf("CUTOFF %0d offset %0d: map %0d aborted", cutoff, offset, t));
-      else if (sink.map_ngrant[k] == 0)
-        fail($sformatf("CUTOFF %0d offset %0d: map %0d has no grant under backlog", cutoff, offset, t));
+      estimates[t - g - 3] = "-";
+      if (sink.map_frame[k] != t) fail($sformatf("%s: no map %0d after the slip", where, t));
+      else if (sink.map_aborted[k]) fail($sformatf("%s: map %0d aborted", where, t));
+      else estimates[t - g - 3] = busy_grants_check(where, t);
     end
+    if (estimates[0] != expected || estimates[1] != expected)
+      fail($sformatf("%s: maps %0d and %0d found %s and %s, expected %s", where, g + 3, g + 4,
+                     estimates[0], estimates[1], expected));
     if (sb.errors != mismatches)
-      fail($sformatf("CUTOFF %0d offset %0d: %0d scoreboard mismatches", cutoff, offset,
-                     sb.errors - mismatches));
-    $display("%6d  %5d  %6d  %11d  %-42s  %6d  %6d", cutoff, g, offset, ended + offset, seen,
-             sink.map_ngrant[(g + 3) % sink.RING], sink.map_ngrant[(g + 4) % sink.RING]);
+      fail($sformatf("%s: %0d scoreboard mismatches", where, sb.errors - mismatches));
+    $display("%6d  %5d  %6d  %11d  %-42s  %6d  %6d  %s, %s", cutoff, g, offset, ended + offset, seen,
+             sink.map_ngrant[(g + 3) % sink.RING], sink.map_ngrant[(g + 4) % sink.RING],
+             estimates[0], estimates[1]);
   endtask
 
   task automatic test_realign_busy();
@@ -61,17 +120,20 @@
     int offsets_0[19] = '{-1000, -700, -500, -300, -150, -60, -20, -8, -3, -1, 0, 1, 2, 3, 5, 8, 16, 32,
                           64};
     int offsets_1[8] = '{-500, -150, -20, -3, 0, 2, 4, 16};
+    int last_report = -1;
     int sf;
     int g;
 
     start_up();
+    foreach (busy_report_frame[a]) busy_report_frame[a] = -1;
+    busy_watch = 1'b1;
     global_write(REG_CUTOFF, 0);
     silent_population(ONUS, 8, 0, 1'b1);
     counters_clear();
     reg_write(REG_FLAGS, (1 << FL_DEADLINE));
 
     // CUTOFF 0
-    $display("cutoff  frame  offset  frame cycle  map of the frame's own run                  grants  next");
+    $display("cutoff  frame  offset  frame cycle  map of the frame's own run                  grants  next    estimates");
     wait_frame_mod3(0);
     foreach (offsets_0[i]) realign_busy_at(0, offsets_0[i]);
 
@@ -90,6 +152,16 @@
     counter_expect(CNT_SLIP, busy_slips, "SLIP");
     counter_expect(CNT_DEADLINE_MISS, 0, "DEADLINE_MISS");
     flag_expect(FL_DEADLINE, 1'b0, "DEADLINE");
+
+    // Each reported allocation asked for millions of words, so its estimate was still above 0
+    // when it aged and counts once.
+    if (busy_live(g + 4) != 0)
+      fail($sformatf("%0d estimates still live in the run for frame %0d", busy_live(g + 4), g + 4));
+    counter_expect(CNT_STALE, busy_reported(), "STALE");
+    foreach (busy_report_frame[a])
+      if (busy_report_frame[a] > last_report) last_report = busy_report_frame[a];
     note($sformatf("%0d slips, %0d maps seen, %0d records checked by the scoreboard", busy_slips,
                    sink.maps_seen, sb.records_checked));
+    note($sformatf("%0d allocations reported, the last in frame %0d", busy_reported(),
+                   last_report));
   endtask
