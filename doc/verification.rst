@@ -862,13 +862,17 @@ their counts and grants against values worked out from the specification.
        frame before the swap complete by its deadline with no abort, and an
        EqD update for each ONU with a new preset (both builds, long list)
    * - realign_busy
-     - slips under backlog from 1,024 saturated allocations on 128 silent
-       ONUs, 19 with CUTOFF 0 and 8 with CUTOFF 1, so that the realigned
-       frame takes its cutoff in the cycle after the strobe. Each strobe is
-       placed at its own offset, from 1,000 cycles before to 64 cycles after
-       the frame cycle in which the map of the frame before ended at the
-       framer. The two maps planned after each slip must arrive whole with
-       grants, and every record and strobe is compared with the model. The
+     - slips on 128 silent ONUs with 1,024 saturated allocations, 19 with
+       CUTOFF 0 and 8 with CUTOFF 1, so that the realigned frame takes its
+       cutoff in the cycle after the strobe. Each strobe is placed at its own
+       offset, from 1,000 cycles before to 64 cycles after the frame cycle in
+       which the map of the frame before ended at the framer. The two maps
+       planned after each slip must arrive whole, and every record and strobe
+       is compared with the model. The allocations polled before the ONUs
+       fall silent are backlogged, and every map after a CUTOFF 0 slip must
+       carry a grant. By the CUTOFF 1 slips every estimate has aged past
+       STALE_FRAMES, so every map must carry exactly POLL_LIMIT grants of
+       POLL_WORDS, and STALE must count each reported allocation once. The
        test prints how the map of the slipped frame's own run ended (full
        build in the long list)
    * - notice_load
