@@ -1075,7 +1075,7 @@ module tb_top;
                            "report_return", "stat_saturate", "notice_expired",
                            "commit_range_fit", "commit_index", "commit_profile_index", "commit_cutoff",
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
-                           "swap_all", "realign_busy"};
+                           "swap_all", "realign_busy", "realign_backlog"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1137,6 +1137,7 @@ module tb_top;
   `PK_TEST(swap_keep)
   `PK_TEST(swap_all)
   `PK_TEST(realign_busy)
+  `PK_TEST(realign_backlog)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -5,8 +5,11 @@
   // The allocations polled before the ONUs fall silent report saturated queues and are
   // backlogged. No report comes after that, so a run more than STALE_FRAMES past an
   // allocation's last report sets its estimate to 0 (Backlog estimate). The CUTOFF 0 slips come
-  // before that, and from the CUTOFF 1 slips on the maps carry only polls.
+  // before that, and from the CUTOFF 1 slips on the maps carry only polls. realign_backlog
+  // turns aging off with STALE_FRAMES 0 and realigns at CUTOFF 1 against backlogged runs.
   int busy_slips = 0;
+  int busy_offsets[19] = '{-1000, -700, -500, -300, -150, -60, -20, -8, -3, -1, 0, 1, 2, 3, 5, 8, 16,
+                           32, 64};
   bit busy_watch = 1'b0;
   int busy_report_frame[1024];  // frame of the allocation's last accepted report, -1 before
 
@@ -62,13 +65,12 @@
 
   // Slip in frame g at the given offset from the map end seen one frame earlier, then the
   // maps of the two runs that follow it.
-  task automatic realign_busy_at(int cutoff, int offset);
+  task automatic realign_busy_at(int cutoff, int offset, string expected);
     int g = tb_frame;
     int mismatches = sb.errors;  // scoreboard errors before the slip
     int ended = sink.map_done_fcycle[(g + 1) % sink.RING];
     int slot = (g + 2) % sink.RING;
     string where = $sformatf("CUTOFF %0d offset %0d", cutoff, offset);
-    string expected = (cutoff == 0) ? "backlog" : "polls";
     string estimates[2];
     longint s;
     string seen;
@@ -115,37 +117,28 @@
              estimates[0], estimates[1]);
   endtask
 
-  task automatic test_realign_busy();
-    localparam int ONUS = 128;
-    int offsets_0[19] = '{-1000, -700, -500, -300, -150, -60, -20, -8, -3, -1, 0, 1, 2, 3, 5, 8, 16, 32,
-                          64};
-    int offsets_1[8] = '{-500, -150, -20, -3, 0, 2, 4, 16};
-    int last_report = -1;
-    int sf;
-    int g;
-
+  // Population of 128 silent ONUs with 1,024 saturated allocations, with the given CUTOFF and
+  // STALE_FRAMES in its commit.
+  task automatic realign_busy_start(int cutoff, int stale);
     start_up();
     foreach (busy_report_frame[a]) busy_report_frame[a] = -1;
     busy_watch = 1'b1;
-    global_write(REG_CUTOFF, 0);
-    silent_population(ONUS, 8, 0, 1'b1);
+    global_write(REG_CUTOFF, cutoff);
+    if (stale != sh_stale) global_write(REG_STALE, stale);
+    silent_population(128, 8, 0, 1'b1);
     counters_clear();
     reg_write(REG_FLAGS, (1 << FL_DEADLINE));
-
-    // CUTOFF 0
     $display("cutoff  frame  offset  frame cycle  map of the frame's own run                  grants  next    estimates");
     wait_frame_mod3(0);
-    foreach (offsets_0[i]) realign_busy_at(0, offsets_0[i]);
+  endtask
 
-    // CUTOFF 1
-    global_write(REG_CUTOFF, 1);
-    commit(1'b1, 0, -1, sf);
-    wait_frame(sf + 2);
-    wait_frame_mod3(0);
-    foreach (offsets_1[i]) realign_busy_at(1, offsets_1[i]);
+  // Third map after the last slip, then the counts. Each reported allocation asked for millions
+  // of words, so an estimate that aged was still above 0 and counts once in STALE.
+  task automatic realign_busy_end(bit aged);
+    int g = tb_frame - 3;
+    int last_report = -1;
+    int live;
 
-    // third map after the last slip, then the counts
-    g = tb_frame - 3;
     wait_frame_cycle(g + 4, 20000);
     if (sink.map_frame[(g + 5) % sink.RING] != g + 5 || sink.map_aborted[(g + 5) % sink.RING])
       fail($sformatf("map %0d not delivered after the last slip", g + 5));
@@ -153,15 +146,38 @@
     counter_expect(CNT_DEADLINE_MISS, 0, "DEADLINE_MISS");
     flag_expect(FL_DEADLINE, 1'b0, "DEADLINE");
 
-    // Each reported allocation asked for millions of words, so its estimate was still above 0
-    // when it aged and counts once.
-    if (busy_live(g + 4) != 0)
-      fail($sformatf("%0d estimates still live in the run for frame %0d", busy_live(g + 4), g + 4));
-    counter_expect(CNT_STALE, busy_reported(), "STALE");
+    live = busy_live(g + 4);
+    if (live != (aged ? 0 : busy_reported()))
+      fail($sformatf("%0d of %0d reported estimates live in the run for frame %0d", live,
+                     busy_reported(), g + 4));
+    counter_expect(CNT_STALE, aged ? busy_reported() : 0, "STALE");
     foreach (busy_report_frame[a])
       if (busy_report_frame[a] > last_report) last_report = busy_report_frame[a];
     note($sformatf("%0d slips, %0d maps seen, %0d records checked by the scoreboard", busy_slips,
                    sink.maps_seen, sb.records_checked));
     note($sformatf("%0d allocations reported, the last in frame %0d", busy_reported(),
                    last_report));
+  endtask
+
+  task automatic test_realign_busy();
+    int offsets_1[8] = '{-500, -150, -20, -3, 0, 2, 4, 16};
+    int sf;
+
+    // CUTOFF 0
+    realign_busy_start(0, sh_stale);
+    foreach (busy_offsets[i]) realign_busy_at(0, busy_offsets[i], "backlog");
+
+    // CUTOFF 1
+    global_write(REG_CUTOFF, 1);
+    commit(1'b1, 0, -1, sf);
+    wait_frame(sf + 2);
+    wait_frame_mod3(0);
+    foreach (offsets_1[i]) realign_busy_at(1, offsets_1[i], "polls");
+    realign_busy_end(1'b1);
+  endtask
+
+  task automatic test_realign_backlog();
+    realign_busy_start(1, 0);
+    foreach (busy_offsets[i]) realign_busy_at(1, busy_offsets[i], "backlog");
+    realign_busy_end(1'b0);
   endtask
