@@ -213,22 +213,21 @@ Verification gaps
 - The proof of M78 holds because Yosys gives the read past the last profile
   no effect. Verilog leaves that read undefined, so another synthesis tool
   could make the mutated search differ.
-- realign_busy meets the end of a backlogged run at CUTOFF 0 only. Its ONUs
-  fall silent a few frames after they enter service, so only the 304
-  allocations polled by then have reported (the last report in frame 29).
-  The 320 grants of every map after a CUTOFF 0 slip match those 304 and 16
-  polls. No report comes after that, so the run 65 frames after an
-  allocation's last report sets its estimate to 0 (Backlog estimate, with
-  STALE_FRAMES at its reset value of 64). Every map after a CUTOFF 1 slip
-  therefore carries only the 16 polls of POLL_LIMIT, 8 words each, and the
-  run before each CUTOFF 1 realign is a short one, whose map ends near frame
-  cycle 3,620 instead of 4,050. The test asserts both kinds of map and the
-  STALE count. The figures come from ``make test-long BUILD=full
-  TEST=realign_busy`` on the current RTL. In one more run of that command
-  with STALE_FRAMES written to 0 before the population, every map after a
-  CUTOFF 1 slip carried 320 grants and the scoreboard found no error. That
-  change is not kept, and no test realigns at CUTOFF 1 against a backlogged
-  run.
+- Only 304 of the 1,024 saturated allocations of realign_busy and
+  realign_backlog are backlogged. Their ONUs fall silent a few frames after
+  they enter service, so only the allocations polled by then have reported
+  (the last report in frame 29). The 320 grants of every backlogged map match
+  those 304 and 16 polls. No run of either test meets the 512-record limit.
+- In realign_busy no report comes after the ONUs fall silent, so the run 65
+  frames after an allocation's last report sets its estimate to 0 (Backlog
+  estimate, with STALE_FRAMES at its reset value of 64). Every map after a
+  CUTOFF 1 slip therefore carries only the 16 polls of POLL_LIMIT, 8 words
+  each, and the run before each CUTOFF 1 realign is a short one, whose map
+  ends near frame cycle 3,620 instead of 4,050. The test asserts both kinds
+  of map and the STALE count. realign_backlog writes STALE_FRAMES 0 and
+  realigns at CUTOFF 1 against backlogged runs, whose maps end near frame
+  cycle 4,050. The figures come from ``make test-long BUILD=full
+  TEST=realign_busy`` and ``TEST=realign_backlog`` on the current RTL.
 - Mutant M12 (the reset value of ``grp_active_reg`` in pk_plan) survives
   unit_plan and is listed as open. Its eqy proof with unmatched
   ``state_reg`` and ``grp_active_reg`` passed on the RTL before V15 and

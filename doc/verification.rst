@@ -875,6 +875,14 @@ their counts and grants against values worked out from the specification.
        POLL_WORDS, and STALE must count each reported allocation once. The
        test prints how the map of the slipped frame's own run ended (full
        build in the long list)
+   * - realign_backlog
+     - the population of realign_busy with CUTOFF 1 and STALE_FRAMES 0 in its
+       commit, so no estimate ages and every run stays backlogged. The 19
+       slips are placed at the offsets of the CUTOFF 0 slips of
+       realign_busy. The two maps planned after each slip must arrive whole
+       with grants, every record and strobe is compared with the model, STALE
+       must stay 0 and no deadline may be missed (full build in the long
+       list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around
