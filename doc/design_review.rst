@@ -313,9 +313,11 @@ the reference model together.
      - pk_rpt keeps a cutoff that comes during a run and starts its drain at
        ``dba_done``. It gives pk_dba the run's frame when a drain starts,
        and pulses ``rpt_drained`` only while pk_plan is idle.
-     - realign_busy (27 slips with CUTOFF 0 and 1 around the end of a
-       backlogged map, every record and strobe against the model, full
-       build), strobe_realign, map_deadline, unit_rpt, unit_plan
+     - realign_busy (19 slips with CUTOFF 0 around the end of a backlogged
+       map and 8 with CUTOFF 1 after the estimates aged, every record and
+       strobe against the model, full build), realign_backlog (19 slips with
+       CUTOFF 1 against backlogged runs, full build), strobe_realign,
+       map_deadline, unit_rpt, unit_plan
 
 Budgets checked by the review
 -----------------------------

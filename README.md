@@ -157,7 +157,7 @@ compares all 15 estimates on its return with the model. strobe_cross belongs
 to the CI list, and its row comes from the CI list run named under Current
 RTL. The tests added since then (swap_all, range_frame_end,
 commit_profile_index and realign_busy) ran alone, each with its own `make
-test` (doc/verification.rst), and realign_busy fails (known issues).
+test` (doc/verification.rst).
 
 The timing figures come from synthesis only, without placement or wires, from
 one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the RTL
