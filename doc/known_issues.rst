@@ -16,20 +16,35 @@ Failing tests
   is therefore dropped as late, and a strobe that the flywheel would have
   reached in that cycle still fires, where the new time has passed its word.
   The case puts a reset strobe on the new word of that cycle after one first
-  alignment, and it does not fire. After another it puts there a reset
-  strobe due on the old count, and it fires. By reasoning the same cycle
+  alignment, with the next reset strobe in lane 1 of the cycle after it, and
+  neither fires. After another it puts there a reset strobe due on the old
+  count, and it fires. By reasoning the same cycle
   also fires at a slip, for a frame that the slip discards. brx_realign and
   the slip of unit_brx keep that cycle free of strobes.
-- A fix for unit_brx_edge was built and passed unit_brx_edge, unit_brx,
+- A fix for unit_brx_edge was built and passed the earlier form of
+  unit_brx_edge, unit_brx,
   unit_tbase, strobe_cross in the full build and strobe_realign in both
   builds, but it is not
   in this revision. In the realign cycle it drives the receiver strobe ports
   from the registered frame strobe through the compares of the queue head,
   where today every strobe port comes straight from a flop, and that path
-  has not been synthesized or timed. A fix that keeps the strobe ports on
+  was timed only in a synthesis of pk_brx alone. That fix also misses
+  the second reset strobe that the case now places in lane 1 of the cycle
+  after the realign cycle, because it takes the strobe fired on the word of
+  the realign cycle out of the queue head only in that cycle, one cycle too
+  late to compare the next entry. A fix that keeps the strobe ports on
   flops needs the frame strobe a cycle earlier than its input register
-  gives it, so the realign cycle may instead be defined in the specification
-  as a cycle that follows the old time.
+  gives it, so either a path from ``frame_strobe`` reaches the fire flops of
+  pk_brx past that register, or the realign cycle is defined in the
+  specification as a cycle that follows the old time.
+  A synthesis and timing of pk_brx alone on ASAP7, with the flow setting
+  ``UNIT=pk_brx`` of ``syn/config.mk`` run by hand (``make synth`` has no
+  unit top) and ``syn/sta.tcl``, gave a worst clk setup slack at WC of
+  +803.0 ps on the current RTL (18,769 cells) and +527.1 ps with that fix,
+  whose worst paths run from ``tb_realign_lane`` to ``brx_profile`` and
+  ``brx_reset``. The unit ports carry 500 ps of input and output delay, so
+  this does not time the path from the strobe register of pk_tbase to the
+  block ports.
 
 No other test of the CI list or the long list is known to fail. The long
 list passed 45 of 45 runs of both builds in one ``make test-long-both`` run

@@ -650,9 +650,9 @@ module tb_brx;
   // instead adds strobes that the realign leaves behind (frame 0 after the
   // strobe cycle, words 0 and below of frame 1) and starts frame 1 later.
   // The realign cycle is kept free of strobes, except in the edge case: its
-  // second segment puts a reset strobe on the word of that cycle, and its
-  // third one puts the last reset strobe of frame 0 in that cycle of the
-  // free-running count.
+  // second segment puts a reset strobe on the word of that cycle and the next
+  // one in lane 1 of the cycle after it, and its third one puts the last
+  // reset strobe of frame 0 in that cycle of the free-running count.
   task automatic make_aligned_segment(int s, bit late);
     longint ws;
     longint first_word;
@@ -691,6 +691,7 @@ module tb_brx;
       for (int b = 0; b < after; b++) begin
         burst_offset[1][b][k] = w;
         if (late && b == 0) w = 40 + $urandom_range(0, 20);
+        else if (edge_case && s == 1 && k == 0 && b == 0) w += 2;
         else w += (b < 20) ? $urandom_range(2, 5) : $urandom_range(2, 500);
       end
     end
