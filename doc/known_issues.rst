@@ -184,9 +184,6 @@ Verification gaps
   be aimed from the ports, because an AXI write takes 5 to 6 cycles to cross.
   commit_flag_clear sweeps the clearing write around the swap from the ports,
   and unit_csr lines the two up in the same cycle.
-- Mutant M70 is the one waived mutant. The EqD bits it changes in a walk
-  entry never reach a port, because a walk entry is always a SET_STATE op,
-  and eqy cannot separate the ``ctx_op_code`` port from the argument decode.
 - The eqy proof of M11 is the longest of the mutant run. One abc pdr
   partition took 150 to 300 s at a load of 16 to 21 and 1,115 s at 25, so its
   limit is 2,700 s; the proof is not faster for it.
@@ -231,12 +228,6 @@ Verification gaps
 - After its CUTOFF 1 commit, realign_busy's maps carry 16 grants where those
   after CUTOFF 0 carry 320. The model gives the same maps, so the scoreboard
   passes them, and the cause has not been looked into.
-- Mutant M12 (the reset value of ``grp_active_reg`` in pk_plan) survives
-  unit_plan and is listed as open. Its eqy proof with unmatched
-  ``state_reg`` and ``grp_active_reg`` passed on the RTL before V15 and
-  fails on the current RTL, where pk_plan has an ``idle`` output decoded
-  from ``state_reg``. The reset value is still read nowhere, by reading the
-  RTL, but no proof shows it now.
 - The checker of the start map binds to pk_csr_check and reaches into
   ``u_table`` by hierarchical names, so a rename in pk_csr_check_table breaks
   the testbench build rather than the RTL lint.

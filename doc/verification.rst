@@ -428,9 +428,11 @@ taken from a fixed operator list, half of them in control logic). Each is
 applied to a copy of the tree by ``scripts/mutant_run.sh`` and run against the
 unit test named in its row. A unit's rows are drawn once its own test passes,
 and the table is committed before any run. A fault that does not build, or
-whose line is gone, leaves the table; a survivor gets a new test or a written
-waiver in ``dv/mutants_waived.list``. The table holds 46 rows, of which nine
-are proved equivalent and one (M70) is waived.
+whose line is gone, leaves the table. A line that moved or was rewritten is
+not gone while the same logic is in the design, and the row then keeps its id
+and fault on the line that now does the job. A survivor gets a new test or a
+written waiver in ``dv/mutants_waived.list``. The table holds 51 rows. Nine
+survivors are proved equivalent and one (M70) is waived.
 
 A mutant is killed when its unit test fails in simulation, by a check, an
 assertion or the cycle watchdog. A build error or a wall-clock time-out is no
@@ -447,10 +449,18 @@ state machine that decides when it is read are left unmatched, and the abc pdr
 engine finds the invariant that the copies agree wherever the register is
 read. Submodules are black boxes, so their inputs are compared and their
 outputs are taken as equal. The bits of each signal are joined into one
-partition. eqy only warns when a name given as unmatched is not found, and
-then proves the rest, so the script fails the proof on that warning. The
-names are looked up in the top module alone, because eqy would also warn for
-every black box that lacks them. A survivor without a finished proof stays in
+partition. eqy cuts the design at every matched net. In pk_plan_obs (M11) and
+pk_plan (M12) some matched nets decode the state register exactly as the case
+statement does (``idle`` and ``obs_pop`` in pk_plan), and the optimization in
+``prep`` merges them with the case statement's own decodes, so the state
+machine would take its own state as a free input. These two proofs therefore
+elaborate with ``proc`` and ``opt_clean`` alone. The M12 setup was also run
+against M09 and against copies in which the reset value of ``rec_valid_reg``
+is 1 or ``run_start`` no longer clears ``grp_active_reg``, and it failed on
+each. eqy only warns when a name given as unmatched is not found, and then
+proves the rest, so the script fails the proof on that warning. The names are
+looked up in the top module alone, because eqy would also warn for every black
+box that lacks them. A survivor without a finished proof stays in
 ``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``; the
 list is empty now.
 
@@ -471,11 +481,30 @@ under an 8 GB address-space cap, and a simulator ended by a signal counts as a
 crash and no kill, because a mutated loop that never ends otherwise grows
 without bound.
 
-M70 is waived. The walk entry it changes is always a SET_STATE op, and
-``ctx_op_arg`` carries the EqD bits only of WRITE and SET_EQD ops, so the
-changed bits never reach a port. eqy cannot show it, because the argument
-decode reads ``ctx_op_code``, an output port and so a cut point, and the words
-of the op FIFO differ between the two copies.
+M70 carries the fault of the earlier row M08 on the line that now builds the
+walk entry of the op FIFO in pk_range, and sets the EqD field of that entry to
+ones. The entry is always a SET_STATE op, and ``ctx_op_arg`` carries the EqD
+field only of WRITE and SET_EQD ops. No other logic reads the words of the
+FIFO, so no port shows the change, and M70 survives unit_range.
+``dv/formal/eqy/M70/run.sh`` proves it equivalent at full size (256 ONUs). The
+op FIFO (16 words in flops) is flattened into the module, and its words, the
+entry and the read word are left unmatched, so every partition that reads the
+FIFO holds the words of both copies. As in the pk_notice proofs, the port
+``ctx_op_code`` gets buffers of its own, so the argument decode reads the code
+field of the word rather than a free input. abc pdr then finds the invariant
+that the copies agree in every word except in the EqD field of a SET_STATE op.
+No reset state is loaded, because the FIFO words have no reset and an unwritten
+word is undefined in the gold copy.
+
+The sat strategy runs first with a 5 s limit per solver call. The partitions
+that read the FIFO, and those of the 256-bit state vectors, pass on to abc pdr,
+because the SAT solver spent minutes on the index decode of those vectors,
+while abc pdr proves each of them in a few seconds. In two runs of
+``scripts/mutant_run.sh`` with the id M70 on the current RTL, on a machine
+loaded by other builds, the proof took 82 s and 80 s and M70 survived
+unit_range. The script was also run on a copy of the tree with the EqD field of
+the ``res_ok`` WRITE entry forced to ones instead, and failed there on
+``ctx_op_arg``.
 
 The commit check has five rows. M21 was drawn with the register file. M74 to
 M77 were drawn from the check's own files with
@@ -500,6 +529,62 @@ its lint failure, and 1,158 s for M78 alone), on a machine loaded by other
 builds. Nearly all of it is building unit_csr, so each row adds about one
 unit_csr run to the mutant step of CI. Run alone, the proofs of M74 and M78
 took 14 s and 11 s.
+
+M01 to M04 were drawn from pk_ctx and M40 from pk_notice. Their lines later
+moved or were rewritten with the logic unchanged, and the rows left the table
+without a run. They are back with their first ids, classes and faults:
+
+- M01 to M03 are in pk_rmw, the read-modify-write pipeline that pk_ctx now
+  instantiates for the allocation and the ONU context. M01 resets the stage 1
+  valid to 1. M02 and M03 invert the address compare that forwards the last and
+  the second last RAM write into stage 2.
+- M04 inverts the NONE test of the ONU context's write decode. That test now
+  sets ``op_write`` of the ONU pipeline in pk_ctx (``ocx_take_write``), so the
+  fault now blocks the RAM write of every ONU op, where it used to reach only
+  the stage 2 forwarding.
+- M40 drops the negation of the cutoff term of ``s_ntc_tready``, which is now
+  ``tb_cutoff_soon``.
+
+pk_stat also instantiates pk_rmw, but M01 to M03 run against unit_ctx only, so
+they say nothing about unit_stat. ``scripts/mutant_run.sh`` with ``JOBS=2`` and
+these five ids killed all five on the current RTL, with the objects that the
+faults leave unchanged taken from ccache. On the same RTL unit_ctx and
+unit_notice pass without a fault (``make test TEST=unit_ctx SEED=1`` and
+``make test TEST=unit_notice SEED=1``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Killed by
+     - Failure
+     - Time
+   * - M01
+     - ``rtl/common/pk_rmw.v`` 89
+     - unit_ctx
+     - an ONU result without an op, right after the first reset
+     - 32 s
+   * - M02
+     - ``rtl/common/pk_rmw.v`` 118
+     - unit_ctx
+     - ``a_forward`` of the pk_rmw checker (stale entry in the modify step)
+     - 30 s
+   * - M03
+     - ``rtl/common/pk_rmw.v`` 119
+     - unit_ctx
+     - ``a_forward`` of the pk_rmw checker
+     - 7 s
+   * - M04
+     - ``rtl/units/pk_ctx.v`` 232
+     - unit_ctx
+     - a debug read of an ONU entry returned zero after a write
+     - 7 s
+   * - M40
+     - ``rtl/units/pk_notice.v`` 88
+     - unit_notice
+     - ``a_ready_high_otherwise`` of the notice checker
+     - 8 s
 
 M15 turned the increment of a loop in pk_map into a decrement. That loop never
 ends, so synthesis cannot elaborate the module, and the row left the table as
