@@ -239,7 +239,8 @@ from pk_csr stores ``tb_l0_word`` and ``tb_fcyc`` of that cycle into
 ``tb_snap_word`` and ``tb_snap_fcyc``.
 
 pk_tbase registers ``frame_strobe`` and ``frame_strobe_lane`` first, so no
-other unit sees a path from those ports except through that flop. In the strobe
+other unit sees a path from those ports except through that flop, with one
+exception for pk_brx given below. In the strobe
 cycle every output follows the flywheel. In the next cycle the registered strobe
 is checked against the flywheel time of the strobe cycle. An in-place strobe
 changes nothing. A realign replaces the published time of that cycle with the
@@ -259,6 +260,24 @@ a realign cycle is therefore word 1 (lane 1) or word 2 (lane 0) of
 ``tb_align_tag``, in a one-word cycle. pk_brx compares its queue heads with both
 and lets ``tb_realign`` select the result. For the same reason pk_dba adds 2 to
 the frame latched at the cutoff one cycle after the latch.
+
+The receiver strobes of the realign cycle itself must follow the new time, and
+every strobe port of pk_brx comes straight from a flop, so pk_brx decides them
+in the strobe cycle. For this pk_tbase gives the realign of the next cycle
+before its strobe register: ``tb_realign_soon`` (``realign_next``, the term
+that also selects ``tb_cutoff_soon``), ``tb_realign_lane_soon``,
+``tb_align_tag_soon`` and ``tb_slip_soon``. In pk_brx they feed only the fire
+flops. The lane picks the word of the realign cycle for a short compare, and
+the realign term selects between the fire decided from the flywheel and the
+one decided for that word, so the path from ``frame_strobe`` is a few gates
+long.
+
+A queue entry that fires stays in the head one cycle longer, marked done, while
+the entry behind it is compared straight from the FIFO. When the next cycle
+realigns and the entry was not on its word, it goes to a second slot and is
+compared with the new time until it fires or is dropped as late. An entry on
+the word of the realign cycle that was not the one compared in the strobe cycle
+is missed (Known issues).
 
 Table read ports of pk_csr
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

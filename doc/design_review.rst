@@ -316,6 +316,21 @@ the reference model together.
      - realign_busy (27 slips with CUTOFF 0 and 1 around the end of a
        backlogged map, every record and strobe against the model, full
        build), strobe_realign, map_deadline, unit_rpt, unit_plan
+   * - V16
+     - pk_brx decided the strobes of the realign cycle in the strobe cycle,
+       from the flywheel, because it sees the frame strobe only through the
+       input register of pk_tbase. A strobe on the word of that cycle was
+       dropped as late, and a strobe due there on the old count still fired,
+       also at a slip.
+     - medium
+     - pk_tbase gives pk_brx the realign of the next cycle, which selects in
+       front of the fire flops the strobe of the realign word or nothing at a
+       slip. An entry that fires stays in the head for a cycle, so a realign
+       that passes it over takes it back into a second slot, and the entry
+       behind it is compared from the FIFO.
+     - unit_brx_edge (a first alignment with a strobe on the new word and the
+       next in lane 1 after it, and one due on the old count), brx_realign,
+       unit_tbase, strobe_realign, strobe_cross
 
 Budgets checked by the review
 -----------------------------

@@ -709,6 +709,13 @@ A strobe whose word has already passed when it is due (after a slip) does not
 fire and counts in BRX_LATE. No strobe fires for a frame discarded by a slip or
 not sent.
 
+The strobes of the cycle after a realigning frame strobe follow the new time.
+That cycle holds one word, word 1 of the new frame after a lane 1 strobe and
+word 2 after lane 0, and a strobe on that word fires in it in lane 0. A strobe
+that the old count would have reached in that cycle fires at its word in the
+new time, or counts in BRX_LATE when the new time has passed it. At a slip that
+cycle fires nothing, because its frames are discarded.
+
 Equalized time and ranging
 --------------------------
 

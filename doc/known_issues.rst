@@ -9,44 +9,7 @@ reported without failing it.
 Failing tests
 -------------
 
-- unit_brx_edge (brx_realign_edge) fails. pk_brx decides the strobes of the
-  realign cycle in the strobe cycle, from the flywheel, because it sees the
-  strobe only through the register in pk_tbase. A strobe on the word of that
-  cycle (word 1 of the new frame after a lane 1 strobe, word 2 after lane 0)
-  is therefore dropped as late, and a strobe that the flywheel would have
-  reached in that cycle still fires, where the new time has passed its word.
-  The case puts a reset strobe on the new word of that cycle after one first
-  alignment, with the next reset strobe in lane 1 of the cycle after it, and
-  neither fires. After another it puts there a reset strobe due on the old
-  count, and it fires. By reasoning the same cycle
-  also fires at a slip, for a frame that the slip discards. brx_realign and
-  the slip of unit_brx keep that cycle free of strobes.
-- A fix for unit_brx_edge was built and passed the earlier form of
-  unit_brx_edge, unit_brx,
-  unit_tbase, strobe_cross in the full build and strobe_realign in both
-  builds, but it is not
-  in this revision. In the realign cycle it drives the receiver strobe ports
-  from the registered frame strobe through the compares of the queue head,
-  where today every strobe port comes straight from a flop, and that path
-  was timed only in a synthesis of pk_brx alone. That fix also misses
-  the second reset strobe that the case now places in lane 1 of the cycle
-  after the realign cycle, because it takes the strobe fired on the word of
-  the realign cycle out of the queue head only in that cycle, one cycle too
-  late to compare the next entry. A fix that keeps the strobe ports on
-  flops needs the frame strobe a cycle earlier than its input register
-  gives it, so either a path from ``frame_strobe`` reaches the fire flops of
-  pk_brx past that register, or the realign cycle is defined in the
-  specification as a cycle that follows the old time.
-  A synthesis and timing of pk_brx alone on ASAP7, with the flow setting
-  ``UNIT=pk_brx`` of ``syn/config.mk`` run by hand (``make synth`` has no
-  unit top) and ``syn/sta.tcl``, gave a worst clk setup slack at WC of
-  +803.0 ps on the current RTL (18,769 cells) and +527.1 ps with that fix,
-  whose worst paths run from ``tb_realign_lane`` to ``brx_profile`` and
-  ``brx_reset``. The unit ports carry 500 ps of input and output delay, so
-  this does not time the path from the strobe register of pk_tbase to the
-  block ports.
-
-No other test of the CI list or the long list is known to fail. The long
+No test of the CI list or the long list is known to fail. The long
 list passed 45 of 45 runs of both builds in one ``make test-long-both`` run
 on the RTL before V15 (README). The runs made on the current RTL are listed
 in the README under Current RTL.
@@ -235,6 +198,29 @@ Verification gaps
 Weaknesses
 ----------
 
+- pk_tbase gives pk_brx the realign of the next cycle (``tb_realign_soon``,
+  ``tb_realign_lane_soon``, ``tb_align_tag_soon``, ``tb_slip_soon``) from
+  ``frame_strobe`` and ``frame_strobe_lane`` past their input register, so
+  that the strobes of the realign cycle come from flops. In a synthesis of
+  pk_brx alone, run by hand with the flow setting ``UNIT=pk_brx`` of
+  ``syn/config.mk`` and ``syn/sta.tcl`` because ``make synth`` has no unit
+  top, the path from these inputs to the fire flops has +1,101.1 ps of slack
+  at WC against 500 ps of input delay. The worst clk setup slack of pk_brx
+  at WC is +609.8 ps (21,129 cells), against +803.0 ps (18,769 cells) on the
+  RTL before V16. The path from the block port through pk_tbase into pk_brx
+  has not been timed, because ``make synth`` of pk_top has not run on this
+  RTL.
+- Only the entry compared in the strobe cycle (the head, or the FIFO entry
+  behind a head that has fired) can fire in the realign cycle. When an entry
+  ahead of the one on the word of that cycle is neither due nor late on the
+  old count but late on the new one, the entry on the word is missed and
+  counted in BRX_LATE. No test makes this case.
+- No test puts a strobe in the realign cycle of a slip. That cycle fires
+  nothing because ``tb_slip_soon`` holds the fire flops, which was read from
+  the RTL and not run.
+- A late entry still in the FIFO behind a head that has fired waits until it
+  is the head, so its drop and its BRX_LATE count come one cycle later than
+  with a head of its own.
 - The drift margin ahead of an extent covers only bursts already in the
   monitor's list. A burst enters the list at least
   ``16 x (M + 1) - (RL_max - OL_min) - 32`` words before its reset word, so

@@ -200,7 +200,7 @@ Unit tests
    * - unit_brx_edge
      - strobes in the realign cycle of a first alignment, on its new word
        (with the next one in lane 1 of the cycle after it) and due on the old
-       count (a known failure)
+       count
    * - unit_notice
      - notices at nine in ten cycles against a model of the store and the
        read-out: every miss cause, back-to-back notices to one cell, demand

@@ -112,6 +112,10 @@ module pk_top #(
   wire tb_realign;
   wire tb_realign_lane;
   wire [`PK_TAG_W-1:0] tb_align_tag;
+  wire tb_realign_soon;
+  wire tb_realign_lane_soon;
+  wire [`PK_TAG_W-1:0] tb_align_tag_soon;
+  wire tb_slip_soon;
   wire tb_fly_two;
   wire [`PK_TAG_W-1:0] tb_fly_last_tag;
   wire [`PK_WORD_W-1:0] tb_fly_last_word;
@@ -530,6 +534,10 @@ module pk_top #(
       .tb_realign(tb_realign),
       .tb_realign_lane(tb_realign_lane),
       .tb_align_tag(tb_align_tag),
+      .tb_realign_soon(tb_realign_soon),
+      .tb_realign_lane_soon(tb_realign_lane_soon),
+      .tb_align_tag_soon(tb_align_tag_soon),
+      .tb_slip_soon(tb_slip_soon),
       .tb_fly_two(tb_fly_two),
       .tb_fly_last_tag(tb_fly_last_tag),
       .tb_fly_last_word(tb_fly_last_word),
@@ -788,6 +796,10 @@ module pk_top #(
       .tb_realign(tb_realign),
       .tb_realign_lane(tb_realign_lane),
       .tb_align_tag(tb_align_tag),
+      .tb_realign_soon(tb_realign_soon),
+      .tb_realign_lane_soon(tb_realign_lane_soon),
+      .tb_align_tag_soon(tb_align_tag_soon),
+      .tb_slip_soon(tb_slip_soon),
       .tb_fly_two(tb_fly_two),
       .tb_fly_last_tag(tb_fly_last_tag),
       .tb_fly_last_word(tb_fly_last_word),

@@ -27,6 +27,10 @@ module pk_brx_queue #(
     input  wire                  realign,
     input  wire                  realign_lane,
     input  wire [ `PK_TAG_W-1:0] align_tag,
+    input  wire                  realign_soon,
+    input  wire                  realign_lane_soon,
+    input  wire [ `PK_TAG_W-1:0] align_tag_soon,
+    input  wire                  slip_soon,
     output wire                  late_req,
     input  wire                  late_gnt,
     output wire                  fire,
@@ -140,48 +144,92 @@ module pk_brx_queue #(
   );
 
   // HEAD
+  // An entry that hits stays in the head one more cycle, marked done, while
+  // the next entry is compared straight from the FIFO. If a realign comes in
+  // that cycle and the entry did not fire on its word, the entry is taken
+  // back into a second slot, where it is compared with the new time until it
+  // fires or is dropped as late.
   reg head_valid_reg;
+  reg head_done_reg;  // head hit in the last cycle
   reg [ENTRY_W-1:0] head_reg;
+  reg back_valid_reg;
+  reg [ENTRY_W-1:0] back_reg;
+  reg fire_reg;
 
-  // The head is compared with the flywheel time and with both lanes of a
+  wire fired_now = realign & fire_reg;
+  wire take_back = head_done_reg & realign & ~fire_reg;
+  wire head_done = head_done_reg | fired_now;
+  wire back_valid = back_valid_reg | take_back;
+
+  wire [ENTRY_W-1:0] slot_entry[0:1];
+  wire [1:0] slot_valid;
+
+  assign slot_entry[0] = head_done ? fifo_out_data : head_reg;
+  assign slot_entry[1] = back_valid_reg ? back_reg : head_reg;
+  assign slot_valid = {back_valid, head_done ? fifo_out_valid : head_valid_reg};
+
+  // SLOT COMPARES
+  // Each slot is compared with the flywheel time and with both lanes of a
   // realigning strobe, and the strobe only selects among the results, to
   // keep the realign term off the compares. A realign cycle holds one word,
   // word 2 (lane 0 strobe) or word 1 (lane 1 strobe) of the new frame.
   wire [TIME_W-1:0] fly_time = {fly_tag, fly_word};
-  wire [`PK_TAG_W-1:0] head_tag = head_reg[E_TAG+:`PK_TAG_W];
-  wire [`PK_WORD_W-1:0] head_word = head_reg[E_WORD+:`PK_WORD_W];
-  wire [`PK_WORD_W-1:0] head_m1_word = head_reg[E_M1+:`PK_WORD_W];
-  wire [`PK_TAG_W-1:0] head_m1_tag = head_reg[E_M1+`PK_WORD_W+:`PK_TAG_W];
+  wire [1:0] slot_l0;
+  wire [1:0] slot_l1;
+  wire [1:0] slot_late;
 
-  wire fly_l0 = head_valid_reg & (head_reg[E_M1+:TIME_W] == fly_time);
-  wire fly_l1 = head_valid_reg & ~fly_two & (head_reg[E_M2+:TIME_W] == fly_time);
-  wire [`PK_WORD_W-1:0] head_m2_word = head_reg[E_M2+:`PK_WORD_W];
-  wire [`PK_TAG_W-1:0] head_m2_tag = head_reg[E_M2+`PK_WORD_W+:`PK_TAG_W];
-  wire align_m1_tag = (head_m1_tag == align_tag);
-  wire align_m2_tag = (head_m2_tag == align_tag);
-  wire align_l0_lane0 = head_valid_reg & align_m1_tag & (head_m1_word == ALIGN_LAST_LANE0);
-  wire align_l0_lane1 = head_valid_reg & align_m1_tag & (head_m1_word == ALIGN_LAST_LANE1);
-  wire align_l1_lane0 = head_valid_reg & align_m2_tag & (head_m2_word == ALIGN_LAST_LANE0);
-  wire align_l1_lane1 = head_valid_reg & align_m2_tag & (head_m2_word == ALIGN_LAST_LANE1);
+  genvar i;
+  generate
+    for (i = 0; i < 2; i = i + 1) begin : g_slot
+      wire [`PK_TAG_W-1:0] tag = slot_entry[i][E_TAG+:`PK_TAG_W];
+      wire [`PK_WORD_W-1:0] word = slot_entry[i][E_WORD+:`PK_WORD_W];
+      wire [`PK_WORD_W-1:0] m1_word = slot_entry[i][E_M1+:`PK_WORD_W];
+      wire [`PK_TAG_W-1:0] m1_tag = slot_entry[i][E_M1+`PK_WORD_W+:`PK_TAG_W];
+      wire [`PK_WORD_W-1:0] m2_word = slot_entry[i][E_M2+:`PK_WORD_W];
+      wire [`PK_TAG_W-1:0] m2_tag = slot_entry[i][E_M2+`PK_WORD_W+:`PK_TAG_W];
 
-  wire hit_l0 = realign ? (realign_lane ? align_l0_lane1 : align_l0_lane0) : fly_l0;
-  wire hit_l1 = realign ? (realign_lane ? align_l1_lane1 : align_l1_lane0) : fly_l1;
-  wire hit = hit_l0 | hit_l1;
+      wire fly_l0 = (slot_entry[i][E_M1+:TIME_W] == fly_time);
+      wire fly_l1 = ~fly_two & (slot_entry[i][E_M2+:TIME_W] == fly_time);
+      wire align_m1_tag = (m1_tag == align_tag);
+      wire align_m2_tag = (m2_tag == align_tag);
+      wire align_l0_lane0 = align_m1_tag & (m1_word == ALIGN_LAST_LANE0);
+      wire align_l0_lane1 = align_m1_tag & (m1_word == ALIGN_LAST_LANE1);
+      wire align_l1_lane0 = align_m2_tag & (m2_word == ALIGN_LAST_LANE0);
+      wire align_l1_lane1 = align_m2_tag & (m2_word == ALIGN_LAST_LANE1);
 
-  // Late when the strobe word is at or before the last word of this cycle.
-  // Tags more than three frames behind or ahead count as behind.
-  wire [`PK_TAG_W-1:0] late_rel = head_tag - fly_tag;
-  wire fly_late = late_rel[2] | ((late_rel == 3'd0) & (head_word <= fly_word));
-  wire [`PK_TAG_W-1:0] align_rel = head_tag - align_tag;
-  wire align_behind = align_rel[2];
-  wire align_now = (align_rel == 3'd0);
-  wire align_late_lane0 = align_behind | (align_now & (head_word <= ALIGN_LAST_LANE0));
-  wire align_late_lane1 = align_behind | (align_now & (head_word <= ALIGN_LAST_LANE1));
-  wire late = head_valid_reg & (realign ? (realign_lane ? align_late_lane1 : align_late_lane0) : fly_late);
+      // Late when the strobe word is at or before the last word of this
+      // cycle. Tags more than three frames behind or ahead count as behind.
+      wire [`PK_TAG_W-1:0] late_rel = tag - fly_tag;
+      wire fly_late = late_rel[2] | ((late_rel == 3'd0) & (word <= fly_word));
+      wire [`PK_TAG_W-1:0] align_rel = tag - align_tag;
+      wire align_behind = align_rel[2];
+      wire align_now = (align_rel == 3'd0);
+      wire align_late_lane0 = align_behind | (align_now & (word <= ALIGN_LAST_LANE0));
+      wire align_late_lane1 = align_behind | (align_now & (word <= ALIGN_LAST_LANE1));
 
-  assign late_req = late & ~hold;
+      assign slot_l0[i] = slot_valid[i] &
+          (realign ? (realign_lane ? align_l0_lane1 : align_l0_lane0) : fly_l0);
+      assign slot_l1[i] = slot_valid[i] &
+          (realign ? (realign_lane ? align_l1_lane1 : align_l1_lane0) : fly_l1);
+      assign slot_late[i] = slot_valid[i] &
+          (realign ? (realign_lane ? align_late_lane1 : align_late_lane0) : fly_late);
+    end
+  endgenerate
 
-  wire pop = hit | (late_req & late_gnt);
+  // The taken back entry is ahead of the others in time, so only a late one
+  // can leave the next entry due beside it.
+  wire back_hit = slot_l0[1] | slot_l1[1];
+  wire hit = (slot_l0[0] | slot_l1[0]) & ~back_hit;
+  wire hit_l1 = slot_l1[1] | (slot_l1[0] & ~back_hit);
+  wire late = slot_late[0];
+
+  // One late request per cycle, the taken back entry first. A late entry
+  // still in the FIFO waits until it is the head.
+  assign late_req = (back_valid ? slot_late[1] : late & ~head_done) & ~hold;
+
+  wire late_drop = late_req & late_gnt;
+  wire back_leave = back_hit | (back_valid & late_drop);
+  wire pop = head_done | (~back_valid & late_drop);
   assign head_load = fifo_out_valid & (~head_valid_reg | pop);
 
   always @(posedge clk) begin
@@ -191,13 +239,43 @@ module pk_brx_queue #(
   end
 
   always @(posedge clk) begin
+    if (rst || flush) head_done_reg <= 1'b0;
+    else head_done_reg <= hit;
+  end
+
+  always @(posedge clk) begin
     if (head_load) head_reg <= fifo_out_data;
   end
 
+  always @(posedge clk) begin
+    if (rst || flush) back_valid_reg <= 1'b0;
+    else back_valid_reg <= back_valid & ~back_leave;
+  end
+
+  always @(posedge clk) begin
+    if (take_back) back_reg <= head_reg;
+  end
+
   // FIRE
-  reg                  fire_reg;
-  reg                  fire_lane_reg;
+  // The strobes of the cycle after a realigning frame strobe are decided one
+  // cycle ahead, from the frame strobe itself, so that they also come from a
+  // flop. The front entry on the word of that cycle fires there in lane 0,
+  // except at a slip.
+  wire [`PK_TAG_W-1:0] front_tag = slot_entry[0][E_TAG+:`PK_TAG_W];
+  wire [`PK_WORD_W-1:0] front_word = slot_entry[0][E_WORD+:`PK_WORD_W];
+  wire soon_tag = (front_tag == align_tag_soon);
+  wire soon_lane0 = soon_tag & (front_word == ALIGN_LAST_LANE0);
+  wire soon_lane1 = soon_tag & (front_word == ALIGN_LAST_LANE1);
+  wire soon_hit = slot_valid[0] & (realign_lane_soon ? soon_lane1 : soon_lane0);
+
+  reg fire_lane_reg;
   reg [`PK_PROF_W-1:0] fire_profile_reg;
+
+  wire fly_fire = (hit | back_hit) & ~hold;
+  wire soon_fire = soon_hit & ~back_valid & ~late_drop & ~slip_soon & ~hold;
+  wire fire_next = realign_soon ? soon_fire : fly_fire;
+  wire [`PK_PROF_W-1:0] fire_profile_next = (back_hit & ~realign_soon) ?
+      slot_entry[1][E_PROF+:`PK_PROF_W] : slot_entry[0][E_PROF+:`PK_PROF_W];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -205,9 +283,9 @@ module pk_brx_queue #(
       fire_lane_reg    <= 1'b0;
       fire_profile_reg <= {`PK_PROF_W{1'b0}};
     end else begin
-      fire_reg         <= hit & ~hold;
-      fire_lane_reg    <= hit_l1 & ~hold;
-      fire_profile_reg <= (hit & ~hold) ? head_reg[E_PROF+:`PK_PROF_W] : {`PK_PROF_W{1'b0}};
+      fire_reg         <= fire_next;
+      fire_lane_reg    <= ~realign_soon & hit_l1 & ~hold;
+      fire_profile_reg <= fire_next ? fire_profile_next : {`PK_PROF_W{1'b0}};
     end
   end
 

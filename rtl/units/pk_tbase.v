@@ -23,6 +23,10 @@ module pk_tbase (
     output wire                   tb_realign,
     output wire                   tb_realign_lane,
     output wire [  `PK_TAG_W-1:0] tb_align_tag,
+    output wire                   tb_realign_soon,
+    output wire                   tb_realign_lane_soon,
+    output wire [  `PK_TAG_W-1:0] tb_align_tag_soon,
+    output wire                   tb_slip_soon,
     output wire                   tb_fly_two,
     output wire [  `PK_TAG_W-1:0] tb_fly_last_tag,
     output wire [ `PK_WORD_W-1:0] tb_fly_last_word,
@@ -324,6 +328,15 @@ module pk_tbase (
   end
 
   assign tb_cutoff_soon = cutoff_soon_reg;
+
+  // REALIGN OF THE NEXT CYCLE
+  // The realign terms bypass the strobe register so that pk_brx can register
+  // the strobes of a realign cycle. They must feed only a short select in
+  // front of flops.
+  assign tb_realign_soon = realign_next;
+  assign tb_realign_lane_soon = frame_strobe_lane;
+  assign tb_align_tag_soon = align_tag_next;
+  assign tb_slip_soon = realign_next & aligned_next;
 
   // STATUS
   assign tb_locked = locked_reg;

@@ -20,6 +20,10 @@ module brx_queue_prop (
     input wire                  realign,
     input wire                  realign_lane,
     input wire [ `PK_TAG_W-1:0] align_tag,
+    input wire                  realign_soon,
+    input wire                  realign_lane_soon,
+    input wire [ `PK_TAG_W-1:0] align_tag_soon,
+    input wire                  slip_soon,
     input wire                  late_gnt,
     input wire                  pick
 );
@@ -61,6 +65,10 @@ module brx_queue_prop (
       .realign     (realign),
       .realign_lane(realign_lane),
       .align_tag   (align_tag),
+      .realign_soon     (realign_soon),
+      .realign_lane_soon(realign_lane_soon),
+      .align_tag_soon   (align_tag_soon),
+      .slip_soon        (slip_soon),
       .late_req    (late_req),
       .late_gnt    (late_gnt),
       .fire        (fire),

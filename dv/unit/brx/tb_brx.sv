@@ -43,6 +43,10 @@ module tb_brx;
   logic        tb_realign;
   logic        tb_realign_lane;
   logic [ 2:0] tb_align_tag;
+  logic        tb_realign_soon;
+  logic        tb_realign_lane_soon;
+  logic [ 2:0] tb_align_tag_soon;
+  logic        tb_slip_soon;
   logic        tb_fly_two;
   logic [ 2:0] tb_fly_last_tag;
   logic [16:0] tb_fly_last_word;
@@ -88,6 +92,10 @@ module tb_brx;
       .tb_realign       (tb_realign),
       .tb_realign_lane  (tb_realign_lane),
       .tb_align_tag     (tb_align_tag),
+      .tb_realign_soon  (tb_realign_soon),
+      .tb_realign_lane_soon(tb_realign_lane_soon),
+      .tb_align_tag_soon(tb_align_tag_soon),
+      .tb_slip_soon     (tb_slip_soon),
       .tb_fly_two       (tb_fly_two),
       .tb_fly_last_tag  (tb_fly_last_tag),
       .tb_fly_last_word (tb_fly_last_word),
@@ -117,6 +125,10 @@ module tb_brx;
       .tb_realign         (tb_realign),
       .tb_realign_lane    (tb_realign_lane),
       .tb_align_tag       (tb_align_tag),
+      .tb_realign_soon    (tb_realign_soon),
+      .tb_realign_lane_soon(tb_realign_lane_soon),
+      .tb_align_tag_soon  (tb_align_tag_soon),
+      .tb_slip_soon       (tb_slip_soon),
       .tb_fly_two         (tb_fly_two),
       .tb_fly_last_tag    (tb_fly_last_tag),
       .tb_fly_last_word   (tb_fly_last_word),
