@@ -218,11 +218,11 @@ clock tree as a neighbour's flop would.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | pk_tbase | 1,691 | 0 | 203 | 0 | 44% | +522.1 ps | +35.7 ps | +711.6 ps | +32.3 ps | 0 | 0 | 11 min | before V11 |
 | pk_ctx | 12,912 | 18 | 1,472 | 5,056 | 31% | +444.9 ps | +11.5 ps | +720.3 ps | +8.5 ps | 0 | 0 | 127 min | before V11 |
-| pk_rpt | 18,556 | 4 | 2,426 | 1,124 | 42% | +524.6 ps | +27.1 ps | +835.6 ps | +0.4 ps | 0 | 0 | 74 min | before V14 |
+| pk_rpt | 35,109 | 4 | 4,480 | 1,124 | 43% | +485.4 ps | +97.4 ps | +808.1 ps | +46.5 ps | 0 | 0 | 44 min | current |
 | pk_notice | 12,395 | 5 | 1,288 | 1,358 | 44% | +501.3 ps | +11.6 ps | +821.6 ps | +3.8 ps | 0 | 0 | 60 min | current |
 | pk_stat | 22,920 | 28 | 1,726 | 7,865 | 27% | +485.0 ps | +44.1 ps | +924.2 ps | +16.4 ps | 0 | 0 | 80 min | current |
 | pk_plan | 17,269 | 10 | 2,215 | 2,094 | 37% | +175.5 ps | +39.1 ps | +819.2 ps | +2.0 ps | 0 | 0 | 64 min | before V15 |
-| pk_brx | 19,262 | 0 | 2,685 | 0 | 41% | +486.0 ps | +13.9 ps | +984.6 ps | +18.2 ps | 0 | 0 | 75 min | current |
+| pk_brx | 19,262 | 0 | 2,685 | 0 | 41% | +486.0 ps | +13.9 ps | +984.6 ps | +18.2 ps | 0 | 0 | 75 min | before V16 |
 | pk_dba | 27,968 | 8 | 4,461 | 2,247 | 42% | +259.4 ps | +8.8 ps | +858.9 ps | +12.6 ps | 0 | 0 | 92 min | current |
 
 Each row is one `make pnr UNIT=<unit>` run with the unit port delays taken
@@ -246,15 +246,15 @@ clock pin, the clock tree step of pk_rpt found 141 hold endpoints under the
 10 ps margin and inserted 191 hold buffers, where the ideal-clock delays had
 left 1,077 endpoints and stopped at the buffer limit.
 
-The pk_rpt row is of the RTL before its moved bits (V14). On the RTL after
-V14 and before V15 the unit has 32,867 cells, and its layout (104 minutes in the same loaded
-run as pk_brx) routed with 0 DRC errors and 0 unrouted nets, setup slack of
-+550.5 ps at WC and +825.8 ps at BC and hold slack of +22.2 ps at WC, but
--9.8 ps of hold at BC on a write data pin of its FIFO RAM fed straight from
-the `tb_frame` port, so `make pnr` fails it. The fake macros have one
-liberty view for both corners, so such a pin loses about 30 ps of hold from
-WC to BC while the repair works at WC. `syn/config.mk` now gives pk_rpt a
-hold margin of 50 ps for its next run. pk_tbase and pk_ctx have not changed
+The pk_rpt row is of the current RTL, with a hold margin of 50 ps
+(`syn/config.mk`), and ran with four cores beside the reduced pk_range run at
+a load of 2 to 14. Its clock tree step found 950 endpoints under that margin
+and inserted 2,114 hold buffers. The RTL before V14 (18,556 cells) had passed
+with +0.4 ps of hold at BC. The RTL after V14 and before V15 (32,867 cells,
+104 minutes beside other runs) routed with 0 DRC errors but -9.8 ps of hold at BC on a write data pin of its FIFO RAM fed
+straight from the `tb_frame` port. The fake macros have one liberty view for
+both corners, so such a pin loses about 30 ps of hold from WC to BC while the
+repair works at WC, and the 50 ps margin covers that. pk_tbase and pk_ctx have not changed
 since their runs, except that `pk_ram_1r1w` now leaves out an unused output
 register in its REQ_REG form.
 
