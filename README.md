@@ -102,27 +102,30 @@ same logic as before (a Yosys equivalence check), and the slot option leaves
 the full build's logic as it was (see the known issues for how far that was
 checked). Rows marked "before V15" ran on the RTL with all of those but
 before pk_rpt kept a cutoff that comes during a run (V15), which changes
-pk_rpt, pk_plan and the cutoff that pk_dba takes. "Current" is this
-revision. Only the runs named under "Current RTL" below ran on it.
+pk_rpt, pk_plan and the cutoff that pk_dba takes. Rows marked "before V16"
+ran on the RTL with V15 but before the strobes of the realign cycle were
+registered (V16), which changes only pk_brx, pk_tbase and their wiring in
+pk_top. "Current" is this revision. Only the runs named under "Current RTL"
+below ran on it.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | current | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | current | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst | current | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | before V15 | `make test TEST=share_1024 SEED=1` |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | current | `make test TEST=map_deadline SEED=1` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | current | `make test TEST=map_deadline SEED=1` |
-| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | before V15 | `make test TEST=strobe_cross SEED=1` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | before V16 | `make test TEST=saturate_64 SEED=7` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | before V16 | `make test TEST=saturate_64 SEED=7` |
+| Surplus share against weight | within 2% | 0.01% at worst | before V16 | `make test TEST=saturate_64 SEED=7` |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | before V16 | `make test TEST=share_1024 SEED=1` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,660 | before V16 | `make test TEST=map_deadline SEED=1` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | before V16 | `make test TEST=map_deadline SEED=1` |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | current | `make test TEST=strobe_cross SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | before V11 | `make test TEST=unit_dba SEED=1` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | before V15 | `make test TEST=range_drift SEED=1` |
-| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V15 | `make test TEST=mon_dense SEED=1` |
-| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | before V15 | `make test TEST=notice_load SEED=1` |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +185.5 ps / +896.8 ps | before V15 | `make synth` |
-| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (148 endpoints, flops straight to register-file write pins) | before V15 | `make synth` |
-| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.7 ps / +1,755.6 ps | before V15 | `make synth` |
-| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | before V15 | `make synth` |
-| Standard cells and macros | | 289,791 cells (46,658 flops), 167 macros, 93,428 um2 (39,666 um2 of cells) | before V15 | `make synth` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
+| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V16 | `make test TEST=mon_dense SEED=1` |
+| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | before V16 | `make test TEST=notice_load SEED=1` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +149.1 ps / +896.7 ps | current | `make synth` |
+| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps (flops straight to register-file write pins) | current | `make synth` |
+| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.7 ps / +1,755.6 ps | current | `make synth` |
+| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | current | `make synth` |
+| Standard cells and macros | | 293,046 cells (46,938 flops), 167 macros, 93,784 um2 (40,023 um2 of cells) | current | `make synth` |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 unbounded proofs pass (93 s, 2 jobs) | before V11 | `make formal` |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | before V11 | `make xcheck` |
 | Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words (build 875 s, run 976 s, 4.7 GB) | before V11 | `make gate` |
@@ -145,24 +148,22 @@ Verilator's own. It also marks the line of an `if` as hit when only the
 `else` arm runs. An earlier count of Verilator's branch points alone gave
 98.9% of branches (1,395 of 1,410) on an earlier revision.
 
-The long list (`make test-long-both JOBS=2`) passed 45 of 45 runs, 30 in the
-full build and 15 in the min build, on the RTL before V15 in 3,680 s at a load
-of 9 to 20 on 8 cores, beside three layouts and a synthesis (of which 387 s
-built the min simulator; the full one came from the compiler cache). Its
-longest runs were range_drift (669 s), saturate_64 (631 s) and report_return
-(533 s in the full build, 377 s in the min build). The rows above that name a
-long test come from this run and print the same figures as before V14.
-report_return takes ONU 0 out of service for exactly 9, 17 and 100 frames and
-compares all 15 estimates on its return with the model. strobe_cross belongs
-to the CI list, and its row comes from the CI list run named under Current
-RTL. The tests added since then (swap_all, range_frame_end,
-commit_profile_index and realign_busy) ran alone, each with its own `make
-test` (doc/verification.rst).
+The long list (`make test-long-both JOBS=2`) passed 50 of 50 runs of both
+builds on the RTL before V16 in 3,190 s, at a load of 6 to 14 on 8 cores
+beside two layouts, a synthesis and unit simulations, at the lowest priority
+(`nice`). Its longest runs were saturate_64 (1,067 s) and range_drift (893 s).
+The rows above that name a long test and are marked "before V16" come from
+this run and print the same figures as the run before V15. report_return takes
+ONU 0 out of service for exactly 9, 17 and 100 frames and compares all 15
+estimates on its return with the model. On the current RTL range_drift,
+mon_dense and strobe_realign ran in the full build and the CI list in both
+builds (Current RTL). strobe_cross belongs to the CI list.
 
 The timing figures come from synthesis only, without placement or wires, from
-one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the RTL
-before V15, which took 17 minutes at a load of 9 to 15 on 8 cores beside three
-layouts and simulations. The `s_axil_aclk` slack includes the bound of
+one run of `make synth` (flat, `syn/sta.tcl` at both corners) on the current
+RTL, which took 11 minutes at a load of about 8 on 8 cores beside two layouts
+and simulations. The same command gave +185.5 ps setup at the slow corner on
+the RTL before V15, and the worst path moved into the CRC of pk_map. The `s_axil_aclk` slack includes the bound of
 1,875 ps on every path between the two clocks. The block grew from 250,639
 cells on the earlier RTL to 308,372 before V11, mostly in pk_mon, whose
 expected-burst list and event queues doubled (V1 and V3 of the design
@@ -187,15 +188,18 @@ and passes on this one. The long list, `make formal`, the whole mutant table,
 synthesis and the gate-level checks have not run on it.
 
 The revision that keeps a cutoff arriving during a run (V15) changes pk_rpt,
-pk_plan and the wiring of pk_top, and is the current RTL. On it we ran a
-clean-clone `bash .ci/run` (lint and elaboration of both builds, `make
-formal` 10 of 10, `make coverage` with the CI list of both builds, `make
-xcheck` and the mutant table, CI time below), realign_busy in both builds,
-strobe_realign, map_deadline and saturate_64 with seed 7 in the full build
-(`make test-long BUILD=<build> TEST=<name>`), and unit_rpt and unit_plan.
-realign_busy failed on the RTL before V15 and passes on it, with no
-scoreboard error in its 27 slips. The rest of the long list, synthesis, the
-gate-level checks and the layouts ran on the RTL before V15.
+pk_plan and the wiring of pk_top. On it we ran a clean-clone `bash .ci/run`
+(CI time below), the long list of both builds (above), and the layouts of
+pk_rpt and the reduced pk_range and pk_mon (Layout).
+
+The revision that registers the strobes of the realign cycle (V16) changes
+pk_brx, pk_tbase and the wiring of pk_top, and is the current RTL. On it we
+ran `make lint` and `make elab` of both builds, the CI list of both builds
+(`make test-both JOBS=2`, 45 of 45 passed in 780 s), range_drift, mon_dense
+and strobe_realign in the full build, unit_brx, unit_brx_edge, unit_tbase,
+the proof of pk_brx_queue, the mutants of pk_brx and pk_tbase (M18, M19, M20
+and M72, all killed) and `make synth`. realign_backlog and the new checks of
+realign_busy ran alone on the RTL before V16.
 
 ### Layout
 
