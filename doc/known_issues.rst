@@ -10,8 +10,8 @@ Failing tests
 -------------
 
 No test of the CI list or the long list is known to fail. The long
-list passed 45 of 45 runs of both builds in one ``make test-long-both`` run
-on the RTL before V15 (README). The runs made on the current RTL are listed
+list passed 50 of 50 runs of both builds in one ``make test-long-both`` run
+on the RTL before V16 (README). The runs made on the current RTL are listed
 in the README under Current RTL.
 
 Targets and checks not yet run
@@ -110,10 +110,9 @@ Targets and checks not yet run
   The last CI run took 51 min beside two layouts and single tests, of
   which the instrumented list took 1,689 s.
 - The long list has not run as a whole on the current RTL. It passed as a
-  whole on the RTL before V15. V15 changes when pk_dba takes the cutoff (one
-  cycle after it, from pk_rpt) and holds a run until pk_plan is idle, and on
-  it only realign_busy, strobe_realign, map_deadline and the CI list have
-  run (README).
+  whole on the RTL before V16. V16 changes only how pk_brx fires the strobes
+  of the realign cycle, and on it range_drift, mon_dense, strobe_realign and
+  the CI list have run (README).
 - pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
   of the flow on the unit alone
   (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)
