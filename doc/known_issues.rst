@@ -9,7 +9,20 @@ reported without failing it.
 Failing tests
 -------------
 
-No test of the CI list or the long list is known to fail. The long
+- unit_brx_passed (brx_realign_passed) fails. pk_brx decides the fire of the
+  realign cycle in the strobe cycle from the entry compared there (the head,
+  or the FIFO entry behind a head that has fired). When that entry is neither
+  due nor late on the old count but late on the new one, the entry behind it
+  on the word of the realign cycle does not fire, and it is dropped as late
+  after the realign and counted in BRX_LATE. The specification has that
+  strobe fire in lane 0 of the realign cycle, and only the passed entries
+  count as late. The case puts one or two frame 0 strobes of each kind after
+  the strobe cycle of a first alignment and the first frame 1 strobe of each
+  kind on the word of the realign cycle. In all 12 segments (both strobe
+  lanes) the 3 strobes on that word are missed and counted late
+  (``make test TEST=unit_brx_passed``, seed 1, current RTL).
+
+No other test of the CI list or the long list is known to fail. The long
 list passed 45 of 45 runs of both builds in one ``make test-long-both`` run
 on the RTL before V15 (README). The runs made on the current RTL are listed
 in the README under Current RTL.
@@ -222,14 +235,6 @@ Weaknesses
   RTL before V16. The path from the block port through pk_tbase into pk_brx
   has not been timed, because ``make synth`` of pk_top has not run on this
   RTL.
-- Only the entry compared in the strobe cycle (the head, or the FIFO entry
-  behind a head that has fired) can fire in the realign cycle. When an entry
-  ahead of the one on the word of that cycle is neither due nor late on the
-  old count but late on the new one, the entry on the word is missed and
-  counted in BRX_LATE. No test makes this case.
-- No test puts a strobe in the realign cycle of a slip. That cycle fires
-  nothing because ``tb_slip_soon`` holds the fire flops, which was read from
-  the RTL and not run.
 - A late entry still in the FIFO behind a head that has fired waits until it
   is the head, so its drop and its BRX_LATE count come one cycle later than
   with a head of its own.

@@ -201,6 +201,18 @@ Unit tests
      - strobes in the realign cycle of a first alignment, on its new word
        (with the next one in lane 1 of the cycle after it) and due on the old
        count
+   * - unit_brx_slip
+     - a slip strobe in either lane a few thousand cycles after a first
+       alignment in either lane. Every kind has strobes up to the slip cycle,
+       which fire, and then either a strobe due on the old count in the
+       realign cycle or one on the word of that cycle in the new frame. The
+       test fails when any strobe of the frames planned before the slip fires
+       after the slip cycle or counts in BRX_LATE
+   * - unit_brx_passed
+     - a first alignment with one or two strobes of each kind that the new
+       time has passed ahead of a strobe on the word of the realign cycle,
+       which must fire there in lane 0 while only the passed ones count in
+       BRX_LATE (Known issues, Failing tests)
    * - unit_notice
      - notices at nine in ten cycles against a model of the store and the
        read-out: every miss cause, back-to-back notices to one cell, demand

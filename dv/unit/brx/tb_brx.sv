@@ -177,13 +177,20 @@ module tb_brx;
 
   int errors = 0;
 
-  // Read data is random unless a read was issued two cycles before
+  // Read data is random unless a read was issued two cycles before. A read
+  // granted in the slip pulse is issued in the next cycle, when pk_map has
+  // already marked its slot dead, so a dead slot is accepted there. pk_brx
+  // flushes that read.
+  logic slip_q;
+
   always @(posedge clk) begin
     read_valid_q <= ring_rd_en;
     read_data_q  <= ring_desc[ring_rd_slot][ring_rd_index];
     ring_rd_data <= read_valid_q ? read_data_q : {$urandom, $urandom};
-    if (!rst && ring_rd_en && (ring_state[ring_rd_slot] != 2'd2 ||
-                               {1'b0, ring_rd_index} >= ring_count[ring_rd_slot])) begin
+    slip_q       <= tb_slip;
+    if (!rst && ring_rd_en &&
+        (!(ring_state[ring_rd_slot] == 2'd2 || (slip_q && ring_state[ring_rd_slot] == 2'd3)) ||
+         {1'b0, ring_rd_index} >= ring_count[ring_rd_slot])) begin
       errors++;
       $display("ERROR: ring read of slot %0d index %0d, state %0d, count %0d", ring_rd_slot,
                ring_rd_index, ring_state[ring_rd_slot], ring_count[ring_rd_slot]);
@@ -373,14 +380,14 @@ module tb_brx;
   endtask
 
   // Strobes of frames discarded by the slip, due after it, never fire
-  task automatic discard_after_slip();
+  task automatic discard_after_slip(bit allow_near);
     longint c;
     longint drop[$];
     for (int k = 0; k < KINDS; k++) begin
       drop.delete();
       if (expect_q[k].first(c)) begin
         do begin
-          if (c >= slip_cycle - 2 && c <= slip_cycle + 2) begin
+          if (!allow_near && c >= slip_cycle - 2 && c <= slip_cycle + 2) begin
             errors++;
             $display("ERROR: scenario puts a strobe next to the slip");
           end
@@ -566,7 +573,7 @@ module tb_brx;
       @(negedge clk);
       rst = 1'b0;
       ring_cycle(c);
-      if (c == slip_cycle) discard_after_slip();
+      if (c == slip_cycle) discard_after_slip(1'b0);
       strobe            = strobe_at(c, lane);
       frame_strobe      = strobe;
       frame_strobe_lane = strobe ? lane : 1'($urandom_range(0, 1));
@@ -615,7 +622,9 @@ module tb_brx;
   bit     align_lane;
   longint segment_end;
   int     count_align_fire[2][2];  // fired in the cycle after the realign, by strobe and fire lane
+  int     count_on_word = 0;  // strobes expected on the word of the realign cycle
   bit     edge_case;
+  bit     passed_case;
 
   // Free-running word u lies in cycle floor(2 u / 3), lane (u mod 3 == 1).
   // After the strobe, word u of the count from word 0 of frame 1 lies in
@@ -650,6 +659,22 @@ module tb_brx;
     end
   endtask
 
+  task automatic clear_expected();
+    for (int k = 0; k < KINDS; k++) expect_q[k].delete();
+    expected_total = 0;
+    expected_late  = 0;
+  endtask
+
+  // Random profiles and the expected strobes of frames 0 to frames - 1
+  task automatic expect_frames(int frames);
+    for (int f = 0; f < frames; f++)
+      for (int b = 0; b < burst_count[f]; b++) begin
+        burst_profile[f][b] = $urandom_range(0, 3);
+        for (int k = 0; k < KINDS; k++)
+          expect_aligned(k, f, burst_offset[f][b][k], (k == 0) ? burst_profile[f][b] : 0);
+      end
+  endtask
+
   // One word of free-running cycle c, either word when it holds two
   function automatic longint word_in_cycle(longint c);
     word_in_cycle = (3 * c + 1) / 2;
@@ -664,7 +689,9 @@ module tb_brx;
   // The realign cycle is kept free of strobes, except in the edge case: its
   // second segment puts a reset strobe on the word of that cycle and the next
   // one in lane 1 of the cycle after it, and its third one puts the last
-  // reset strobe of frame 0 in that cycle of the free-running count.
+  // reset strobe of frame 0 in that cycle of the free-running count. In
+  // brx_realign_passed every segment is late and frame 1 starts each kind on
+  // the word of the realign cycle, behind the strobes the realign has passed.
   task automatic make_aligned_segment(int s, bit late);
     longint ws;
     longint first_word;
@@ -672,9 +699,7 @@ module tb_brx;
     int     ahead;
     int     behind;
     int     after;
-    for (int k = 0; k < KINDS; k++) expect_q[k].delete();
-    expected_total = 0;
-    expected_late  = 0;
+    clear_expected();
     align_lane     = (s < SEGMENTS - LANE0_SEGMENTS);
     ws             = $urandom_range(3000, 30000);
     align_cycle    = floor_div(2 * ws, 3);
@@ -699,7 +724,7 @@ module tb_brx;
       end
       if (late) w = int'($urandom_range(0, 4)) - 4;
       else w = first_word + ((k + s) % 3 == 2 ? $urandom_range(0, 1) : (k + s) % 3);
-      if (edge_case && s == 1 && k == 0) w = first_word - 1;
+      if ((edge_case && s == 1 && k == 0) || passed_case) w = first_word - 1;
       for (int b = 0; b < after; b++) begin
         burst_offset[1][b][k] = w;
         if (late && b == 0) w = 40 + $urandom_range(0, 20);
@@ -707,12 +732,7 @@ module tb_brx;
         else w += (b < 20) ? $urandom_range(2, 5) : $urandom_range(2, 500);
       end
     end
-    for (int f = 0; f < 2; f++)
-      for (int b = 0; b < burst_count[f]; b++) begin
-        burst_profile[f][b] = $urandom_range(0, 3);
-        for (int k = 0; k < KINDS; k++)
-          expect_aligned(k, f, burst_offset[f][b][k], (k == 0) ? burst_profile[f][b] : 0);
-      end
+    expect_frames(2);
     segment_end = 0;
     for (int k = 0; k < KINDS; k++)
       if (align_cycle + burst_offset[1][after-1][k] > segment_end)
@@ -720,8 +740,78 @@ module tb_brx;
     segment_end += 100;
   endtask
 
-  task automatic deliver_aligned();
-    for (int f = 0; f < 2; f++) begin
+  // SLIP AFTER THE FIRST ALIGNMENT
+  // The first strobe aligns frame 1, and a second one out of place comes a few
+  // thousand cycles later, so frames 0 to 2 are planned before the slip and
+  // nothing of them may fire after it. Each kind has strobes of frame 1 up to
+  // the slip cycle or the one before, then one kind goes on from the realign
+  // cycle on the old count and the other two put their next strobe on the word
+  // of that cycle in the new frame 2. Frame 2 adds strobes of its own.
+  localparam int SLIP_SEGMENTS = 8;
+
+  bit slip_case;
+  bit slip_lane;
+  int count_slip_old = 0;  // kinds due on the old count in the realign cycle
+  int count_slip_new[2] = '{0, 0};  // kinds on the new word, by slip lane
+
+  task automatic make_slip_segment(int s);
+    longint ws;
+    longint w;
+    longint c;
+    longint new_word;
+    int     head_count;
+    int     tail_count;
+    bit     old_kind;
+    clear_expected();
+    slip_lane      = s % 2;
+    align_lane     = (s / 2) % 2;
+    ws             = $urandom_range(3000, 30000);
+    align_cycle    = floor_div(2 * ws, 3);
+    slip_cycle     = align_cycle + $urandom_range(2000, 4000);
+    dead_cycle     = slip_cycle + 2;  // pk_map marks the slots dead at the end of the slip pulse
+    new_word       = slip_lane ? 1 : 2;
+    head_count     = $urandom_range(3, 12);
+    tail_count     = $urandom_range(1, 6);
+
+    // Frame 1 word u - align_lane lies in cycle align_cycle + floor(2 u / 3)
+    burst_count[0] = 0;
+    burst_count[1] = head_count + tail_count;
+    burst_count[2] = 20;
+    for (int k = 0; k < KINDS; k++) begin
+      old_kind = (k == s % KINDS);
+      c = old_kind ? slip_cycle - 1 : slip_cycle - $urandom_range(0, 1);
+      w = word_in_cycle(c - align_cycle) - align_lane;
+      for (int b = head_count - 1; b >= 0; b--) begin
+        burst_offset[1][b][k] = w;
+        w -= (b > head_count - 4) ? $urandom_range(2, 5) : $urandom_range(2, 200);
+      end
+      if (old_kind) begin
+        w = word_in_cycle(slip_cycle + 1 - align_cycle) - align_lane;
+        count_slip_old++;
+      end else begin
+        w = FRAME_WORDS + new_word;
+        count_slip_new[slip_lane]++;
+      end
+      for (int b = head_count; b < head_count + tail_count; b++) begin
+        burst_offset[1][b][k] = w;
+        w += $urandom_range(2, 5);
+      end
+      w = $urandom_range(100, 200);
+      for (int b = 0; b < burst_count[2]; b++) begin
+        burst_offset[2][b][k] = w;
+        w += $urandom_range(2, 300);
+      end
+    end
+    expect_frames(3);
+
+    segment_end = 0;
+    for (int k = 0; k < KINDS; k++)
+      if (expect_q[k].last(c) && c + 100 > segment_end) segment_end = c + 100;
+    discard_after_slip(1'b1);
+  endtask
+
+  task automatic deliver_aligned(int frames);
+    for (int f = 0; f < frames; f++) begin
       ring_state[f] = 2'd2;
       ring_tag[f]   = 3'(f);
       write_frame(f);
@@ -733,29 +823,39 @@ module tb_brx;
     int total_late = 0;
     int missed = 0;
     bit late;
-    for (int s = 0; s < SEGMENTS; s++) begin
+    bit realign_lane;
+    for (int s = 0; s < (slip_case ? SLIP_SEGMENTS : SEGMENTS); s++) begin
       @(negedge clk);
       rst          = 1'b1;
       frame_strobe = 1'b0;
       clear_ring();
-      late = (s % 4 == 3);
-      make_aligned_segment(s, late);
-      deliver_aligned();
+      late       = passed_case || (s % 4 == 3);
+      slip_cycle = -10;
+      dead_cycle = -10;
+      if (slip_case) make_slip_segment(s);
+      else make_aligned_segment(s, late);
+      deliver_aligned(slip_case ? 3 : 2);
+      for (int k = 0; k < KINDS; k++) count_on_word += expect_q[k].exists(align_cycle + 1);
       count_late = 0;
       repeat (4) @(negedge clk);
 
       for (longint c = 0; c < segment_end; c++) begin
         @(negedge clk);
         rst = 1'b0;
-        frame_strobe      = (c == align_cycle);
-        frame_strobe_lane = frame_strobe ? align_lane : 1'($urandom_range(0, 1));
+        if (c == dead_cycle)
+          for (int f = 0; f < 4; f++) if (ring_state[f] != 2'd0) ring_state[f] = 2'd3;
+        frame_strobe      = (c == align_cycle) || (c == slip_cycle);
+        realign_lane      = (slip_case && c >= slip_cycle) ? slip_lane : align_lane;
+        frame_strobe_lane = frame_strobe ? realign_lane : 1'($urandom_range(0, 1));
         #0.1;
         check_outputs(c);
-        if (tb_slip || tb_realign != (c == align_cycle + 1) ||
-            (tb_realign && tb_realign_lane != align_lane)) begin
+        if (tb_slip != (c == slip_cycle + 1) ||
+            tb_realign != (c == align_cycle + 1 || c == slip_cycle + 1) ||
+            (tb_realign && tb_realign_lane != realign_lane) ||
+            (tb_slip && tb_align_tag != 3'd2)) begin
           errors++;
-          $display("ERROR cycle %0d: slip %0d, realign %0d lane %0d", c, tb_slip, tb_realign,
-                   tb_realign_lane);
+          $display("ERROR cycle %0d: slip %0d, realign %0d lane %0d tag %0d", c, tb_slip,
+                   tb_realign, tb_realign_lane, tb_align_tag);
         end
         if (c == align_cycle + 2) begin
           for (int k = 0; k < KINDS; k++)
@@ -784,8 +884,16 @@ module tb_brx;
     $display("fired after a lane 1 realign in lane 0 %0d, lane 1 %0d; after lane 0 %0d, %0d",
              count_align_fire[1][0], count_align_fire[1][1], count_align_fire[0][0],
              count_align_fire[0][1]);
-    if (count_align_fire[1][0] < 6 || count_align_fire[1][1] < 6 || count_align_fire[0][0] < 1 ||
-        count_align_fire[0][1] < 1 || total_late < 3) begin
+    $display("on the word of the first realign cycle %0d, discarded %0d", count_on_word,
+             count_discarded);
+    if (slip_case)
+      $display("at the slip, on the old count %0d, on the new word after lane 1 %0d, lane 0 %0d",
+               count_slip_old, count_slip_new[1], count_slip_new[0]);
+    if (slip_case ? (count_discarded < SLIP_SEGMENTS * KINDS || count_slip_old < 4 ||
+                     count_slip_new[0] < 4 || count_slip_new[1] < 4) :
+        passed_case ? (count_on_word < SEGMENTS * KINDS || total_late < SEGMENTS * KINDS) :
+        (count_align_fire[1][0] < 6 || count_align_fire[1][1] < 6 ||
+         count_align_fire[0][0] < 1 || count_align_fire[0][1] < 1 || total_late < 3)) begin
       $display("FAIL %s: scenario did not reach every case", name);
       $fatal(1);
     end
@@ -805,7 +913,9 @@ module tb_brx;
     count_edge       = '{0, 0, 0, 0};
     count_align_fire = '{'{0, 0}, '{0, 0}};
     edge_case = (test_name == "brx_realign_edge");
-    if (test_name == "brx_realign" || edge_case) run_aligned(test_name);
+    passed_case = (test_name == "brx_realign_passed");
+    slip_case = (test_name == "brx_realign_slip");
+    if (test_name == "brx_realign" || edge_case || passed_case || slip_case) run_aligned(test_name);
     else run_stream();
     $finish;
   end
