@@ -220,7 +220,7 @@ clock tree as a neighbour's flop would.
 
 | Unit | Cells | Macros | Cell area (um2) | Macro area (um2) | Utilization | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Unrouted | Run time | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| pk_tbase | 1,691 | 0 | 203 | 0 | 44% | +522.1 ps | +35.7 ps | +711.6 ps | +32.3 ps | 0 | 0 | 11 min | before V11 |
+| pk_tbase | 1,672 | 0 | 198 | 0 | 44% | +419.7 ps | +35.4 ps | +661.3 ps | +28.4 ps | 0 | 0 | 3 min | current |
 | pk_ctx | 12,912 | 18 | 1,472 | 5,056 | 31% | +444.9 ps | +11.5 ps | +720.3 ps | +8.5 ps | 0 | 0 | 127 min | before V11 |
 | pk_rpt | 35,109 | 4 | 4,480 | 1,124 | 43% | +485.4 ps | +97.4 ps | +808.1 ps | +46.5 ps | 0 | 0 | 44 min | current |
 | pk_notice | 12,395 | 5 | 1,288 | 1,358 | 44% | +501.3 ps | +11.6 ps | +821.6 ps | +3.8 ps | 0 | 0 | 60 min | current |
@@ -232,9 +232,10 @@ clock tree as a neighbour's flop would.
 Each row is one `make pnr UNIT=<unit>` run with the unit port delays taken
 from a unit flop's clock pin and a hold margin of 10 ps. Cells are the
 flow's standard-cell count of the finished layout, without fillers. No run
-time comes from a quiet machine. pk_tbase and pk_ctx ran two at a time with
-four cores each, beside simulations and synthesis at a load of 10 to 23 on 8
-cores. pk_rpt and pk_notice ran together with four cores each, then pk_plan
+time comes from a quiet machine. pk_tbase ran on the current RTL with four
+cores beside the pk_mon layout and simulations at a load of about 6. pk_ctx
+ran beside an earlier pk_tbase run with four cores each, and simulations and
+synthesis, at a load of 10 to 23 on 8 cores. pk_rpt and pk_notice ran together with four cores each, then pk_plan
 in the place of pk_rpt, and pk_stat with three cores beside them, at a load
 of 2 to 18. pk_brx ran with four cores beside the pk_rpt run below, the
 pk_dba run with three cores, the long list, two synthesis runs and unit and
@@ -258,8 +259,8 @@ with +0.4 ps of hold at BC. The RTL after V14 and before V15 (32,867 cells,
 104 minutes beside other runs) routed with 0 DRC errors but -9.8 ps of hold at BC on a write data pin of its FIFO RAM fed
 straight from the `tb_frame` port. The fake macros have one liberty view for
 both corners, so such a pin loses about 30 ps of hold from WC to BC while the
-repair works at WC, and the 50 ps margin covers that. pk_tbase and pk_ctx have not changed
-since their runs, except that `pk_ram_1r1w` now leaves out an unused output
+repair works at WC, and the 50 ps margin covers that. pk_ctx has not changed
+since its run, except that `pk_ram_1r1w` now leaves out an unused output
 register in its REQ_REG form.
 
 #### Reduced unit runs
