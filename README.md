@@ -130,7 +130,7 @@ below ran on it.
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | before V11 | `make xcheck` |
 | Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words (build 875 s, run 976 s, 4.7 GB) | before V11 | `make gate` |
 | Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass (build 48 s, run 493 s) | before V14 | `make xcheck-gate` |
-| Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.7% of lines (3,743 of 3,755), 99.4% of branches (4,533 of 4,560), every file at 90% or more, 45 of 45 cover points | current | `make coverage JOBS=8` |
+| Line and branch coverage, CI list of both builds, unit and top-level tests | 90% | 99.7% of lines (3,753 of 3,766), 99.4% of branches (4,547 of 4,576), every file at 90% or more, 45 of 45 cover points | current | `make coverage JOBS=8` |
 
 The saturate_64 figures come from a passing run with seed 7 (below), with
 every unit connected (200 frames, 35,040 strobes all on their words, 197 maps
@@ -138,9 +138,8 @@ compared record by record with the reference model, 0 errors).
 
 The coverage figures are the lcov counts of `verilator_coverage --write-info`
 over one instrumented run of the CI list of both builds on the current RTL,
-inside a clean-clone `bash .ci/run` (`make coverage JOBS=8`, 44 passed and
-the listed failure unit_brx_edge, 1,689 s at a load of 12 to 19 beside two
-layouts). lcov selects the RTL files and gives the totals, after a short
+inside a clean-clone `bash .ci/run` (`make coverage JOBS=8`, 46 passed and
+the listed failure unit_brx_passed, 1,216 s beside three layouts). lcov selects the RTL files and gives the totals, after a short
 filter applies the exclusions of `dv/coverage_exclusions.txt`. The trace
 counts every point of a line that holds more than one as a branch, including
 a point that two builds share, so its branch count is about three times
@@ -226,42 +225,52 @@ clock tree as a neighbour's flop would.
 | pk_notice | 12,395 | 5 | 1,288 | 1,358 | 44% | +501.3 ps | +11.6 ps | +821.6 ps | +3.8 ps | 0 | 0 | 60 min | current |
 | pk_stat | 22,920 | 28 | 1,726 | 7,865 | 27% | +485.0 ps | +44.1 ps | +924.2 ps | +16.4 ps | 0 | 0 | 80 min | current |
 | pk_plan | 17,269 | 10 | 2,215 | 2,094 | 37% | +175.5 ps | +39.1 ps | +819.2 ps | +2.0 ps | 0 | 0 | 64 min | before V15 |
-| pk_brx | 19,262 | 0 | 2,685 | 0 | 41% | +486.0 ps | +13.9 ps | +984.6 ps | +18.2 ps | 0 | 0 | 75 min | before V16 |
+| pk_brx | 21,624 | 0 | 2,992 | 0 | 41% | +200.4 ps | +14.6 ps | +816.8 ps | +16.2 ps | 0 | 0 | 46 min | current |
 | pk_dba | 27,968 | 8 | 4,461 | 2,247 | 42% | +259.4 ps | +8.8 ps | +858.9 ps | +12.6 ps | 0 | 0 | 92 min | current |
 
 Each row is one `make pnr UNIT=<unit>` run with the unit port delays taken
-from a unit flop's clock pin and a hold margin of 10 ps. Cells are the
-flow's standard-cell count of the finished layout, without fillers. No run
-time comes from a quiet machine. pk_tbase ran on the current RTL with four
-cores beside the pk_mon layout and simulations at a load of about 6. pk_ctx
-ran beside an earlier pk_tbase run with four cores each, and simulations and
-synthesis, at a load of 10 to 23 on 8 cores. pk_rpt and pk_notice ran together with four cores each, then pk_plan
-in the place of pk_rpt, and pk_stat with three cores beside them, at a load
-of 2 to 18. pk_brx ran with four cores beside the pk_rpt run below, the
-pk_dba run with three cores, the long list, two synthesis runs and unit and
-top-level simulations, at a load of 8 to 20, and pk_dba then beside a
-pk_csr run and a clean-clone CI run, at a load of 9 to 19. The detailed
-route of pk_dba was held for 10 minutes while memory was short. Its
-hold slack at WC (+8.8 ps) is under the 10 ps repair margin and still
-positive. V15 changes only where pk_dba's cutoff comes from, not pk_dba. pk_stat ran with a macro halo of
-4 and 25% utilization, after a halo of 2 at 30% left cells between two
-register-file tiles in detailed placement (DPL-0036) and a halo of 6 found no
-macro tiling (MPL-0003). With the minimum port delays taken from a flop's
-clock pin, the clock tree step of pk_rpt found 141 hold endpoints under the
-10 ps margin and inserted 191 hold buffers, where the ideal-clock delays had
-left 1,077 endpoints and stopped at the buffer limit.
+from a unit flop's clock pin and a hold margin of 10 ps (50 ps for pk_rpt).
+Cells are the flow's standard-cell count of the finished layout, without
+fillers. No run time comes from a quiet machine.
 
-The pk_rpt row is of the current RTL, with a hold margin of 50 ps
-(`syn/config.mk`), and ran with four cores beside the reduced pk_range run at
-a load of 2 to 14. Its clock tree step found 950 endpoints under that margin
-and inserted 2,114 hold buffers. The RTL before V14 (18,556 cells) had passed
-with +0.4 ps of hold at BC. The RTL after V14 and before V15 (32,867 cells,
-104 minutes beside other runs) routed with 0 DRC errors but -9.8 ps of hold at BC on a write data pin of its FIFO RAM fed
+- pk_rpt, pk_tbase and pk_brx ran on the current RTL with four cores each, two
+  or three layouts at a time, beside the long list, a synthesis and a
+  clean-clone CI run, at a load of 2 to 19. pk_tbase and pk_brx carry V16.
+  The detailed route of pk_brx was held for about a minute while memory was
+  short.
+- pk_ctx ran beside an earlier pk_tbase run with four cores each, and
+  simulations and synthesis, at a load of 10 to 23 on 8 cores. It has not
+  changed since, except that `pk_ram_1r1w` now leaves out an unused output
+  register in its REQ_REG form.
+- pk_notice ran beside an earlier pk_rpt run with four cores each, then
+  pk_plan in the place of pk_rpt, and pk_stat with three cores beside them,
+  at a load of 2 to 18. pk_stat ran with a macro halo of 4 and 25%
+  utilization, after a halo of 2 at 30% left cells between two register-file
+  tiles in detailed placement (DPL-0036) and a halo of 6 found no macro
+  tiling (MPL-0003).
+- pk_dba ran with three cores beside other layouts, the long list, synthesis
+  runs, a pk_csr run and a clean-clone CI run, at a load of 8 to 20. Its
+  detailed route was held for 10 minutes while memory was short. Its hold
+  slack at WC (+8.8 ps) is under the 10 ps repair margin and still positive.
+  V15 changes only where pk_dba's cutoff comes from, not pk_dba.
+
+pk_rpt's clock tree step found 950 endpoints under its 50 ps margin and
+inserted 2,114 hold buffers. Two earlier runs of pk_rpt differ. The RTL before
+V14 (18,556 cells) passed with +0.4 ps of hold at BC. The RTL after V14 and
+before V15 (32,867 cells, 104 minutes beside other runs) routed with 0 DRC
+errors but -9.8 ps of hold at BC on a write data pin of its FIFO RAM fed
 straight from the `tb_frame` port. The fake macros have one liberty view for
 both corners, so such a pin loses about 30 ps of hold from WC to BC while the
-repair works at WC, and the 50 ps margin covers that. pk_ctx has not changed
-since its run, except that `pk_ram_1r1w` now leaves out an unused output
-register in its REQ_REG form.
+repair works at WC, and the 50 ps margin covers that. With the minimum port
+delays taken from a flop's clock pin rather than the ideal clock, the clock
+tree step of pk_rpt had gone from 1,077 hold endpoints, which stopped at the
+buffer limit, to 141.
+
+pk_brx on the current RTL has +200.4 ps of setup slack at WC, against +486.0
+ps for 19,262 cells on the RTL before V16. Its worst path runs from the
+`tb_realign` port, with 500 ps of input delay, through the new head control of
+the strobe queue (an entry that fired in a realign cycle leaves the head) into
+`head_reg`.
 
 #### Reduced unit runs
 
@@ -459,23 +468,19 @@ queue flags of pk_range and the CRC of pk_map lead.
 ### CI time
 
 From one `bash .ci/run` on a clean clone with an empty HOME, on a machine with
-`nproc` 8 (Intel Xeon Processor @ 2.00GHz), run on the revision that added the
-kept cutoff (V15). Two unit layouts and single tests ran beside it, at a load
-of 8 to 19, so every step is slower than on a quiet machine. The run failed
-in its last step: the eqy proof of M12 no longer closes on the current
-pk_plan. M12 is now listed as open (known issues), and later commits change
-only that list, documents, the layout settings and the set-up of two long
-tests.
+`nproc` 8 (Intel Xeon Processor @ 2.00GHz), run on the current RTL. Three
+unit layouts ran beside it, at a load of 6 to 19, so every step is slower than
+on a quiet machine. Later commits change only documents.
 
 | Step | Make target | Wall time |
 |---|---|---|
-| Lint, both builds | `make lint BUILD=full`, `make lint BUILD=min` | 6 s and 5 s |
-| Elaboration, both builds | `make elab BUILD=full`, `make elab BUILD=min` | 7 s and 6 s |
-| Proofs (10), 2 jobs | `make formal FORMAL_JOBS=2` | 40 s |
-| CI list of both builds, instrumented, with the coverage report (45 runs, 44 passed, unit_brx_edge a listed failure), 8 jobs | `make coverage JOBS=8` | 1,689 s |
-| Start from X, RTL | `make xcheck` | 50 s |
-| Mutant table (46 rows) with its eqy proofs beside the simulations | `make mutants JOBS=8` | about 1,100 s (36 killed, M11, M16, M21, M42, M71, M73, M74 and M78 proved equivalent, M70 waived, M12's proof failed) |
-| Whole run | `bash .ci/run` | 3,058 s (51 min), exit 2 |
+| Lint, both builds | `make lint BUILD=full`, `make lint BUILD=min` | 4 s and 5 s |
+| Elaboration, both builds | `make elab BUILD=full`, `make elab BUILD=min` | 4 s and 4 s |
+| Proofs (10), 2 jobs | `make formal FORMAL_JOBS=2` | 36 s |
+| CI list of both builds, instrumented, with the coverage report (47 runs, 46 passed, unit_brx_passed a listed failure), 8 jobs | `make coverage JOBS=8` | 1,216 s |
+| Start from X, RTL | `make xcheck` | 29 s |
+| Mutant table (51 rows) with its eqy proofs beside the simulations | `make mutants JOBS=8` | 1,242 s (41 killed, M11, M12, M16, M21, M42, M70, M71, M73, M74 and M78 proved equivalent, none waived or open) |
+| Whole run | `bash .ci/run` | 2,540 s (42 min), exit 0 |
 
 The best whole-run figure is 36 min 38 s, from a run on an earlier
 revision with little else running.
