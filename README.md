@@ -224,7 +224,7 @@ clock tree as a neighbour's flop would.
 | pk_rpt | 35,109 | 4 | 4,480 | 1,124 | 43% | +485.4 ps | +97.4 ps | +808.1 ps | +46.5 ps | 0 | 0 | 44 min | current |
 | pk_notice | 12,395 | 5 | 1,288 | 1,358 | 44% | +501.3 ps | +11.6 ps | +821.6 ps | +3.8 ps | 0 | 0 | 60 min | current |
 | pk_stat | 22,920 | 28 | 1,726 | 7,865 | 27% | +485.0 ps | +44.1 ps | +924.2 ps | +16.4 ps | 0 | 0 | 80 min | current |
-| pk_plan | 17,269 | 10 | 2,215 | 2,094 | 37% | +175.5 ps | +39.1 ps | +819.2 ps | +2.0 ps | 0 | 0 | 64 min | before V15 |
+| pk_plan | 17,777 | 10 | 2,251 | 2,094 | 37% | +239.4 ps | +29.4 ps | +898.3 ps | +10.0 ps | 0 | 0 | 20 min | current |
 | pk_brx | 21,624 | 0 | 2,992 | 0 | 41% | +200.4 ps | +14.6 ps | +816.8 ps | +16.2 ps | 0 | 0 | 46 min | current |
 | pk_dba | 27,968 | 8 | 4,461 | 2,247 | 42% | +259.4 ps | +8.8 ps | +858.9 ps | +12.6 ps | 0 | 0 | 92 min | current |
 
@@ -233,8 +233,8 @@ from a unit flop's clock pin and a hold margin of 10 ps (50 ps for pk_rpt).
 Cells are the flow's standard-cell count of the finished layout, without
 fillers. No run time comes from a quiet machine.
 
-- pk_rpt, pk_tbase and pk_brx ran on the current RTL with four cores each, two
-  or three layouts at a time, beside the long list, a synthesis and a
+- pk_rpt, pk_tbase, pk_brx and pk_plan ran on the current RTL with four cores
+  each, two or three layouts at a time, beside the long list, a synthesis and a
   clean-clone CI run, at a load of 2 to 19. pk_tbase and pk_brx carry V16.
   The detailed route of pk_brx was held for about a minute while memory was
   short.
@@ -242,8 +242,9 @@ fillers. No run time comes from a quiet machine.
   simulations and synthesis, at a load of 10 to 23 on 8 cores. It has not
   changed since, except that `pk_ram_1r1w` now leaves out an unused output
   register in its REQ_REG form.
-- pk_notice ran beside an earlier pk_rpt run with four cores each, then
-  pk_plan in the place of pk_rpt, and pk_stat with three cores beside them,
+- pk_notice ran beside an earlier pk_rpt run with four cores each, then an
+  earlier pk_plan run in the place of pk_rpt, and pk_stat with three cores
+  beside them,
   at a load of 2 to 18. pk_stat ran with a macro halo of 4 and 25%
   utilization, after a halo of 2 at 30% left cells between two register-file
   tiles in detailed placement (DPL-0036) and a halo of 6 found no macro
