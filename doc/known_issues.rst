@@ -32,22 +32,20 @@ Targets and checks not yet run
 
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
-  pk_notice, pk_stat, pk_plan, pk_brx and pk_dba (README). The pk_rpt layout is of
-  the RTL before the moved bits (V14). The layout of pk_rpt with the moved
-  bits (32,867 cells) routed with 0 DRC errors but ended with -9.8 ps of
-  hold at BC on a RAM write data pin fed from a port, and has a larger hold
-  margin for its next run. pk_map stopped in global routing, still with
-  overflow after 22 of its 30 extra iterations (64 macros at 25%
-  utilization), and was ended for lack of time. Its earlier run was also
-  stopped, in detailed placement. Its next run has a macro halo of 4, 20%
-  utilization and less derated layers in ``syn/config.mk``, and has not
-  started. The reduced pk_csr (4 slots, RTL before V15, unchanged since)
-  reached detailed routing, where the kernel ended it for lack of memory at
-  19.7 GB in the first pass (21.3 GB peak, 4,832 violations at 70% of the
-  pass) beside a CI run on this 23 GB machine. The reduced pk_range and
-  pk_mon have not been run. The layouts
-  ran two or three at a time beside simulations and synthesis at a load of 2
-  to 23 on 8 cores, so no run time comes from a quiet machine.
+  pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range
+  (README). pk_ctx's layout is of the RTL before V11. pk_map has no finished
+  layout. Its first run was stopped in detailed placement when the disk was
+  full, and its second left global routing with overflow after 22 of its
+  30 extra iterations (64 macros at 25% utilization) and was ended for lack
+  of time. Its next setting (halo 4, 20% utilization, less derated layers)
+  has not run. The reduced pk_mon (DEPTH 32, 29,852 cells, +297.3 ps at WC
+  after global routing) was ended by the kernel for lack of memory in the
+  second iteration of detailed routing (815 violations after the first
+  pass), beside two other layouts and a CI run. The reduced pk_csr (4 slots)
+  was ended the same way in its first pass (21.3 GB peak), and its new
+  setting of 55% utilization and 2 threads has not run. The layouts ran two
+  or three at a time beside simulations and synthesis at a load of 2 to 23
+  on 8 cores, so no run time comes from a quiet machine.
 - The reduced builds of pk_range and pk_mon are not simulated as whole
   units, and their layouts show area, timing and routability, not function.
   The 32 list entries of the reduced pk_mon are too few for the densest burst

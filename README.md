@@ -276,10 +276,10 @@ the strobe queue (an entry that fired in a realign cycle leaves the head) into
 #### Reduced unit runs
 
 We lay out pk_range, pk_mon and pk_csr at a reduced size, because none of
-them fits a unit run here at full size. None has been laid out yet. The one
-run of the reduced pk_csr was ended by the kernel for lack of memory in
-detailed routing (21.3 GB peak, known issues), and its next run has a
-smaller die and fewer threads (below).
+them fits a unit run here at full size. The reduced pk_range passes (table
+below). The runs of the reduced pk_mon and pk_csr were ended by the kernel for
+lack of memory in detailed routing, and pk_csr's next run has a smaller die and
+fewer threads (below).
 `syn/config.mk` sets the size for that unit only, from the same sources and
 SDC, so `make pnr UNIT=pk_range`, `make pnr UNIT=pk_mon` and `make pnr
 UNIT=pk_csr` need no extra arguments. `make synth`, `make elab`, `make lint`
@@ -345,6 +345,23 @@ been made. `scripts/pnr.sh` still prints its own core count for this unit.
 Each row is the detailed routing step of one `make pnr UNIT=<unit>` run, with
 the nets and die of that step's log and the peak memory the flow's log
 reports for it.
+
+Results of the reduced runs (`make pnr UNIT=<unit>`, RTL unchanged since V15
+for all three):
+
+| Unit | Size | Cells | WNS WC | WHS WC | WNS BC | WHS BC | DRC | Run time | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| pk_range | 48 ONUs, hold margin 50 ps | 34,980 | +39.5 ps | +78.7 ps | +727.8 ps | +31.7 ps | 0 | 78 min | pass, second run |
+| pk_range | 48 ONUs, hold margin 10 ps | 33,778 | +32.7 ps | +25.1 ps | +727.0 ps | -1.2 ps | 0 | 64 min | fail, hold at BC on a read address pin of the discovery log |
+| pk_mon | DEPTH 32 | 29,852 after synthesis | +297.3 ps after global routing | | | | 815 after the first pass | 35 min | ended by the kernel for lack of memory in detailed routing |
+| pk_csr | 4 slots, 40%, 4 threads | 39,683 after synthesis | | | | | 4,832 at 70% of the first pass | | ended by the kernel for lack of memory in detailed routing |
+
+pk_range ran with three cores and pk_mon with four, beside the layouts of the
+full units and a clean-clone CI run, at a load of 2 to 19. The pk_range setup
+slack at WC is small: its worst path runs from the walk index to the update
+queue values, which are flops at 48 ONUs. pk_mon's detailed route (10.6 GB)
+was ended in its second iteration, when the CI run's builds and the pk_brx
+route left too little memory. The new pk_csr setting has not run.
 
 No reduced unit is simulated as a whole, and the three runs are for area,
 timing and routability only (see the known issues). unit_range runs the
