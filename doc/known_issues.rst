@@ -34,8 +34,7 @@ Targets and checks not yet run
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
   pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range
   (README). pk_ctx's layout is of the RTL before V11. pk_map has no finished
-  layout. Its first run was stopped in detailed placement when the disk was
-  full, and its second left global routing with overflow after 22 of its
+  layout. Its first run was stopped in detailed placement, and its second left global routing with overflow after 22 of its
   30 extra iterations (64 macros at 25% utilization) and was ended for lack
   of time. Its next setting (halo 4, 20% utilization, less derated layers)
   has not run. The reduced pk_mon (DEPTH 32, 29,852 cells, +297.3 ps at WC
