@@ -197,7 +197,8 @@ ran `make lint` and `make elab` of both builds, the CI list of both builds
 (`make test-both JOBS=2`, 45 of 45 passed in 780 s), range_drift, mon_dense
 and strobe_realign in the full build, unit_brx, unit_brx_edge, unit_tbase,
 the proof of pk_brx_queue, the mutants of pk_brx and pk_tbase (M18, M19, M20
-and M72, all killed) and `make synth`. realign_backlog and the new checks of
+and M72, all killed), `make synth`, the layouts of pk_tbase, pk_brx and
+pk_plan, and a clean-clone `bash .ci/run` (CI time below). realign_backlog and the new checks of
 realign_busy ran alone on the RTL before V16.
 
 ### Layout
