@@ -9,7 +9,7 @@ NETLIST  ?= $(BUILDDIR)/synth/flow/results/asap7/pk_top/base/1_2_yosys.v
 GATE_TEST ?= strobe_short
 XCHECK_CYCLES ?= 20000
 XCHECK_GATE_CYCLES ?= 4000
-PNR_UNITS ?= pk_tbase pk_rpt pk_ctx pk_stat pk_notice pk_map pk_plan pk_brx pk_dba
+PNR_UNITS ?= pk_tbase pk_rpt pk_ctx pk_stat pk_notice pk_map pk_plan pk_brx pk_dba pk_range pk_mon pk_csr
 UNIT     ?=
 
 ifeq ($(filter $(BUILD),full min),)

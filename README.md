@@ -209,10 +209,9 @@ UNIT=pk_rpt` runs one unit into `build/pnr/<unit>`), and
 `scripts/pnr_report.py` prints the table. The block has 289,791 cells (`make
 synth`, RTL before V15). About
 30,000 cells route in an hour on our machines and 60,000 need 18 GB, so the
-block is not laid out whole. `PNR_UNITS` lists the nine units under 40,000
-cells (pk_tbase, pk_rpt, pk_ctx, pk_stat, pk_notice, pk_map, pk_plan, pk_brx
-and pk_dba). pk_range, pk_mon and pk_csr are set up for layout at a reduced
-size (below).
+block is not laid out whole. `PNR_UNITS` lists all twelve units, so a bare
+`make pnr` runs the release set: nine at full size and pk_range, pk_mon and
+pk_csr at the reduced sizes that `syn/config.mk` sets (below).
 Each unit port becomes a pin and takes its port group's delays from the SDC
 (500 ps maximum and 20 ps minimum against `clk`), measured from the clock pin
 of one of the unit's own flops, so that they carry the insertion delay of the
