@@ -1788,9 +1788,10 @@ DATA1; a read clears DATA2 and DATA3.
      - 0 to 255
      - read
 
-A write command to a read-only table, a TABLE of 6 or 7 or an INDEX out of range
-answers SLVERR and does nothing. A read of the allocation context waits for a
-gap between DBA passes, so it can take up to about 1,500 ``clk`` cycles.
+A command with a TABLE of 6 or 7 or an INDEX out of range, read or write, and a
+write command to a read-only table answer SLVERR and do nothing. A read of the
+allocation context waits for a gap between DBA passes, so it can take up to
+about 1,500 ``clk`` cycles.
 
 A read of an active table, and a write of a shadow table, which reads the
 active entry first, wait for a cycle in which the DBA does not read that table.
@@ -1877,8 +1878,8 @@ its flag.
      - MISS_BURST
      - a lock window closed without a delimiter
 
-Bits 31:19 read 0. The interrupt is the OR of FLAGS and IRQ_EN, formed in
-``clk`` and synchronized to ``s_axil_aclk``.
+Bits 31:19 read 0. ``irq`` is high when any flag is set whose IRQ_EN bit is
+also set. It is formed in ``clk`` and synchronized to ``s_axil_aclk``.
 
 Counters
 ~~~~~~~~
@@ -1910,9 +1911,9 @@ than 1).
    * - 0x05C
      - STALE
    * - 0x060
-     - MAP_SENT
+     - MAP_SENT, maps delivered
    * - 0x064
-     - MAP_ABORT
+     - MAP_ABORT, maps whose trailer was accepted but whose frame is not sent
    * - 0x068
      - DEADLINE_MISS
    * - 0x06C
@@ -1932,13 +1933,15 @@ than 1).
    * - 0x0C8
      - NTC_HORIZON, target frame outside the open horizon
    * - 0x0CC
-     - NTC_NO_SLOT, allocation owns no pinned slot
+     - NTC_NO_SLOT, reserved bits set or allocation owns no enabled pinned slot
    * - 0x0D0
-     - NTC_REASSIGNED, slot no longer owned by the allocation at read-out
+     - NTC_REASSIGNED, cell owned by another allocation, found by a later
+       notice or at read-out
    * - 0x0D4
      - NTC_DISABLED, ONU not grant-enabled at the cutoff
    * - 0x0D8
-     - NTC_EXPIRED, stored demand overwritten by a later frame's notice
+     - NTC_EXPIRED, cell holding another frame's demand, found by a later
+       notice or at read-out
    * - 0x0DC
      - NTC_TRUNCATED, demand above the slot size
    * - 0x0E0
