@@ -262,6 +262,7 @@
 #define PK_ACX_W0_EST_MASK       0x00FFFFFFu
 #define PK_ACX_LRF_BIT           24
 #define PK_ACX_LGF_BIT           40
+#define PK_ACX_FRAME_BITS        16
 #define PK_ACX_HIST_BIT(h)       (56 + 20 * (h))
 #define PK_ACX_HIST_GRANT_MASK   0x0001FFFFu
 #define PK_ACX_HIST_TAG_SHIFT    17
@@ -272,12 +273,13 @@
 #define PK_OCX_W0_EQD_MASK       0x003FFFFFu
 #define PK_OCX_W0_STATE_SHIFT    24
 #define PK_OCX_W0_STATE_MASK     0x07000000u
+#define PK_OCX_W0_HOLD           (1u << 31)
 #define PK_OCX_W1_DRIFT_SHIFT    0
 #define PK_OCX_W1_DRIFT_MASK     0x0000FFFFu
 #define PK_OCX_W1_MISS_SHIFT     16
 #define PK_OCX_W1_MISS_MASK      0x00FF0000u
-#define PK_OCX_W1_CORR_SHIFT     24
-#define PK_OCX_W1_CORR_MASK      0xFF000000u
+#define PK_OCX_W1_SAMPLES_SHIFT  24
+#define PK_OCX_W1_SAMPLES_MASK   0xFF000000u
 
 #define PK_OST_OFF               0u
 #define PK_OST_UNRANGED          1u
