@@ -468,7 +468,8 @@ package pk_ref_pkg;
       imm_drift_thresh = data[19:0];
     end else if (addr == 12'h0BC) begin
       imm_miss_limit = data[7:0];
-    end else if (addr >= 12'h080 && addr <= 12'h2FC) begin
+    end else if ((addr >= 12'h080 && addr <= 12'h0AC) || (addr >= 12'h100 && addr <= 12'h11C) ||
+                 (addr >= 12'h200 && addr <= 12'h2FC)) begin
       if (commit_pending) begin
         $display("pk_ref: shadow write 0x%03h while a commit is pending", addr);
         errors++;
