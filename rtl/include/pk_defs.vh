@@ -136,7 +136,6 @@
 `define PK_OCX_STATE        26:24
 `define PK_OCX_DRIFT        47:32
 `define PK_OCX_MISS         55:48
-`define PK_OCX_CORR         63:56
 
 // ONU STATES
 `define PK_OST_OFF          3'd0
@@ -177,7 +176,6 @@
 `define PK_OP_ADD_DRIFT     3'd6
 
 // FLAG BITS
-`define PK_FLAG_W           16
 `define PK_FL_MISSING       0
 `define PK_FL_SLIP          1
 `define PK_FL_DEADLINE      2
