@@ -24,6 +24,7 @@ rtl/common/pk_ram_1p.v
 rtl/common/pk_ram_1r1w.v
 rtl/common/pk_ram_tile_1p.v
 rtl/common/pk_ram_tile_1r1w.v
+rtl/common/pk_ram_tile_1r1w_mask.v
 rtl/common/pk_rmw.v
 rtl/common/pk_sync_bit.v
 rtl/units/pk_brx.v

@@ -1,7 +1,9 @@
 // Binds the common cell checkers.
 bind pk_ram_1r1w pk_ram_1r1w_chk #(
-    .DEPTH (DEPTH),
-    .AW    (AW)
+    .DEPTH    (DEPTH),
+    .AW       (AW),
+    .WR_DEPTH (DEPTH * SLICES),
+    .WAW      (WAW)
 ) u_pk_ram_1r1w_chk (
     .clk     (clk),
     .wr_en   (wr_en),

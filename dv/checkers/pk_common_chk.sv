@@ -5,21 +5,23 @@
 
 `define PK_CHK_FAIL(msg) begin $display("FAIL %0s: %m %0s", `PK_TEST_NAME, msg); $fatal(1); end
 
-// RAM 1R1W: addresses below DEPTH when enabled, enables known. Active from
+// RAM 1R1W: addresses in range when enabled, enables known. Active from
 // the first clock edge: the user's enables must be low out of reset.
 module pk_ram_1r1w_chk #(
-    parameter DEPTH = 1024,
-    parameter AW    = 10
+    parameter DEPTH    = 1024,
+    parameter AW       = 10,
+    parameter WR_DEPTH = DEPTH,  // write words, more than DEPTH with narrow writes
+    parameter WAW      = AW
 ) (
-    input logic          clk,
-    input logic          wr_en,
-    input logic [AW-1:0] wr_addr,
-    input logic          rd_en,
-    input logic [AW-1:0] rd_addr
+    input logic           clk,
+    input logic           wr_en,
+    input logic [WAW-1:0] wr_addr,
+    input logic           rd_en,
+    input logic [AW-1:0]  rd_addr
 );
     a_en_known: assert property (@(posedge clk) !$isunknown({wr_en, rd_en}))
         else `PK_CHK_FAIL("wr_en/rd_en unknown")
-    a_wr_addr: assert property (@(posedge clk) wr_en |-> (32'(wr_addr) < DEPTH))
+    a_wr_addr: assert property (@(posedge clk) wr_en |-> (32'(wr_addr) < WR_DEPTH))
         else `PK_CHK_FAIL("wr_addr out of range")
     a_rd_addr: assert property (@(posedge clk) rd_en |-> (32'(rd_addr) < DEPTH))
         else `PK_CHK_FAIL("rd_addr out of range")

@@ -2,19 +2,22 @@
 module pk_ram_1r1w #(
     parameter DEPTH = 1024,
     parameter WIDTH = 64,
+    parameter WR_WIDTH = WIDTH,  // bits per write, a power-of-two part of WIDTH
     parameter FLOP_BITS = 4096,  // largest array kept in flops
     parameter REQ_REG = 0  // register the requests instead of the read data
 ) (
-    input  wire                                         clk,
-    input  wire                                         wr_en,
-    input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] wr_addr,
-    input  wire [                            WIDTH-1:0] wr_data,
-    input  wire                                         rd_en,
-    input  wire [((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] rd_addr,
-    output wire [                            WIDTH-1:0] rd_data
+    input  wire                                                                           clk,
+    input  wire                                                                           wr_en,
+    input  wire [((DEPTH * WIDTH > WR_WIDTH) ? $clog2(DEPTH * WIDTH / WR_WIDTH) : 1)-1:0] wr_addr,
+    input  wire [                                                           WR_WIDTH-1:0] wr_data,
+    input  wire                                                                           rd_en,
+    input  wire [                                  ((DEPTH > 1) ? $clog2(DEPTH) : 1)-1:0] rd_addr,
+    output wire [                                                              WIDTH-1:0] rd_data
 );
 
   localparam integer AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer SLICES = WIDTH / WR_WIDTH;
+  localparam integer WAW = (DEPTH * SLICES > 1) ? $clog2(DEPTH * SLICES) : 1;
   localparam USE_TILES = (DEPTH * WIDTH) > FLOP_BITS;
 
   // Tile catalogue (1R1W macros): depth, width, area in 0.1 um^2.
@@ -60,19 +63,19 @@ module pk_ram_1r1w #(
   // With REQ_REG the write and read requests are both registered, so their
   // order is kept, and the stage after the array is dropped. The read latency
   // stays at two cycles, but the read data is valid only in that cycle.
-  wire             wr_en_q;
-  wire [   AW-1:0] wr_addr_q;
-  wire [WIDTH-1:0] wr_data_q;
-  wire             rd_en_q;
-  wire [   AW-1:0] rd_addr_q;
+  wire                wr_en_q;
+  wire [     WAW-1:0] wr_addr_q;
+  wire [WR_WIDTH-1:0] wr_data_q;
+  wire                rd_en_q;
+  wire [      AW-1:0] rd_addr_q;
 
   generate
     if (REQ_REG) begin : g_req_reg
-      reg             wr_en_reg;
-      reg [   AW-1:0] wr_addr_reg;
-      reg [WIDTH-1:0] wr_data_reg;
-      reg             rd_en_reg;
-      reg [   AW-1:0] rd_addr_reg;
+      reg                wr_en_reg;
+      reg [     WAW-1:0] wr_addr_reg;
+      reg [WR_WIDTH-1:0] wr_data_reg;
+      reg                rd_en_reg;
+      reg [      AW-1:0] rd_addr_reg;
 
       always @(posedge clk) begin
         wr_en_reg   <= wr_en;
@@ -96,6 +99,29 @@ module pk_ram_1r1w #(
     end
   endgenerate
 
+  // WRITE WORD
+  // A write narrower than the word goes to its slice under a bit mask.
+  wire [   AW-1:0] wr_word_addr;
+  wire [WIDTH-1:0] wr_word;
+  /* verilator lint_off UNUSEDSIGNAL */  // no load in flops written whole
+  wire [WIDTH-1:0] wr_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    if (SLICES > 1) begin : g_narrow
+      localparam integer SW = $clog2(SLICES);
+      wire [SW-1:0] wr_slice = wr_addr_q[SW-1:0];
+
+      assign wr_word_addr = wr_addr_q[WAW-1:SW];
+      assign wr_word = {SLICES{wr_data_q}};
+      assign wr_mask = {{(WIDTH - WR_WIDTH) {1'b0}}, {WR_WIDTH{1'b1}}} << (wr_slice * WR_WIDTH);
+    end else begin : g_whole
+      assign wr_word_addr = wr_addr_q;
+      assign wr_word = wr_data_q;
+      assign wr_mask = {WIDTH{1'b1}};
+    end
+  endgenerate
+
   wire [WIDTH-1:0] array_data;  // read data one cycle after the array read
   /* verilator lint_off UNUSEDSIGNAL */  // no load with REQ_REG
   wire             array_valid;
@@ -107,13 +133,26 @@ module pk_ram_1r1w #(
       reg [WIDTH-1:0] array_data_reg;
       reg             array_valid_reg;
 
+      if (SLICES > 1) begin : g_bits
+        integer i;
+
+        always @(posedge clk) begin
+          for (i = 0; i < WIDTH; i = i + 1) begin
+            if (wr_en_q && wr_mask[i]) mem_reg[wr_word_addr][i] <= wr_word[i];
+          end
+        end
+      end else begin : g_words
+        always @(posedge clk) begin
+          if (wr_en_q) mem_reg[wr_word_addr] <= wr_word;
+        end
+      end
+
       always @(posedge clk) begin
-        if (wr_en_q) mem_reg[wr_addr_q] <= wr_data_q;
         array_valid_reg <= rd_en_q;
         if (rd_en_q) array_data_reg <= mem_reg[rd_addr_q];
 `ifndef SYNTHESIS
-        // Same-cycle read of the written address: undefined, as the macros.
-        if (rd_en_q && wr_en_q && (rd_addr_q == wr_addr_q)) array_data_reg <= sim_rand(1'b0);
+        // Same-cycle read of the written word: undefined, as the macros.
+        if (rd_en_q && wr_en_q && (rd_addr_q == wr_word_addr)) array_data_reg <= sim_rand(1'b0);
 `endif
       end
 
@@ -133,22 +172,25 @@ module pk_ram_1r1w #(
       wire [  PAW-1:0] wa_p;
       wire [  PAW-1:0] ra_p;
       wire [   PW-1:0] wd_p;
+      wire [   PW-1:0] wm_p;
       wire [ND*PW-1:0] rd_all;
       reg  [   RW-1:0] rd_row_reg;
       reg              rd_valid_reg;
 
       if (PAW > AW) begin : g_apad
-        assign wa_p = {{(PAW - AW) {1'b0}}, wr_addr_q};
+        assign wa_p = {{(PAW - AW) {1'b0}}, wr_word_addr};
         assign ra_p = {{(PAW - AW) {1'b0}}, rd_addr_q};
       end else begin : g_anopad
-        assign wa_p = wr_addr_q;
+        assign wa_p = wr_word_addr;
         assign ra_p = rd_addr_q;
       end
 
       if (PW > WIDTH) begin : g_dpad
-        assign wd_p = {{(PW - WIDTH) {1'b0}}, wr_data_q};
+        assign wd_p = {{(PW - WIDTH) {1'b0}}, wr_word};
+        assign wm_p = {{(PW - WIDTH) {1'b0}}, wr_mask};
       end else begin : g_dnopad
-        assign wd_p = wr_data_q;
+        assign wd_p = wr_word;
+        assign wm_p = wr_mask;
       end
 
       wire [RW-1:0] wr_row = wa_p[PAW-1:TAW];
@@ -160,7 +202,7 @@ module pk_ram_1r1w #(
         wire wen = wr_en_q && (wr_row == ROW);
         wire ren = rd_en_q && (rd_row == ROW);
         for (c = 0; c < NW; c = c + 1) begin : g_col
-          pk_ram_tile_1r1w #(
+          pk_ram_tile_1r1w_mask #(
               .KIND(KIND),
               .TAW (TAW),
               .TW  (TW)
@@ -169,6 +211,7 @@ module pk_ram_1r1w #(
               .wen  (wen),
               .waddr(wa_p[TAW-1:0]),
               .wdata(wd_p[c*TW+:TW]),
+              .wmask(wm_p[c*TW+:TW]),
               .ren  (ren),
               .raddr(ra_p[TAW-1:0]),
               .rdata(rd_all[r*PW+c*TW+:TW])

@@ -1,4 +1,4 @@
-// One fake register file picked by kind.
+// One fake register file picked by kind, written a whole word at a time.
 module pk_ram_tile_1r1w #(
     parameter KIND = 0,
     parameter TAW  = 7,
@@ -13,46 +13,19 @@ module pk_ram_tile_1r1w #(
     output wire [ TW-1:0] rdata
 );
 
-  wire [TW-1:0] wmask = {TW{1'b1}};
-
-  generate
-    if (KIND == 0) begin : g_128x64
-      fakeregfile_128x64 u_macro (
-          .rclk(clk),
-          .ren_in(ren),
-          .raddr_in(raddr),
-          .rdata_out(rdata),
-          .wclk(clk),
-          .wen_in(wen),
-          .waddr_in(waddr),
-          .wdata_in(wdata),
-          .wmask_in(wmask)
-      );
-    end else if (KIND == 1) begin : g_64x64
-      fakeregfile_64x64 u_macro (
-          .rclk(clk),
-          .ren_in(ren),
-          .raddr_in(raddr),
-          .rdata_out(rdata),
-          .wclk(clk),
-          .wen_in(wen),
-          .waddr_in(waddr),
-          .wdata_in(wdata),
-          .wmask_in(wmask)
-      );
-    end else begin : g_32x46
-      fakeregfile_32x46 u_macro (
-          .rclk(clk),
-          .ren_in(ren),
-          .raddr_in(raddr),
-          .rdata_out(rdata),
-          .wclk(clk),
-          .wen_in(wen),
-          .waddr_in(waddr),
-          .wdata_in(wdata),
-          .wmask_in(wmask)
-      );
-    end
-  endgenerate
+  pk_ram_tile_1r1w_mask #(
+      .KIND(KIND),
+      .TAW (TAW),
+      .TW  (TW)
+  ) u_tile (
+      .clk  (clk),
+      .wen  (wen),
+      .waddr(waddr),
+      .wdata(wdata),
+      .wmask({TW{1'b1}}),
+      .ren  (ren),
+      .raddr(raddr),
+      .rdata(rdata)
+  );
 
 endmodule

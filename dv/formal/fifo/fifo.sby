@@ -28,11 +28,11 @@ flop: chparam -set DEPTH 4 -set WIDTH 4 fifo_prop
 flop_odd: chparam -set DEPTH 3 -set WIDTH 4 fifo_prop
 # RAM form at 8 words, which it takes above 4,096 bits, with invariants on
 # its state. The pointers wrap at a power of two, as in every RAM form.
-ram: read_slang -DSYNTHESIS -DRAM_FORM -G DEPTH=8 -G WIDTH=513 --top fifo_prop fakeregfile_32x46.sv pk_fifo.v pk_ram_1r1w.v pk_ram_tile_1r1w.v fifo_prop.sv
+ram: read_slang -DSYNTHESIS -DRAM_FORM -G DEPTH=8 -G WIDTH=513 --top fifo_prop fakeregfile_32x46.sv pk_fifo.v pk_ram_1r1w.v pk_ram_tile_1r1w_mask.v fifo_prop.sv
 # RAM form at 32 words of 17 bits, the depth of one tile, with the whole
 # marked word checked, and a cover of a word read out of the tile
-ram_deep: read_slang -DSYNTHESIS -DRAM_FORM -DWORD_DATA -G DEPTH=32 -G WIDTH=17 --top fifo_prop fakeregfile_32x46.sv pk_fifo.v pk_ram_1r1w.v pk_ram_tile_1r1w.v fifo_prop.sv
-ram_cover: read_slang -DSYNTHESIS -DRAM_FORM -DWORD_DATA -G DEPTH=32 -G WIDTH=17 --top fifo_prop fakeregfile_32x46.sv pk_fifo.v pk_ram_1r1w.v pk_ram_tile_1r1w.v fifo_prop.sv
+ram_deep: read_slang -DSYNTHESIS -DRAM_FORM -DWORD_DATA -G DEPTH=32 -G WIDTH=17 --top fifo_prop fakeregfile_32x46.sv pk_fifo.v pk_ram_1r1w.v pk_ram_tile_1r1w_mask.v fifo_prop.sv
+ram_cover: read_slang -DSYNTHESIS -DRAM_FORM -DWORD_DATA -G DEPTH=32 -G WIDTH=17 --top fifo_prop fakeregfile_32x46.sv pk_fifo.v pk_ram_1r1w.v pk_ram_tile_1r1w_mask.v fifo_prop.sv
 prep -top fifo_prop
 flatten
 memory_map
@@ -42,7 +42,7 @@ opt -fast
 ../../../rtl/common/pk_fifo.v
 ../../../rtl/common/pk_ram_1r1w.v
 ../../../rtl/common/pk_ram_pick.vh
-../../../rtl/common/pk_ram_tile_1r1w.v
+../../../rtl/common/pk_ram_tile_1r1w_mask.v
 ../../../rtl/common/macros/fakeregfile_128x64.v
 ../../../rtl/common/macros/fakeregfile_64x64.v
 ../common/fakeregfile_32x46.sv

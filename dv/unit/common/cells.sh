@@ -37,6 +37,11 @@ for size in 16x8 64x64 1024x64 1024x128 256x64 512x64 4096x64 2048x64 1024x96 30
   cell pk_ram_1r1w -GDEPTH="${size%x*}" -GWIDTH="${size#*x}"
   cell pk_ram_1p -GDEPTH="${size%x*}" -GWIDTH="${size#*x}"
 done
+# Narrow writes, in flops and in tiles
+cell pk_ram_1r1w -GDEPTH=16 -GWIDTH=8 -GWR_WIDTH=2
+for size in 32x32 32x64 96x32; do
+  cell pk_ram_1r1w -GDEPTH="${size%x*}" -GWIDTH="${size#*x}" -GWR_WIDTH=1 -GFLOP_BITS=0
+done
 for size in 1x8 5x7 32x16 32x17 31x40 40x75 64x64 65x64 512x64 100x100; do
   cell pk_fifo -GDEPTH="${size%x*}" -GWIDTH="${size#*x}"
 done
@@ -69,16 +74,20 @@ if [ -z "$libs" ]; then
   echo "no fake macro liberty in $libdir" | tee -a "$log"
   map_ok=0
 fi
-while [ -n "$libs" ] && read -r top depth width macro count; do
+while [ -n "$libs" ] && read -r top depth width macro count params; do
+  chparams="-chparam DEPTH $depth -chparam WIDTH $width"
+  for param in $params; do
+    chparams="$chparams -chparam ${param%=*} ${param#*=}"
+  done
   stat=$(yosys -q -p "read_liberty -lib $libs; read_verilog -sv -I$inc $rtl/pk_ram_1r1w.v $rtl/pk_ram_1p.v \
-    $rtl/pk_ram_tile_1r1w.v $rtl/pk_ram_tile_1p.v $rtl/pk_fifo.v; \
-    hierarchy -check -top $top -chparam DEPTH $depth -chparam WIDTH $width; proc; flatten; opt -fast; \
+    $rtl/pk_ram_tile_1r1w.v $rtl/pk_ram_tile_1r1w_mask.v $rtl/pk_ram_tile_1p.v $rtl/pk_fifo.v; \
+    hierarchy -check -top $top $chparams; proc; flatten; opt -fast; \
     tee -o /dev/stdout stat" 2>&1)
-  printf '== %s %s x %s\n%s\n' "$top" "$depth" "$width" "$stat" >>"$log"
+  printf '== %s %s x %s %s\n%s\n' "$top" "$depth" "$width" "$params" "$stat" >>"$log"
   found=$(awk '$2 ~ /^fake/ { print $1, $2 }' <<<"$stat" | sort -u | paste -sd ' ')
   expected=$([ "$macro" = - ] || echo "$count $macro")
   if [ "$found" != "$expected" ]; then
-    echo "synmap: $top $depth x $width gives '$found', expected '$expected'" | tee -a "$log"
+    echo "synmap: $top $depth x $width $params gives '$found', expected '$expected'" | tee -a "$log"
     map_ok=0
   fi
 done <<'LIST'
@@ -90,6 +99,9 @@ pk_ram_1r1w 2048 64   fakeregfile_128x64 16
 pk_ram_1r1w 96   46   fakeregfile_32x46  3
 pk_ram_1r1w 64   100  fakeregfile_64x64  2
 pk_ram_1r1w 64   64   -                  0
+pk_ram_1r1w 32   32   fakeregfile_32x46  1  WR_WIDTH=1 FLOP_BITS=0
+pk_ram_1r1w 32   64   fakeregfile_32x46  2  WR_WIDTH=1 FLOP_BITS=0
+pk_ram_1r1w 32   32   -                  0  WR_WIDTH=1
 pk_fifo     512  64   fakeregfile_128x64 4
 pk_fifo     256  8    fakeregfile_128x64 2
 pk_fifo     64   64   fakeregfile_64x64  1
