@@ -26,6 +26,11 @@ module pk_rpt_chk (
     input logic        moved_wr_en,
     input logic        moved_wr_bank,
     input logic        moved_bank,
+    input logic        moved_rd_en,
+    input logic [ 4:0] moved_rd_word,
+    input logic [ 4:0] moved_wr_word,
+    input logic        req_advance,
+    input logic        d1_valid,
     input logic        kept_hit,
     input logic        ev_accepted,
     input logic [ 5:0] ev_drop
@@ -83,6 +88,22 @@ module pk_rpt_chk (
   a_moved_bank :
   assert property (@(posedge clk) disable iff (rst) moved_wr_en |-> moved_wr_bank != moved_bank);
 
+  // A write leaves the word read in the same cycle undefined in its bank, so a
+  // report read then must not pick that bank at d1, even after a swap.
+  logic [1:0] req_clash_reg = 2'b00;
+  logic [1:0] d1_clash_reg = 2'b00;
+
+  always_ff @(posedge clk) begin
+    if (moved_rd_en) begin
+      req_clash_reg <= (moved_wr_en && (moved_wr_word == moved_rd_word)) ?
+          (2'b01 << moved_wr_bank) : 2'b00;
+    end
+    if (req_advance) d1_clash_reg <= req_clash_reg;
+  end
+
+  a_moved_clash :
+  assert property (@(posedge clk) disable iff (rst) d1_valid |-> !d1_clash_reg[moved_bank]);
+
   // COVERAGE
   c_rpt_kept :
   cover property (@(posedge clk) disable iff (rst) kept_hit);
@@ -129,6 +150,11 @@ bind pk_rpt pk_rpt_chk u_pk_rpt_chk (
     .moved_wr_en   (moved_wr_en),
     .moved_wr_bank (moved_wr_addr[`PK_ALLOC_W]),
     .moved_bank    (moved_bank_reg),
+    .moved_rd_en   (fifo_pop),
+    .moved_rd_word (fifo_out_data[`PK_ALLOC_W-1:MOVED_SEL_W]),
+    .moved_wr_word (moved_wr_addr[`PK_ALLOC_W-1:MOVED_SEL_W]),
+    .req_advance   (req_advance),
+    .d1_valid      (d1_valid_reg),
     .kept_hit      (d1_valid_reg && d1_kept && !d1_before_swap && |(run_old_reg & run_valid_reg)),
     .ev_accepted   (ev_accepted),
     .ev_drop       (ev_drop)

@@ -171,8 +171,15 @@ module pk_rpt (
   // the bank of the last swap, so the pick changes in the same cycle as the
   // old-run marks. The data stays on the RAM outputs until the next pop, which
   // comes no earlier than the cycle the report moves on to d1.
+  // Each bank is a register-file tile of 32 words (allocation[9:5]) of 32 bits
+  // (allocation[4:0]), written one bit at a time. A write leaves the word read
+  // in the same cycle undefined, so the banks have separate tiles, and the
+  // writes, which go to the bank of the next swap, never touch the word picked.
+  localparam MOVED_SEL_W = 5;  // allocation bits that pick a bit in the word
+  localparam MOVED_W = 1 << MOVED_SEL_W;
+
   reg moved_bank_reg;  // bank of the last swap
-  wire [1:0] moved_rd_data;
+  wire [2*MOVED_W-1:0] moved_rd_data;
 
   always @(posedge clk) begin
     if (rst) moved_bank_reg <= 1'b0;
@@ -185,16 +192,18 @@ module pk_rpt (
       localparam [0:0] BANK = b;
 
       pk_ram_1r1w #(
-          .DEPTH(`PK_NUM_ALLOC),
-          .WIDTH(1)
+          .DEPTH    (`PK_NUM_ALLOC / MOVED_W),
+          .WIDTH    (MOVED_W),
+          .WR_WIDTH (1),
+          .FLOP_BITS(0)
       ) u_moved (
           .clk    (clk),
           .wr_en  (moved_wr_en && (moved_wr_addr[`PK_ALLOC_W] == BANK)),
           .wr_addr(moved_wr_addr[`PK_ALLOC_W-1:0]),
           .wr_data(moved_wr_data),
           .rd_en  (fifo_pop),
-          .rd_addr(fifo_out_data[9:0]),
-          .rd_data(moved_rd_data[b])
+          .rd_addr(fifo_out_data[`PK_ALLOC_W-1:MOVED_SEL_W]),
+          .rd_data(moved_rd_data[b*MOVED_W+:MOVED_W])
       );
     end
   endgenerate
@@ -311,7 +320,7 @@ module pk_rpt (
   // report frame can wrap past the swap frame.
   wire [`PK_FR16_W-1:0] d1_swap_lead = swap_frame_reg - d1_frame_reg;
   wire d1_before_swap = (d1_swap_lead != 16'd0) && !d1_swap_lead[`PK_FR16_W-1];
-  wire d1_kept = !moved_rd_data[moved_bank_reg] && !d1_block_reg;
+  wire d1_kept = !moved_rd_data[{moved_bank_reg, d1_rep_reg[35+:MOVED_SEL_W]}] && !d1_block_reg;
 
   always @(posedge clk) begin
     for (h = 0; h < RUNS; h = h + 1) begin
