@@ -100,6 +100,10 @@ Memories
      - 512 x 64
      - pk_fifo
      - pk_rpt
+   * - moved bits, one bank per swap
+     - 2 x 32 x 32, written one bit at a time
+     - pk_ram_1r1w
+     - pk_rpt
    * - grant and group FIFOs
      - 512 x 27 and 256 x 32
      - pk_fifo
@@ -337,7 +341,7 @@ issues).
 
 - An SLA write stores a moved bit for its allocation, set unless EN is 1 in
   both entries and the ONU fields are equal. The bit goes to the bank of the
-  next swap in a RAM of two banks of 1,024 x 1 in pk_rpt, written through
+  next swap in pk_rpt, one of two banks of 1,024 bits, written through
   ``moved_wr_en``, ``moved_wr_addr`` (bank in the top bit) and
   ``moved_wr_data``. An allocation that firmware did not write keeps its
   entry, so its bit stays 0 from the sweep.
@@ -352,8 +356,24 @@ last swap at d1, where it also takes the ONU's bit of ``cfg_block_moved``
 (sampled at the request stage). Its bank bit toggles at ``cfg_swap``, in the
 same cycle as the old-run marks, so the pick and the marks change together.
 The pk_rpt checker asserts that no moved bit is written to the bank it reads.
-Each RAM holds 1,024 bits, below the 4,096 at which the wrappers use macros,
-so both are flops.
+
+Each bank is one fakeregfile_32x46 behind ``pk_ram_1r1w``, used as 32 words of
+32 bits. Allocation bits 9 to 5 address the word and bits 4 to 0 the bit in it.
+A moved write sets one bit through the write mask (``WR_WIDTH`` of 1), and
+``FLOP_BITS`` is 0, so that the banks are tiles and not 1,024 flops each. The
+read latency and the hold of the read data until the next read are those of
+the flop banks, so the pipeline is unchanged, and d1 picks one of 64 bits
+instead of one of 2.
+
+A write leaves the word read in the same cycle undefined, and a word holds the
+bits of 32 allocations, so the two banks never share a tile. Writes then reach
+only the bank of the next swap, and the word that d1 picks is whole. The one
+exception would be a write in the cycle a report is read, followed by a swap
+within the few cycles the report takes to reach d1. A commit refuses shadow
+writes, so the last moved write before a swap comes before the COMMIT write,
+and the commit check alone then takes over 1,280 cycles. The pk_rpt checker
+asserts for every report that d1 does not pick a bank whose word was written
+in the cycle of its read.
 
 Only the last swap matters. A report accepted in frame S or later has a
 report frame of S - 3 or later and counts entries of frames S - 2 and later.
@@ -964,9 +984,15 @@ simulation), so every user forwards its own writes. Arrays of up to 4,096 bits
 are flops. Larger ones are tiled from the ASAP7 fake macros with the smallest
 total area, depth tiles selected by the upper address bits and the row select
 registered ahead of the output mux. ``pk_ram_1r1w`` takes the flop limit as the
-parameter ``FLOP_BITS``, which ``pk_fifo`` sets to 0 so that its RAM form is
-always tiled. The write mask of the register files is
-tied to all ones.
+parameter ``FLOP_BITS``, which ``pk_fifo`` and the moved bits of pk_rpt set to
+0 so that they are always tiled.
+
+Writes of ``pk_ram_1r1w`` are whole words unless ``WR_WIDTH`` is set to a
+smaller power-of-two part of ``WIDTH``. The write address then has the slice
+number in its low bits, and the wrapper writes that slice through the write
+mask of the register files, or through per-bit enables in flops. The read side
+is unchanged. Whole-word writes, and ``pk_ram_tile_1r1w`` for users that place
+tiles themselves, tie the mask to all ones.
 
 ``pk_ram_1r1w`` with ``REQ_REG`` set registers the write and read requests in
 front of the array instead of registering the read data behind it. The latency
@@ -989,6 +1015,8 @@ take the read data straight from the row mux.
      - 32 and 16 fakeregfile_128x64
    * - 1,024 x 128 and 256 x 64, one port
      - 4 fakeram_256x128 and 1 fakeram_256x64
+   * - moved bits of pk_rpt, 32 x 32, 1R1W with writes of 1 bit
+     - 1 fakeregfile_32x46 per bank
 
 The simulation models of the macros in ``rtl/common/macros`` are ours, written
 from the macros' liberty and LEF views. Synthesis reads the liberty views
@@ -1092,3 +1120,10 @@ A few choices go beyond the original plan of the block:
 - pk_rpt stores the frame of acceptance with each report in the FIFO, so the
   tag check and the last report frame do not depend on how long a report
   waits.
+- The moved bits of pk_rpt are two register-file tiles, one per bank, rather
+  than a field of the SLA shadow entry set by the compare in pk_csr. The field
+  would show in the entry that firmware reads back, and it would reach pk_rpt
+  with the SLA lookup at d3, after the search of the recent runs. Both banks
+  in the rows of one fakeregfile_64x64 would cost more area than two
+  fakeregfile_32x46, and the writes of the next bank would make the word read
+  for the last bank undefined.

@@ -296,10 +296,13 @@ the reference model together.
      - pk_csr compares each SLA and ONU shadow write with the active entry and
        gives pk_rpt a moved bit per allocation and a moved-block bit per ONU.
        Runs before the swap count for an allocation enabled in both tables,
-       on the same ONU, whose ONU kept FIRST and COUNT.
+       on the same ONU, whose ONU kept FIRST and COUNT. Each bank of moved
+       bits is a register-file tile in pk_rpt, written one bit at a time
+       through its write mask, with the same timing at the ports.
      - unit_rpt (rpt: random swaps that keep, move and disable allocations
        and move blocks; rpt_keep: two swaps, each keeping one allocation and
-       moving another), unit_csr (moved bits and blocks of two commits),
+       moving another), unit_common (narrow writes of the RAM wrapper),
+       unit_csr (moved bits and blocks of two commits),
        swap_keep and swap_move (every estimate against the model of this
        rule, full build)
    * - V15

@@ -33,7 +33,8 @@ Targets and checks not yet run
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
   pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range
-  (README). pk_ctx's layout is of the RTL before V11. pk_map has no finished
+  (README). pk_ctx's layout is of the RTL before V11, and pk_rpt's has the
+  moved bits in flops, not in their two tiles. pk_map has no finished
   layout. Its first run was stopped in detailed placement, and its second left global routing with overflow after 22 of its
   30 extra iterations (64 macros at 25% utilization) and was ended for lack
   of time. Its next setting (halo 4, 20% utilization, less derated layers)
@@ -137,10 +138,11 @@ Targets and checks not yet run
   cells and 7,498 flops (91,210 and 13,899 before the register files).
   pk_csr (64,604) and pk_range (50,079) are also over the limit at full size.
   pk_rpt grew from 6,368 to 17,018 cells with its record of six runs, and the
-  moved bits take it from 17,280 to 31,217 cells and from 2,905 to 4,961
-  flops, because its two 1,024-bit banks are flops under the wrapper's flop
-  limit and each is read through a 1,024-to-1 multiplexer. A RAM tile for the
-  banks would save most of that, and we have not built it.
+  moved bits took it from 17,280 to 31,217 cells and from 2,905 to 4,961
+  flops while their banks were flops. With one register-file tile per bank,
+  the synthesis step of the flow on pk_rpt alone gives 18,469 standard cells,
+  3,052 flops and 6 macros, against 31,491, 5,040 and 4 with the banks in
+  flops.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a port-to-port path in a
   unit keeps 875 ps.
@@ -152,6 +154,13 @@ Targets and checks not yet run
 Verification gaps
 -----------------
 
+- unit_rpt's case rpt_keep depends on its seed. The random changes of the
+  next table that it draws before each swap can also change allocations 1
+  to 3 or the blocks of ONUs 5 to 7, whose outcome the case fixes. Of seeds 1
+  to 9 on the RTL with the moved bits in tiles, 2, 4 and 9 fail with no marks
+  for allocation 1 and 7 with no op for allocation 2. Seed 2 also fails on the
+  RTL before them. At seed 2 the block of ONU 5 had moved, and the moved bits
+  that pk_rpt read were right. The CI list runs seed 1, which passes.
 - The exact meeting of a commit's swap and a clearing write of SWAPPED cannot
   be aimed from the ports, because an AXI write takes 5 to 6 cycles to cross.
   commit_flag_clear sweeps the clearing write around the swap from the ports,

@@ -124,7 +124,9 @@ Unit tests
    * - Test
      - What it checks
    * - unit_common
-     - RAM wrappers against a behavioural array at flop and tiled sizes, the
+     - RAM wrappers against a behavioural array at flop and tiled sizes,
+       with whole-word writes and with narrow writes through the bit write
+       mask (one bit, as the moved bits of pk_rpt, and four bits), the
        FIFO in both forms under random push and pop with resets, and the
        handshake crossing between 200 MHz and 533.33 MHz with resets of either
        side alone. The FIFO proofs of ``make formal`` cover its RAM form at

@@ -201,6 +201,15 @@ and M72, all killed), `make synth`, the layouts of pk_tbase, pk_brx and
 pk_plan, and a clean-clone `bash .ci/run` (CI time below). realign_backlog and the new checks of
 realign_busy ran alone on the RTL before V16.
 
+The revision that puts the moved bits of pk_rpt into two register-file tiles
+changes pk_rpt and the RAM wrappers, with the same timing at every port. On
+it we ran `make lint` and `make elab` of both builds, unit_common, unit_rpt,
+unit_csr, smoke, swap_keep and swap_move in both builds, `make xcheck`, the
+tasks ram, ram_deep and ram_cover of the FIFO proof, the mutants M05 and M06
+of pk_rpt and the synthesis step of the flow on pk_rpt alone (Cells per
+unit). The CI list as a whole, `make synth` and the layout of pk_rpt have
+not run on it.
+
 ### Layout
 
 `make pnr` runs the stock OpenROAD flow on ASAP7 once per unit, with the unit
@@ -460,13 +469,17 @@ before V14). It took 14 minutes at a load of about 14.
 | top | 322 | 322 | 22 | 22 | 0 | 36 | 0 |
 | total | 283,702 | 300,610 | 44,733 | 47,325 | 167 | 41,200 | 53,794 |
 
-The moved bits cost u_rpt 13,937 cells: two banks of 1,024 bits in flops,
-each read through a 1,024-to-1 multiplexer for every report. They sit under
-the 4,096-bit flop limit of the RAM wrapper, so they are not macros. u_csr
+The moved bits cost u_rpt 13,937 cells in this table, as two banks of 1,024
+bits in flops, each read through a 1,024-to-1 multiplexer for every report.
+Each bank is now one fakeregfile_32x46 written one bit at a time. The
+synthesis step of the layout flow on pk_rpt alone (`make -f
+$FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_rpt
+WORK_HOME=build/size/pk_rpt synth`) gives 18,469 standard cells, 3,052 flops
+and 6 macros, against 31,491, 5,040 and 4 with the banks in flops. u_csr
 gains 536 flops for the two moved-block vectors and the compare of each
 shadow write. Over the RTL before V11, u_mon went from 91,210 to 52,718 cells
 with its register files (42,925 on the earlier RTL). u_csr, u_mon and u_range
-are over the 40,000 cells of a unit layout, and u_rpt is now close to it.
+are over the 40,000 cells of a unit layout.
 
 ### Worst clk paths
 
