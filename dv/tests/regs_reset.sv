@@ -76,6 +76,12 @@
       endcase
     end
 
+    // TABLE COMMAND
+    // A read of SLA shadow entry 5 with every unlisted bit of TBL_CMD set. Only INDEX,
+    // TABLE and WRITE read back.
+    reg_write(REG_TBL_CMD, 32'h7FF8_FC05);
+    reg_expect(REG_TBL_CMD, 32'h0000_0005, 32'hFFFF_FFFF, "TBL_CMD after a command with unlisted bits set");
+
     // REGISTER HEADER
     defines = header_check("sw/pk_regs.h");
     note($sformatf("%0d defines of the register header compared with the register map", defines));

@@ -169,7 +169,7 @@ module pk_csr_table (
       tbl_cmd_reg  <= 32'd0;
     end else begin
       if (reg_wr && is_tbl_data) tbl_data_reg[reg_word[1:0]*32+:32] <= reg_wdata;
-      if (cmd_go) tbl_cmd_reg <= reg_wdata;
+      if (cmd_go) tbl_cmd_reg <= {cmd_write, 12'd0, cmd_table, 6'd0, cmd_index};
       if ((win_state_reg == W_ACT_WAIT) && sla_win_valid && !win_write_reg) begin
         tbl_data_reg <= sla_rd_data;
       end
