@@ -391,7 +391,9 @@ pk_csr raises ``dbg_req`` with ``dbg_sel`` (0 allocation context, 1 ONU
 context) and ``dbg_addr`` and holds them until pk_ctx answers with a one-cycle
 ``dbg_ack`` and the entry on ``dbg_rdata``. pk_csr drops ``dbg_req`` in the
 cycle after the acknowledge, because pk_ctx takes a new debug request two
-cycles after it. Debug reads go ahead of report and pk_range ops.
+cycles after it. Debug reads go ahead of report and pk_range ops. An ONU
+context answer carries only the fields that the specification lists for the
+entry, so BLOCK (30) reads 0 there while the entry keeps it for the monitor.
 
 Run start
 ~~~~~~~~~

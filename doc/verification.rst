@@ -142,7 +142,10 @@ Unit tests
    * - unit_ctx
      - random report, ONU and debug ops against a reference array, forwarding
        of back-to-back ops, DBA passes with debug reads in the gaps, history
-       entries taken only when marked and holding the expected tag
+       entries taken only when marked and holding the expected tag, monitor
+       ops against the modify rule of ``pk_mon_op``, and ONU debug reads that
+       show only the fields of the entry, also right after a one-sample drift
+       block has closed
    * - unit_rpt
      - every drop cause and its order, reports at the cutoff cycle, the drain
        before the run, the hold until the run ends, a full FIFO with nothing

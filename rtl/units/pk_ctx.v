@@ -316,10 +316,23 @@ module pk_ctx (
   wire             acx_dbg_done = acx_mod_valid && acx_s3_dbg;
   wire             ocx_dbg_done = ocx_mod_valid && ocx_mod_info[OCX_INFO_W-1];
 
+  // The table window gets the entry fields only, so BLOCK, which the monitor keeps, reads 0.
+  reg  [OCX_W-1:0] ocx_dbg_view;
+
+  always @(*) begin
+    ocx_dbg_view = {OCX_W{1'b0}};
+    ocx_dbg_view[`PK_OCX_EQD] = ocx_mod_result[`PK_OCX_EQD];
+    ocx_dbg_view[`PK_OCX_STATE] = ocx_mod_result[`PK_OCX_STATE];
+    ocx_dbg_view[`PK_OCX_HELD] = ocx_mod_result[`PK_OCX_HELD];
+    ocx_dbg_view[`PK_OCX_DRIFT] = ocx_mod_result[`PK_OCX_DRIFT];
+    ocx_dbg_view[`PK_OCX_MISS] = ocx_mod_result[`PK_OCX_MISS];
+    ocx_dbg_view[`PK_OCX_COUNT] = ocx_mod_result[`PK_OCX_COUNT];
+  end
+
   always @(posedge clk) begin
     if (rst) dbg_ack_reg <= 1'b0;
     else dbg_ack_reg <= acx_dbg_done || ocx_dbg_done;
-    dbg_rdata_reg <= ocx_dbg_done ? {{(ACX_W - OCX_W) {1'b0}}, ocx_mod_result} : acx_mod_result;
+    dbg_rdata_reg <= ocx_dbg_done ? {{(ACX_W - OCX_W) {1'b0}}, ocx_dbg_view} : acx_mod_result;
   end
 
   assign dbg_ack   = dbg_ack_reg;

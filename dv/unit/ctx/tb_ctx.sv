@@ -7,6 +7,7 @@ module tb_ctx;
   localparam int CYCLES = 80000;
   localparam int WATCHDOG = 200000;
   localparam int HOT = 6;  // entries that see most of the traffic
+  localparam logic [63:0] OCX_LISTED = 64'hFFFF_FFFF_873F_FFFF;  // fields of the ONU context entry
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -95,12 +96,43 @@ module tb_ctx;
     return entry;
   endfunction
 
+  // Monitor op: DRIFT 47:32, MISS 55:48, COUNT 63:56, HELD 31, BLOCK 30
+  function automatic logic [63:0] mon_apply(logic [63:0] entry, logic [63:0] arg);
+    logic [63:0] result;
+    logic [15:0] sum;
+    logic [ 7:0] count;
+    result = entry;
+    result[30] = 1'b0;
+    if (arg[24] && !entry[31]) begin
+      sum   = entry[47:32] + arg[15:0];
+      count = entry[63:56] + 8'd1;
+      if (count == 8'd1 << arg[18:16]) begin
+        result[47:32] = $signed(sum) >>> arg[18:16];
+        result[63:56] = 8'd0;
+        result[31] = 1'b1;
+        result[30] = 1'b1;
+      end else begin
+        result[47:32] = sum;
+        result[63:56] = count;
+      end
+    end
+    if (arg[25] && entry[55:48] != 8'hFF) result[55:48] = entry[55:48] + 8'd1;
+    if (arg[26]) result[55:48] = 8'd0;
+    if (arg[27]) begin
+      result[47:32] = 16'd0;
+      result[63:56] = 8'd0;
+      result[31] = 1'b0;
+    end
+    return result;
+  endfunction
+
   function automatic logic [63:0] onu_apply(logic [63:0] entry, logic [2:0] code, logic [63:0] arg);
     case (code)
       `PK_OP_WRITE:     entry = arg;
       `PK_OP_SET_EQD:   entry[21:0] = arg[21:0];
       `PK_OP_SET_STATE: entry[26:24] = arg[2:0];
       `PK_OP_ADD_DRIFT: entry[47:32] = entry[47:32] + arg[15:0];
+      `PK_OP_MON:       entry = mon_apply(entry, arg);
       default:          ;
     endcase
     return entry;
@@ -154,6 +186,12 @@ module tb_ctx;
   int unsigned dbg_idle = 0;  // the request is dropped only after the ack
 
   logic [63:0] onu_exp_q[$];
+  typedef struct {
+    logic [`PK_ONU_W-1:0] addr;
+    logic [`PK_OP_W-1:0]  code;
+    logic [63:0]          arg;
+  } onu_op_t;
+  onu_op_t onu_directed[$];
   logic [`PK_ONU_W-1:0] last_onu_addr;
   logic [`PK_ALLOC_W-1:0] last_rpt_addr;
   bit last_rpt_v = 0, last_onu_v = 0;
@@ -228,14 +266,15 @@ module tb_ctx;
         n_onu++;
       end
 
-      // Debug answer; an allocation read takes its value when the DBA lets it in
+      // Debug answer; an allocation read takes its value when the DBA lets it in, and an
+      // ONU read shows only the fields of the entry
       if (dbg_out && !dbg_have_exp && (dbg_sel_q || !dba_active || dba_gap)) begin
-        dbg_exp = dbg_sel_q ? {64'd0, ocx_ref[dbg_addr_q[7:0]]} : acx_ref[dbg_addr_q];
+        dbg_exp = dbg_sel_q ? {64'd0, ocx_ref[dbg_addr_q[7:0]] & OCX_LISTED} : acx_ref[dbg_addr_q];
         dbg_have_exp = !dbg_sel_q;
       end
       if (dbg_ack) begin
         if (!dbg_out) fail("debug ack without a request");
-        if (dbg_sel_q) dbg_exp = {64'd0, ocx_ref[dbg_addr_q[7:0]]};
+        if (dbg_sel_q) dbg_exp = {64'd0, ocx_ref[dbg_addr_q[7:0]] & OCX_LISTED};
         else if (!dbg_have_exp) fail("allocation debug read served during a DBA pass");
         if (dbg_rdata !== dbg_exp)
           fail($sformatf(
@@ -294,21 +333,35 @@ module tb_ctx;
       end
     end
 
-    // New ONU op
+    // New ONU op, directed ones first
     if (!onu_op_valid || onu_op_ready) begin
       onu_op_valid <= 1'b0;
       onu_next_v = 0;
-      if (onu_en && $urandom_range(0, 2) != 0) begin
+      if (onu_directed.size() != 0) begin
+        onu_next_v = 1;
+        onu_next_a = onu_directed[0].addr;
+        onu_op_valid <= 1'b1;
+        onu_op_addr  <= onu_directed[0].addr;
+        onu_op_code  <= onu_directed[0].code;
+        onu_op_arg   <= onu_directed[0].arg;
+        void'(onu_directed.pop_front());
+      end else if (onu_en && $urandom_range(0, 2) != 0) begin
         logic [`PK_ONU_W-1:0] a;
         logic [2:0] code;
+        logic [63:0] arg;
         a = pick_ocx();
+        arg = {$urandom, $urandom};
         case ($urandom_range(
-            0, 4
+            0, 5
         ))
           0: code = `PK_OP_WRITE;
           1: code = `PK_OP_SET_EQD;
           2: code = `PK_OP_SET_STATE;
           3: code = `PK_OP_ADD_DRIFT;
+          4: begin
+            code = `PK_OP_MON;
+            arg[18:16] = 3'($urandom_range(0, 2));  // short blocks, so that many close
+          end
           default: code = `PK_OP_READ;
         endcase
         if (!(dbg_out && dbg_sel_q && dbg_addr_q[7:0] == a)) begin
@@ -317,7 +370,7 @@ module tb_ctx;
           onu_op_valid <= 1'b1;
           onu_op_addr  <= a;
           onu_op_code  <= code;
-          onu_op_arg   <= {$urandom, $urandom};
+          onu_op_arg   <= arg;
         end
       end
     end
@@ -454,6 +507,27 @@ module tb_ctx;
     repeat (8) @(posedge clk);
   endtask
 
+  // A monitor op that closes a one-sample block leaves BLOCK (30) and HELD (31) in the
+  // entry. A debug read right after it must show HELD and read BLOCK as 0.
+  task automatic block_close_read();
+    logic [`PK_ONU_W-1:0] a;
+    a = hot_ocx[0];
+    while (dbg_out || onu_op_valid || onu_exp_q.size() != 0) @(posedge clk);
+    onu_directed.push_back('{addr: a, code: `PK_OP_WRITE, arg: 64'h0000_0000_0300_1000});
+    onu_directed.push_back('{addr: a, code: `PK_OP_MON, arg: 64'h0000_0000_0100_0005});
+    while (onu_directed.size() != 0 || onu_op_valid || onu_exp_q.size() != 0) @(posedge clk);
+    if (ocx_ref[a][31:30] != 2'b11 || ocx_ref[a][47:32] != 16'd5)
+      fail($sformatf("reference entry %h after a one-sample block", ocx_ref[a]));
+    dbg_out = 1;
+    dbg_wait = 0;
+    dbg_sel_q = 1'b1;
+    dbg_addr_q = {2'b00, a};
+    dbg_req  <= 1'b1;
+    dbg_sel  <= 1'b1;
+    dbg_addr <= {2'b00, a};
+    while (dbg_out) @(posedge clk);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -465,6 +539,7 @@ module tb_ctx;
     hot_acx[1] = hot_acx[0] + 1'b1;
 
     do_reset(5);
+    block_close_read();
     rpt_en = 1;
     onu_en = 1;
     dbg_en = 1;
