@@ -333,6 +333,22 @@ the reference model together.
      - unit_brx_edge (a first alignment with a strobe on the new word and the
        next in lane 1 after it, and one due on the old count), brx_realign,
        unit_tbase, strobe_realign, strobe_cross
+   * - V20
+     - Two registers of the table window showed bits that the register map
+       gives as reading 0. TBL_CMD read back the whole word of its last
+       command, so a read of SLA shadow entry 0 written as 0x0000_FC00 read
+       back 0x0000_FC00. A read of an ONU context (table 5) showed bit 30,
+       which the monitor sets when a drift block closes, so after a block
+       that makes a correction bits 30 and 31 both read 1 until the ONU's
+       next monitor op.
+     - minor
+     - pk_csr_table keeps only INDEX, TABLE and WRITE of a command. pk_ctx
+       answers a debug read of an ONU context with the listed fields only,
+       and the entry keeps bit 30 for the monitor.
+     - regs_reset (a read command with every unlisted bit of TBL_CMD set,
+       both builds), unit_ctx (a monitor op that closes a one-sample block,
+       then a debug read of the ONU, and random monitor ops against the
+       model)
 
 Budgets checked by the review
 -----------------------------
