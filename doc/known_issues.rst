@@ -156,9 +156,9 @@ Verification gaps
   be aimed from the ports, because an AXI write takes 5 to 6 cycles to cross.
   commit_flag_clear sweeps the clearing write around the swap from the ports,
   and unit_csr lines the two up in the same cycle.
-- The eqy proof of M11 is the longest of the mutant run. One abc pdr
-  partition took 150 to 300 s at a load of 16 to 21 and 1,115 s at 25, so its
-  limit is 2,700 s; the proof is not faster for it.
+- The miter proof of M11 names the registers of pk_plan_obs one by one. A
+  register added to the module that the harness does not name starts free in
+  each copy, and the proof then fails until the harness names it too.
 - The proof of pk_csr_event checks the counter rule for three counters; the
   SVA twin in the checker covers all 31. The handshake proof is safety only
   and does not show that a request is eventually taken.

@@ -452,29 +452,29 @@ kill. Each mutant builds only the sources its unit test names in
 ``dv/unit/units.list``, on one core, and the objects that the fault leaves
 unchanged come from ccache when it is installed (``.ci/run`` installs it).
 
-A survivor that is equivalent to the design is proved so with eqy, and the
-proof in ``dv/mutants_equivalent.list`` runs again in every mutant run. A proof
-counts only when eqy ends with PASS. Mutants that change the reset value of a
-register (M11, M12, M16) are proved by ``dv/formal/eqy/reset_value.sh``. Both
+A survivor that is equivalent to the design is proved so, and the proof named
+in ``dv/mutants_equivalent.list`` runs again in every mutant run. A proof
+counts only when eqy or sby ends with PASS, so a failed, undecided, timed-out
+or broken proof fails its row. Mutants that change the reset value of a
+register (M12, M16) are proved by ``dv/formal/eqy/reset_value.sh``. Both
 copies start in the state that one reset cycle leaves, the register and the
 state machine that decides when it is read are left unmatched, and the abc pdr
 engine finds the invariant that the copies agree wherever the register is
 read. Submodules are black boxes, so their inputs are compared and their
 outputs are taken as equal. The bits of each signal are joined into one
-partition. eqy cuts the design at every matched net. In pk_plan_obs (M11) and
-pk_plan (M12) some matched nets decode the state register exactly as the case
-statement does (``idle`` and ``obs_pop`` in pk_plan), and the optimization in
-``prep`` merges them with the case statement's own decodes, so the state
-machine would take its own state as a free input. These two proofs therefore
-elaborate with ``proc`` and ``opt_clean`` alone. The M12 setup was also run
-against M09 and against copies in which the reset value of ``rec_valid_reg``
-is 1 or ``run_start`` no longer clears ``grp_active_reg``, and it failed on
-each. eqy only warns when a name given as unmatched is not found, and then
-proves the rest, so the script fails the proof on that warning. The names are
-looked up in the top module alone, because eqy would also warn for every black
-box that lacks them. A survivor without a finished proof stays in
-``dv/mutants_open.list`` with its reason and in ``doc/known_issues.rst``; the
-list is empty now.
+partition. eqy cuts the design at every matched net. In pk_plan (M12) the
+matched nets ``idle`` and ``obs_pop`` decode the state register exactly as the
+case statement does, and the optimization in ``prep`` merges them with the
+case statement's own decodes, so the state machine would take its own state
+as a free input. That proof therefore elaborates with ``proc`` and
+``opt_clean`` alone. The M12 setup was also run against M09 and against copies
+in which the reset value of ``rec_valid_reg`` is 1 or ``run_start`` no longer
+clears ``grp_active_reg``, and it failed on each. eqy only warns when a name
+given as unmatched is not found, and then proves the rest, so the script fails
+the proof on that warning. The names are looked up in the top module alone,
+because eqy would also warn for every black box that lacks them. A survivor
+without a finished proof stays in ``dv/mutants_open.list`` with its reason and
+in ``doc/known_issues.rst``; the list is empty now.
 
 The two reset mutants of pk_notice (M42, M71) are proved the same way. The
 cell written with the mutated register reaches the RAM only after the sweep,
@@ -485,6 +485,41 @@ that the reset value reaches, and the partition of the RAM write data no
 longer takes the sweep state as a free input. Each proof was also run against
 a fault it must find (M54 through the M42 setup, and M42 with the sweep mask
 removed from the RAM write data) and failed there.
+
+M11 resets ``used_reg`` of pk_plan_obs to ones. The register is read only
+outside S_IDLE, and the state machine leaves S_IDLE only on ``start``, which
+loads it in both copies. Through ``reset_value.sh`` its proof took 1,596 s in
+a clean CI run, nearly all of it in one abc pdr partition that had to find
+that invariant, so M11 is proved by a miter in ``dv/formal/miter/M11``
+instead. The script applies the row to a copy with
+``dv/formal/eqy/apply_mutant.sh``, renames the mutated module, and runs sby on
+a harness that drives both copies with the same free inputs. The harness
+asserts in every cycle that:
+
+- every output of the two copies is equal,
+- every other register is equal, the quiet window words included,
+- ``used_reg`` differs only in S_IDLE.
+
+Both copies power up alike, and reset can come in any cycle. The invariant
+holds in one step, so k-induction (smtbmc with boolector, depth 2) proves it,
+once with PIN_WAIT at 0 and once at 1. A register missing from the harness
+starts free in each copy, which can only make the proof fail. With yices the
+PIN_WAIT = 1 task took 30 s, and abc pdr had not finished after 2 minutes.
+
+``scripts/mutant_run.sh`` with the id M11 alone took 49 s on the current RTL at
+a load of 17, of which the proof took 5 s, and M11 survived unit_plan. The
+proof script was also run with each of these faults as the M11 row of a
+scratch copy of the table, and failed on every one:
+
+- ``used_reg`` loaded with ones on ``start`` (line 157),
+- ``free_words_reg`` computed as the frame size plus ``used_reg``,
+- ``state_reg`` reset to S_QW,
+- a kept burst adding its payload words to ``used_reg`` rather than its length,
+- the grace count of the first pin beat taken only when PIN_WAIT is set.
+
+It also failed, rather than passed, without the ``used_reg`` assertion (the
+induction step fails and sby ends UNKNOWN), with a solver that exits at once
+(ERROR), on a time-out, and with a register of the module renamed.
 
 The runner starts the proofs together with the simulations, two at a time and
 longest first, prints the time of each mutant and proof, and fails the run

@@ -79,8 +79,9 @@ done
 # The unmatched names are looked up in the top module alone, because eqy warns
 # for every black box that lacks them. The bits of each signal are joined into
 # one partition, which roughly halves the count and the time. The pdr limit is
-# wall time: the free_words_reg partition of M11 took 150 s to 300 s at a load
-# of 16 to 21, but ran past 1,200 s at a load of 25.
+# wall time and generous, because pdr slows down steeply under load (one
+# partition that took 150 s to 300 s at a load of 16 to 21 ran past 1,200 s
+# at a load of 25).
 {
   for side in gold gate; do
     echo "[$side]"
