@@ -185,10 +185,10 @@ strobe_short, two-state, with every flop starting at a random value and
 reference model. It checks reset from a random start, not from X.
 
 The RTL in Icarus is optimistic about X (an ``if`` on an unknown condition
-takes the ``else`` branch), so the netlist run, with the UDP flops of the cell
-library, is the stricter one. The macro models return random data, not X, after
-a cycle without a read. The min build, timing, and the netlist from X beyond
-4,000 cycles were not checked.
+takes the ``else`` branch), so the netlist run, whose flops hold X until they
+load a known value, is the stricter one. The macro models return random data,
+not X, after a cycle without a read. The min build, timing, and the netlist
+from X beyond 4,000 cycles were not checked.
 
 Time base
 ---------

@@ -1106,44 +1106,77 @@ is ``strobe_short``, a short form of ``strobe_cross``: eight ONUs on four
 profiles with strobe leads past guard and preamble, and six frames of grants
 checked after the commit. ``make gate TEST=<name>`` runs another one.
 
-The gate build runs in Verilator with functional models of the ASAP7 RVT
-cells and the macro models of ``rtl/common/macros``. ``scripts/gate_models.py``
-reads the truth table of each combinational cell the netlist uses from the gate
-primitives of its model in the flow (``$FLOW_HOME/platforms/asap7/verilog/stdcell``),
-writes the cell as one ``assign`` per output and checks that assign against the
-table on every input value before it writes it. Verilator takes no UDP tables,
-so ``dv/tb/gate_flops.v`` stands in for the only flop the netlist uses
-(``DFFHQx4``, Q is D at the rising edge). The script also writes a copy of the
-netlist in which every 500 instances of a cell type use a copy of their model
-of their own, because the module inliner of Verilator counts every instance of
-a module for each one and took hours on 50,000 flops of one type.
-``scripts/gate_cells.sh`` lists the cell types of the netlist and fails when
-one of them, or a macro, has no model, when a model is not plain gate
-primitives, or when a cell is of another threshold variant. Of the bound
-checkers only ``pk_inv_chk`` is kept, because it binds to the ports of
-``pk_top``. The others bind to units that the flat netlist no longer has. The
-run fails when the netlist or a cell model is missing, when the log has no
-pass line, or when the simulator exits non-zero after one. Icarus keeps the
-models of the flow, because the start-from-X check needs their X behaviour.
+The gate build runs in Verilator with functional models of the ASAP7 RVT cells
+and the macro models of ``rtl/common/macros``. ``scripts/gate_cells.sh`` has
+Yosys write the cell models into the build folder from the liberty files that
+the flow reads for the WC corner (the AO, INVBUF, OA, SIMPLE and SEQ libraries
+under ``$FLOW_HOME/platforms/asap7/lib/NLDM``, read with
+``read_liberty -ignore_miss_func`` and written with ``write_verilog -noattr``).
+That gives 192 cell modules: the combinational and tie cells from their functions, and
+the flops and latches from their ff and latch groups. The ten clock gates
+(ICG) have no function in the liberty and get no model. The unit netlists we
+checked (pk_tbase, pk_rpt, pk_mon) use none of them, and a netlist that does
+fails the model check, so no cell has a model written by hand. The module
+inliner of Verilator takes time with the square of the instances of one module
+and took hours on 50,000 flops of one type, so Yosys also writes a flat copy
+of the netlist with the models in place of the cell instances, and Verilator
+builds that copy. Icarus builds the netlist as it is with the same model file.
+``scripts/gate_cells.sh`` fails when Yosys fails, when a cell of the netlist
+or a macro has no model, or when a cell is of another threshold variant. Of
+the bound checkers only ``pk_inv_chk`` is kept, because it binds to the ports
+of ``pk_top``. The others bind to units that the flat netlist no longer has.
+The run fails when the netlist or a cell model is missing, when the log has no
+pass line, or when the simulator exits non-zero after one.
+
+These models replace the ones that a script of ours derived from the gate
+primitives of the flow's Verilog cell models for Verilator, and the Verilog
+models themselves, which Icarus read. We compared the new models with both
+before the script was removed:
+
+- Each of the 169 combinational cells passed a Yosys SAT miter against the
+  model that the old script wrote.
+- The four flops of the old Verilator models (``DFFHQNx1`` to ``DFFHQNx3``
+  from the flow and our ``DFFHQx4``) passed an induction proof in Yosys.
+- In Icarus, every combinational cell gave the same output as the flow's model
+  for every input value of 0, 1 and X.
+- In Icarus, the 23 flops and latches took 4,000 random input changes each
+  against the flow's models. With 0 and 1 on every pin, the set and reset of
+  ``DFFASRHQNx1`` included, no output differed. With X on a data or scan
+  input they agree as well.
+
+With X on a clock or enable pin, or on the asynchronous set or reset of
+``DFFASRHQNx1``, the Yosys models take a known value where the UDP tables of
+the library give X. The netlists use ``DFFHQx4`` as their only flop, with the
+clock from the testbench, so this does not reach the start-from-X check.
+
+``make gate`` and ``make xcheck-gate`` have not yet run with these models. We
+synthesized pk_tbase alone with the flow's synthesis step. Its flat copy built
+in Verilator, and unit_tbase passed on it with seeds 1 to 3 (without its bound
+checker, which reads internal registers). Icarus compiled the same netlist
+with the model file. The start-from-X testbench needs ``pk_top``, so it was not
+built on that netlist. The flat copies of the pk_rpt and pk_mon netlists, with
+their register-file macros, built in Verilator as well (pk_mon, 29,852 cells,
+in 203 s and 0.7 GB on two jobs).
 
 The start-from-X check runs in Icarus Verilog 13, because it needs four-state
-values and the UDP flops of the cell library. ``dv/xcheck/tb_xcheck.v`` starts
-with every flop and RAM word at X, holds ``rst`` and ``s_axil_aresetn``, and
-then drives the ports with traffic: register writes and reads (a small
-configuration, table writes and read-back, a commit request, then accesses at
-random addresses), report and notice beats, well formed and random, frame
-strobes at the frame period, a toggling ``m_map_tready`` and random PHY
-measurements and energy. At every falling edge after the reset it checks each
-valid, ready and strobe output, ``irq``, and BRESP, RRESP and RDATA, TLAST and
-TDATA, and the strobe lanes and profile while their valid or strobe is high. The
-first unknown bit fails the run with the output's name and cycle, and the pass
-line gives the number of cycles checked.
+values. ``dv/xcheck/tb_xcheck.v`` starts with every flop and RAM word at X,
+holds ``rst`` and ``s_axil_aresetn``, and then drives the ports with traffic:
+register writes and reads (a small configuration, table writes and read-back,
+a commit request, then accesses at random addresses), report and notice beats,
+well formed and random, frame strobes at the frame period, a toggling
+``m_map_tready`` and random PHY measurements and energy. At every falling edge
+after the reset it checks each valid, ready and strobe output, ``irq``, and
+BRESP, RRESP and RDATA, TLAST and TDATA, and the strobe lanes and profile
+while their valid or strobe is high. The first unknown bit fails the run with
+the output's name and cycle, and the pass line gives the number of cycles
+checked.
 
 ``make xcheck`` runs it on the RTL for ``XCHECK_CYCLES`` (20,000) cycles in CI,
 and ``make xcheck-gate`` on the netlist for ``XCHECK_GATE_CYCLES`` (4,000)
-cycles. ``scripts/xcheck.sh`` also fails when the RTL, a macro model or the
-netlist sets an initial value. The cells run with zero delay, since Icarus
-cannot take the specify paths of the library.
+cycles. ``scripts/xcheck.sh`` also fails when the RTL, a macro model, the
+netlist or the cell models set an initial value. The cell models have no
+delays.
+
 Timing and layout
 -----------------
 

@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# Usage: gate_cells.sh <verilator|icarus> <netlist> [model folder, Verilator only]
-# Prints the cell model files and defines that a simulator needs for the netlist,
-# after checking that every cell and macro of the netlist has a model.
+# Usage: gate_cells.sh <verilator|icarus> <netlist> <model folder>
+# Writes the cell models into the folder, checks that every cell and macro of
+# the netlist has a model, and prints what the simulator builds: the flat copy
+# of the netlist for Verilator, the model file for Icarus.
 set -euo pipefail
 
 sim=${1:?simulator}
 netlist=${2:?netlist}
-folder=${3:-}
+folder=${3:?model folder}
 repo=$(cd "$(dirname "$0")/.." && pwd)
 
 fail() {
@@ -16,7 +17,20 @@ fail() {
 
 [ -s "$netlist" ] || fail "no netlist at $netlist"
 [ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
-models=$FLOW_HOME/platforms/asap7/verilog/stdcell
+command -v yosys >/dev/null || fail "yosys not found"
+case "$sim" in
+  verilator | icarus) ;;
+  *) fail "unknown simulator $sim" ;;
+esac
+
+# LIBERTY OF THE WC CORNER
+lib=$FLOW_HOME/platforms/asap7/lib/NLDM
+liberty="$lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  $lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz $lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  $lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+for f in $liberty; do
+  [ -s "$f" ] || fail "liberty file $f is missing"
+done
 
 # CELLS OF THE NETLIST
 # An instance line of the Yosys netlist is "<module> <name> (".
@@ -26,56 +40,51 @@ cells=$(echo "$used" | grep '_ASAP7_75t_' || true)
 macros=$(echo "$used" | grep -v '_ASAP7_75t_' || true)
 [ -n "$cells" ] || fail "no ASAP7 cells in $netlist"
 
-# Only the RVT library (suffix _R) has models here.
+# Only the RVT library (suffix _R) is read.
 other=$(echo "$cells" | grep -v '_ASAP7_75t_R$' || true)
-[ -z "$other" ] && variant=RVT || fail "cells of another threshold variant: $(echo "$other" | head -3 | tr '\n' ' ')"
+[ -z "$other" ] || fail "cells of another threshold variant: $(echo "$other" | head -3 | tr '\n' ' ')"
 
-# MODEL FILES
-comb="$models/asap7sc7p5t_AO_RVT_TT_201020.v $models/asap7sc7p5t_INVBUF_RVT_TT_201020.v
-  $models/asap7sc7p5t_OA_RVT_TT_201020.v $models/asap7sc7p5t_SIMPLE_RVT_TT_201020.v"
-for f in $comb; do
-  [ -s "$f" ] || fail "cell model $f is missing"
+# A file that comes out unchanged keeps its time stamp, so the simulator is
+# not built again for it.
+settle() {
+  if cmp -s "$1.new" "$1"; then
+    rm "$1.new"
+  else
+    mv "$1.new" "$1"
+  fi
+}
+
+# CELL MODELS
+# Yosys models every cell whose liberty gives a function or an ff or latch
+# group. The clock gates (ICG) have neither and get no model, so a netlist
+# with one fails the check below.
+mkdir -p "$folder"
+script=""
+for f in $liberty; do
+  script="$script read_liberty -ignore_miss_func $f;"
 done
-case "$sim" in
-  # Verilator takes no UDP tables, and the gate primitives of the PDK models
-  # swell the flat model, so gate_models.py writes each combinational cell of
-  # the netlist as one assignment per output, checked against the truth table
-  # of the PDK model. Plain flop models replace the sequential file. It also
-  # writes the netlist copy that Verilator builds, with each cell type spread
-  # over copies of its model, because Verilator's inliner slows down with the
-  # square of the instances of one module.
-  verilator)
-    [ -n "$folder" ] || fail "no folder for the generated Verilator models"
-    mkdir -p "$folder"
-    flops="$models/dff.v $repo/dv/tb/gate_flops.v"
-    # shellcheck disable=SC2086
-    awk '$1 == "module" { sub(/[ (;#].*/, "", $2); print $2 }' $comb | sort -u >"$folder/pdk_cells.txt"
-    comm -12 <(echo "$cells") "$folder/pdk_cells.txt" >"$folder/used_cells.txt"
-    for f in $flops; do
-      [ -s "$f" ] || fail "cell model $f is missing"
-    done
-    # shellcheck disable=SC2086
-    python3 "$repo/scripts/gate_models.py" --out "$folder/gate_cells.v" --cells "$folder/used_cells.txt" \
-      --netlist "$netlist" --netlist-out "$folder/netlist.v" --copy "$models/dff.v" --copy "$repo/dv/tb/gate_flops.v" $comb >&2 ||
-      fail "no functional models for the cells of $netlist"
-    files="$folder/gate_cells.v $flops"
-    defines=""
-    ;;
-  icarus)
-    files="$comb $models/asap7sc7p5t_SEQ_RVT_TT_220101.v"
-    defines=""
-    ;;
-  *) fail "unknown simulator $sim" ;;
-esac
-for f in $files; do
-  [ -s "$f" ] || fail "cell model $f is missing"
-done
+yosys -q -l "$folder/cells.log" -p "$script write_verilog -noattr $folder/cells.v.new" >/dev/null ||
+  fail "Yosys could not read the liberty, see $folder/cells.log"
+settle "$folder/cells.v"
 
 # EVERY CELL AND MACRO HAS A MODEL
-# shellcheck disable=SC2086
-defined=$(cat $files "$repo"/rtl/common/macros/*.v | awk '$1 == "module" { sub(/[ (;#].*/, "", $2); print $2 }' | sort -u)
+defined=$(cat "$folder/cells.v" "$repo"/rtl/common/macros/*.v | awk '$1 == "module" { sub(/[ (;#].*/, "", $2); print $2 }' | sort -u)
 missing=$(comm -23 <(echo "$used") <(echo "$defined"))
-[ -z "$missing" ] || fail "no $sim model for: $(echo "$missing" | head -5 | tr '\n' ' ')"
+[ -z "$missing" ] || fail "no model for: $(echo "$missing" | head -5 | tr '\n' ' ')"
 
-echo "$defines $files"
-echo "gate cells: $(echo "$cells" | wc -l) $variant cell types, macros $(echo "$macros" | tr '\n' ' ')" >&2
+# FLAT NETLIST FOR VERILATOR
+# The module inliner of Verilator takes time with the square of the instances
+# of one module, and took hours on 50,000 flops of one type. Yosys therefore
+# puts the cell models in place of their instances, and Verilator builds that
+# copy with the macros as the only modules below the top.
+if [ "$sim" = verilator ]; then
+  yosys -q -l "$folder/flatten.log" -p "read_verilog $folder/cells.v; read_verilog -lib $repo/rtl/common/macros/*.v;
+    read_verilog $netlist; hierarchy -check -auto-top; proc; flatten; opt_clean;
+    write_verilog -noattr $folder/netlist.v.new" >/dev/null ||
+    fail "Yosys could not flatten $netlist, see $folder/flatten.log"
+  settle "$folder/netlist.v"
+  echo "$folder/netlist.v"
+else
+  echo "$folder/cells.v"
+fi
+echo "gate cells: $(echo "$cells" | wc -l) RVT cell types, macros $(echo "$macros" | tr '\n' ' ')" >&2

@@ -33,25 +33,23 @@ case "$kind" in
   gate)
     netlist=${NETLIST:-build/synth/flow/results/asap7/pk_top/base/1_2_yosys.v}
     [ -s "$netlist" ] || fail "no netlist at $netlist (run make synth)"
-    if grep -nE '^\s*initial\b' "$netlist" | head -3 | grep .; then
-      fail "initial statement in the netlist"
-    fi
-    cells=$(scripts/gate_cells.sh icarus "$netlist") || {
+    cells=$(scripts/gate_cells.sh icarus "$netlist" "$out/cells") || {
       echo "$cells"
       fail "cell models"
     }
+    if grep -nE '^\s*initial\b' "$netlist" "$cells" | head -3 | grep .; then
+      fail "initial statement in the netlist or the cell models"
+    fi
     sources="$cells $netlist rtl/common/macros/*.v"
     ;;
   *) fail "unknown kind $kind" ;;
 esac
 
 # BUILD
-# The cell library has specify paths that Icarus cannot take. Without -gspecify
-# they are skipped and the cells run with zero delay.
 start=$(date +%s)
 # shellcheck disable=SC2086
 if ! iverilog -g2005 -o "$out/xcheck.vvp" -s tb_xcheck $sources dv/xcheck/tb_xcheck.v >"$out/build.log" 2>&1; then
-  grep -v "sorry: ifnone" "$out/build.log" | tail -30
+  tail -30 "$out/build.log"
   fail "build failed (see $out/build.log)"
 fi
 built=$(date +%s)

@@ -21,7 +21,6 @@ fi
 # SOURCES
 checkers="dv/checkers/*.sv"
 netlist=""
-gate_models=""
 case "$variant" in
   full) params="" ;;
   min) params="-GNOTICE_EN=0 -GSTAT_EN=0 -GROGUE_EN=0" ;;
@@ -34,18 +33,16 @@ case "$variant" in
       echo "FAIL $test: no netlist at $netlist (run make synth)"
       exit 1
     fi
-    gate_cells="$build/obj_gate/cells"
-    cells=$(scripts/gate_cells.sh verilator "$netlist" "$gate_cells") || {
-      echo "$cells"
+    # Verilator builds the copy of the netlist with the cell models in place.
+    flat=$(scripts/gate_cells.sh verilator "$netlist" "$build/obj_gate/cells") || {
+      echo "$flat"
       echo "FAIL $test: cell models"
       exit 1
     }
-    # Verilator builds the copy of the netlist written next to the models.
-    netlist="$gate_cells/netlist.v"
-    gate_models="$gate_cells/gate_cells.v"
+    netlist=$flat
     # The flat model is compiled at -O1. -O0 builds faster but runs strobe_short
     # about 2.6 times slower, -O2 builds slower again.
-    params="-DPK_GATE -MAKEFLAGS OPT_FAST=-O1 $cells"
+    params="-DPK_GATE -MAKEFLAGS OPT_FAST=-O1"
     checkers="dv/checkers/pk_inv_chk.sv"
     ;;
   *)
@@ -79,7 +76,7 @@ fi
 mkdir -p "$obj"
 exec 9>"$obj/lock"
 flock 9
-newer=$(find rtl dv/model dv/tb dv/checkers dv/tests $netlist $gate_models -newer "$binary" -type f \
+newer=$(find rtl dv/model dv/tb dv/checkers dv/tests $netlist -newer "$binary" -type f \
   \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' -o -name '*.f' \) 2>/dev/null | head -1)
 stamp="$options${netlist:+ $netlist}"
 if [ ! -x "$binary" ] || [ -n "$newer" ] || [ "$(cat "$obj/options" 2>/dev/null)" != "$stamp" ]; then

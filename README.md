@@ -423,11 +423,13 @@ flow's `synth_stat.txt`, which includes the macros.
 ### Gate-level checks
 
 `make gate` builds the netlist of `make synth` in Verilator, with functional
-models of the ASAP7 cells that `scripts/gate_models.py` derives from the
-flow's cell models and checks against their truth tables, and the macro
-models of `rtl/common/macros`, and runs strobe_short on it with the reference
-model and scoreboard. On the netlist of the RTL before V11 it passed in 31
-min (figures above), and it has not run on a later netlist. Only the
+models of the ASAP7 cells and the macro models of `rtl/common/macros`, and
+runs strobe_short on it with the reference model and scoreboard. On the
+netlist of the RTL before V11 it passed in 31 min (figures above), and it has
+not run on a later netlist. Yosys now writes the cell models from the flow's
+liberty files, in place of the models that a script derived from the flow's
+Verilog cells, and neither `make gate` nor `make xcheck-gate` has run with
+them yet. Only the
 invariant checker is bound, because the other checkers reach into units that
 the flat netlist no longer has. `make xcheck` and `make xcheck-gate` run a
 plain Verilog testbench in Icarus from X, with traffic on every port, and
