@@ -1,5 +1,7 @@
 // Invariants of the strobe unit, bound to pk_brx and pk_brx_queue.
-module pk_brx_queue_chk (
+module pk_brx_queue_chk #(
+    parameter int DEPTH = 16
+) (
     input logic       clk,
     input logic       rst,
     input logic       flush,
@@ -20,7 +22,24 @@ module pk_brx_queue_chk (
     input logic [4:0] queued,
     input logic       head_valid,
     input logic [61:0] head,
-    input logic       pop
+    input logic       pop,
+    input logic       realign_lane_soon,
+    input logic [2:0] align_tag_soon,
+    input logic       drop_scan,
+    input logic       head_live,
+    input logic [3:0] rd_ptr,
+    input logic [4:0] fifo_count,
+    input logic [DEPTH-1:0] slot_valid,
+    input logic [DEPTH-1:0] slot_pass_lane0,
+    input logic [DEPTH-1:0] slot_pass_lane1,
+    input logic [DEPTH-1:0] slot_on_lane0,
+    input logic [DEPTH-1:0] slot_on_lane1,
+    input logic [DEPTH:0] scan_pass_lane0,
+    input logic [DEPTH:0] scan_pass_lane1,
+    input logic [DEPTH:0] scan_on_lane0,
+    input logic [DEPTH:0] scan_on_lane1,
+    input logic [5:0] late_wait,
+    input logic [4:0] late_add
 );
 
   // READS
@@ -76,31 +95,151 @@ module pk_brx_queue_chk (
       last_valid_reg && (rd_tag == last_tag_reg) && (rd_index == last_index_reg + 9'd1));
 
   // TIME ORDER
-  // The next entry pushed while none is followed must reach the head when the
-  // entries ahead of it have left.
+  // Entries leave from the front of the queue, through the head or, at the
+  // realign of a first alignment, straight from the FIFO. An entry is
+  // numbered by the pushes before it, and the entries that have left are the
+  // pushes less the entries queued, so the entry is at the front when as many
+  // have left as were pushed before it, and a valid head then holds it.
+  logic [ 5:0] pushed_reg;
+  logic [ 5:0] left_prev_reg;
   logic        track_reg;
-  logic [4:0]  ahead_reg;
+  logic [ 5:0] track_seq_reg;
   logic [61:0] track_entry_reg;
-  wire         leave = head_valid && pop;
+  wire  [ 5:0] left_count = pushed_reg - 6'(queued);
+  wire  [ 5:0] ahead = track_seq_reg - left_count;  // negative once the entry has left
 
   always_ff @(posedge clk) begin
     if (rst || flush) begin
-      track_reg <= 1'b0;
-    end else if (!track_reg && push_valid) begin
-      track_reg       <= 1'b1;
-      ahead_reg       <= queued - 5'(leave);
-      track_entry_reg <= push_entry;
-    end else if (track_reg && leave) begin
-      if (ahead_reg == 5'd0) track_reg <= 1'b0;
-      else ahead_reg <= ahead_reg - 5'd1;
+      pushed_reg    <= 6'd0;
+      left_prev_reg <= 6'd0;
+      track_reg     <= 1'b0;
+    end else begin
+      pushed_reg    <= pushed_reg + 6'(push_valid);
+      left_prev_reg <= left_count;
+      if (!track_reg && push_valid) begin
+        track_reg       <= 1'b1;
+        track_seq_reg   <= pushed_reg;
+        track_entry_reg <= push_entry;
+      end else if (track_reg && ahead[5]) begin
+        track_reg <= 1'b0;
+      end
     end
   end
 
-  a_track_inside :
-  assert property (@(posedge clk) disable iff (rst || flush) track_reg |-> ahead_reg < queued);
+  // The valid bits of the FIFO slots are the slots from the read pointer on,
+  // as many as the count.
+  function automatic logic [DEPTH-1:0] valid_slots(logic [3:0] ptr, logic [4:0] count);
+    for (int k = 0; k < DEPTH; k++)
+      valid_slots[(int'(ptr)+k)%DEPTH] = (k < int'(count));
+  endfunction
+
+  a_slot_valid :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      slot_valid == valid_slots(rd_ptr, fifo_count));
+  a_queue_size :
+  assert property (@(posedge clk) disable iff (rst || flush) queued <= 5'(DEPTH + 1));
+  a_left_forward :
+  assert property (@(posedge clk) disable iff (rst || flush)
+      6'(left_count - left_prev_reg) <= 6'(DEPTH + 1));
   a_head_order :
-  assert property (@(posedge clk) disable iff (rst || flush) track_reg && (ahead_reg == 5'd0) &&
+  assert property (@(posedge clk) disable iff (rst || flush) track_reg && (ahead == 6'd0) &&
       head_valid |-> head == track_entry_reg);
+
+  // REALIGN OF A FIRST ALIGNMENT
+  // Only the first alignment after reset realigns without a slip, so the
+  // scan of the strobe cycle runs once. Its late count of at most DEPTH + 1
+  // and the late heads a queue drops while the other queues hold the count
+  // grant keep the count well inside its six bits.
+  logic scanned_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) scanned_reg <= 1'b0;
+    else if (drop_scan) scanned_reg <= 1'b1;
+  end
+
+  a_scan_once :
+  assert property (@(posedge clk) disable iff (rst) drop_scan |-> !scanned_reg);
+  a_late_wait_room :
+  assert property (@(posedge clk) disable iff (rst) late_wait < 6'd32);
+
+  // The entries that leave at the realign, the passed ones and the one on the
+  // word of the realign cycle, are a front run of the queue in time order, so
+  // the one entry that stays next to one that leaves gives the new read
+  // pointer. The head comes first.
+  function automatic logic front_run(logic live, logic [DEPTH:0] scan_pass,
+                                     logic [DEPTH:0] scan_on, logic [DEPTH-1:0] pass,
+                                     logic [DEPTH-1:0] on, logic [3:0] ptr, logic [4:0] count);
+    logic stopped;
+    logic leaves;
+    int   ons;
+    stopped = live && !scan_pass[DEPTH] && !scan_on[DEPTH];
+    ons     = int'(live && scan_on[DEPTH]);
+    if (live && scan_on[DEPTH]) stopped = 1'b1;
+    front_run = 1'b1;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (k < int'(count)) begin
+        leaves = pass[(int'(ptr)+k)%DEPTH] || on[(int'(ptr)+k)%DEPTH];
+        if (leaves && stopped) front_run = 1'b0;
+        if (on[(int'(ptr)+k)%DEPTH]) begin
+          ons++;
+          stopped = 1'b1;
+        end
+        if (!leaves) stopped = 1'b1;
+      end
+    end
+    if (ons > 1) front_run = 1'b0;
+  endfunction
+
+  a_front_run :
+  assert property (@(posedge clk) disable iff (rst) drop_scan |-> (realign_lane_soon ?
+      front_run(head_live, scan_pass_lane1, scan_on_lane1, slot_pass_lane1, slot_on_lane1,
+                rd_ptr, fifo_count) :
+      front_run(head_live, scan_pass_lane0, scan_on_lane0, slot_pass_lane0, slot_on_lane0,
+                rd_ptr, fifo_count)));
+
+  // BOUND
+  // The scan sees only queued entries. It is enough when every strobe up to
+  // the word of the realign cycle is in the queue (head and FIFO) in the
+  // strobe cycle, none of them still a read in flight or unread in the ring.
+  // Then no entry pushed from the strobe cycle on lies at or before that
+  // word, which is checked until a slip or for WATCH cycles, well past the
+  // last read that the queue depth lets run ahead of the realign.
+  localparam int WATCH = 1024;
+
+  function automatic logic at_or_before(logic [61:0] entry, logic [2:0] align_tag, logic lane);
+    logic [2:0] rel;
+    rel = entry[19:17] - align_tag;
+    at_or_before = rel[2] || ((rel == 3'd0) && (entry[16:0] <= (lane ? 17'd1 : 17'd2)));
+  endfunction
+
+  logic        watch_reg;
+  logic [ 2:0] watch_tag_reg;
+  logic        watch_lane_reg;
+  logic [10:0] watch_left_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) watch_reg <= 1'b0;
+    else if (drop_scan) begin
+      watch_reg      <= 1'b1;
+      watch_tag_reg  <= align_tag_soon;
+      watch_lane_reg <= realign_lane_soon;
+      watch_left_reg <= 11'(WATCH);
+    end else if (watch_reg) begin
+      if (watch_left_reg == 11'd0) watch_reg <= 1'b0;
+      watch_left_reg <= watch_left_reg - 11'd1;
+    end
+  end
+
+  a_realign_queued :
+  assert property (@(posedge clk) disable iff (rst) drop_scan && push_valid |->
+      !at_or_before(push_entry, align_tag_soon, realign_lane_soon));
+  a_realign_queued_after :
+  assert property (@(posedge clk) disable iff (rst || flush) watch_reg && push_valid |->
+      !at_or_before(push_entry, watch_tag_reg, watch_lane_reg));
+
+  // Two or more passed entries of one queue leave at one realign.
+  c_brx_realign_passed :
+  cover property (@(posedge clk) disable iff (rst) late_add >= 5'd2);
 
 endmodule
 
@@ -181,28 +320,47 @@ module pk_brx_chk (
 
 endmodule
 
-bind pk_brx_queue pk_brx_queue_chk u_pk_brx_queue_chk (
-    .clk          (clk),
-    .rst          (rst),
-    .flush        (flush),
-    .rd_req       (rd_req),
-    .rd_gnt       (rd_gnt),
-    .push_valid   (push_valid),
-    .fifo_in_ready(fifo_in_ready),
-    .inflight_reg (inflight_reg),
-    .reading_reg  (reading_reg),
-    .index_reg    (index_reg),
-    .count_reg    (count_reg),
-    .hit          (hit),
-    .late         (late),
-    .push_skip    (push_skip),
-    .rd_index     (rd_index),
-    .rd_tag       (rd_tag),
-    .push_entry   (push_entry),
-    .queued       (5'(fifo_count) + 5'(head_valid_reg)),
-    .head_valid   (head_valid_reg),
-    .head         (head_reg),
-    .pop          (pop)
+bind pk_brx_queue pk_brx_queue_chk #(
+    .DEPTH(DEPTH)
+) u_pk_brx_queue_chk (
+    .clk              (clk),
+    .rst              (rst),
+    .flush            (flush),
+    .rd_req           (rd_req),
+    .rd_gnt           (rd_gnt),
+    .push_valid       (push_valid),
+    .fifo_in_ready    (fifo_in_ready),
+    .inflight_reg     (inflight_reg),
+    .reading_reg      (reading_reg),
+    .index_reg        (index_reg),
+    .count_reg        (count_reg),
+    .hit              (hit),
+    .late             (late),
+    .push_skip        (push_skip),
+    .rd_index         (rd_index),
+    .rd_tag           (rd_tag),
+    .push_entry       (push_entry),
+    .queued           (5'(fifo_count) + 5'(head_valid_reg)),
+    .head_valid       (head_valid_reg),
+    .head             (head_reg),
+    .pop              (pop),
+    .realign_lane_soon(realign_lane_soon),
+    .align_tag_soon   (align_tag_soon),
+    .drop_scan        (drop_scan),
+    .head_live        (head_live),
+    .rd_ptr           (4'(fifo_rd_ptr_reg)),
+    .fifo_count       (5'(fifo_count_reg)),
+    .slot_valid       (slot_valid_reg),
+    .slot_pass_lane0  (slot_pass_lane0),
+    .slot_pass_lane1  (slot_pass_lane1),
+    .slot_on_lane0    (slot_on_lane0),
+    .slot_on_lane1    (slot_on_lane1),
+    .scan_pass_lane0  (scan_pass_lane0),
+    .scan_pass_lane1  (scan_pass_lane1),
+    .scan_on_lane0    (scan_on_lane0),
+    .scan_on_lane1    (scan_on_lane1),
+    .late_wait        (6'(late_wait_reg)),
+    .late_add         (5'(late_add))
 );
 
 bind pk_brx pk_brx_chk u_pk_brx_chk (

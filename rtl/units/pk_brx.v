@@ -278,8 +278,9 @@ module pk_brx (
   assign push_valid = {KINDS{push_valid_reg & ~push_none_reg}} & push_kind;
   assign push_entry = push_entry_reg;
 
-  // LATE DROPS
-  // One queue drops a late head per cycle, so every drop is counted once.
+  // LATE COUNT
+  // The queues drop late entries at once and keep a count of them. One queue
+  // gives up one of its count per cycle, so every drop is counted once.
   reg ev_late_reg;
 
   assign late_gnt = {

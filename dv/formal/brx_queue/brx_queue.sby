@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DSYNTHESIS -I. pk_brx_queue.v pk_fifo.v brx_queue_prop.sv --top brx_queue_prop
+read_slang -DSYNTHESIS -I. pk_brx_queue.v brx_queue_prop.sv --top brx_queue_prop
 prep -top brx_queue_prop
 flatten
 memory_map
@@ -18,6 +18,5 @@ setundef -anyseq
 
 [files]
 ../../../rtl/units/pk_brx_queue.v
-../../../rtl/common/pk_fifo.v
 ../../../rtl/include/pk_defs.vh
 brx_queue_prop.sv

@@ -103,24 +103,70 @@ module brx_queue_prop (
   end
 
   // MARKED ENTRY
-  // The top profile bit is set in one push, chosen freely, and the entry must
-  // reach the head when the entries ahead of it have left.
+  // The top profile bit is set in one push, chosen freely. Entries leave from
+  // the front of the queue, through the head or, at a realign, straight from
+  // the FIFO, so the entries that have left are the pushes less the entries
+  // queued. The marked entry is at the front when as many have left as were
+  // pushed before it, and a valid head then holds it.
   wire [2:0] queued = dut.fifo_count + dut.head_valid_reg;
-  wire       leave = dut.head_valid_reg && dut.pop;
+  reg  [3:0] pushed_reg;
+  reg  [3:0] left_prev_reg;
+  reg        left_prev_valid_reg;
   reg        track_reg;
-  reg  [2:0] ahead_reg;
+  reg  [3:0] track_seq_reg;
+  wire [3:0] left_count = pushed_reg - queued;
+  wire [3:0] ahead = track_seq_reg - left_count;  // negative once the entry has left
+  wire [3:0] left_step = left_count - left_prev_reg;
   wire       mark = push_valid && !track_reg && pick;
 
   always @(posedge clk) begin
     if (rst || flush) begin
-      track_reg <= 1'b0;
-      ahead_reg <= 3'd0;
-    end else if (mark) begin
-      track_reg <= 1'b1;
-      ahead_reg <= queued - leave;
-    end else if (track_reg && leave) begin
-      if (ahead_reg == 3'd0) track_reg <= 1'b0;
-      else ahead_reg <= ahead_reg - 3'd1;
+      pushed_reg          <= 4'd0;
+      left_prev_reg       <= 4'd0;
+      left_prev_valid_reg <= 1'b0;
+      track_reg           <= 1'b0;
+      track_seq_reg       <= 4'd0;
+    end else begin
+      pushed_reg          <= pushed_reg + push_valid;
+      left_prev_reg       <= left_count;
+      left_prev_valid_reg <= 1'b1;
+      if (mark) begin
+        track_reg     <= 1'b1;
+        track_seq_reg <= pushed_reg;
+      end else if (track_reg && ahead[3]) begin
+        track_reg <= 1'b0;
+      end
+    end
+  end
+
+  // FRONT RUN
+  // In queue order, from the head: no entry leaves at a realign after one
+  // that stays, and at most one is on the realign word.
+  reg             front_run_lane0;
+  reg             front_run_lane1;
+  reg             stopped_lane0;
+  reg             stopped_lane1;
+  reg [DEPTH-1:0] valid_slots;
+  reg [      1:0] slot;
+  integer         k;
+
+  always @(*) begin
+    stopped_lane0   = dut.head_live & ~dut.scan_pass_lane0[DEPTH];
+    stopped_lane1   = dut.head_live & ~dut.scan_pass_lane1[DEPTH];
+    front_run_lane0 = 1'b1;
+    front_run_lane1 = 1'b1;
+    valid_slots     = {DEPTH{1'b0}};
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      slot = dut.fifo_rd_ptr_reg + k;
+      valid_slots[slot] = (k < dut.fifo_count_reg);
+      if (k < dut.fifo_count_reg) begin
+        if (stopped_lane0 && (dut.scan_pass_lane0[slot] || dut.scan_on_lane0[slot]))
+          front_run_lane0 = 1'b0;
+        if (stopped_lane1 && (dut.scan_pass_lane1[slot] || dut.scan_on_lane1[slot]))
+          front_run_lane1 = 1'b0;
+        if (!dut.scan_pass_lane0[slot]) stopped_lane0 = 1'b1;
+        if (!dut.scan_pass_lane1[slot]) stopped_lane1 = 1'b1;
+      end
     end
   end
 
@@ -135,14 +181,20 @@ module brx_queue_prop (
     if (rd_gnt) assume (rd_req);
     if (retire) assume (outstanding_reg != 3'd0);
     assume (push_entry[E_PROF+1] == mark);
+    // Strobes of one kind are in time order (commit check), so the entries
+    // that the new time has passed, and the one on the realign word, are a
+    // front run of the queue.
+    if (realign_soon && !slip_soon && !hold) assume (front_run_lane0 && front_run_lane1);
     if (started_reg && !rst) begin
       assert (dut.inflight_reg == outstanding_reg);
       if (push_valid) assert (dut.fifo_in_ready);
       if (rd_gnt && (rd_index != 9'd0))
         assert (last_valid_reg && (rd_tag == last_tag_reg) && (rd_index == last_index_reg + 9'd1));
-      if (track_reg) assert (ahead_reg < queued);
+      assert (queued <= DEPTH + 1);
+      assert (dut.slot_valid_reg == valid_slots);
+      if (left_prev_valid_reg && !flush) assert (left_step <= DEPTH + 1);
       if (dut.head_valid_reg)
-        assert (dut.head_reg[E_PROF+1] == (track_reg && (ahead_reg == 3'd0)));
+        assert (dut.head_reg[E_PROF+1] == (track_reg && (ahead == 4'd0)));
     end
   end
 endmodule

@@ -623,6 +623,8 @@ module tb_brx;
   longint segment_end;
   int     count_align_fire[2][2];  // fired in the cycle after the realign, by strobe and fire lane
   int     count_on_word = 0;  // strobes expected on the word of the realign cycle
+  int     late_kind[KINDS];  // late strobes of each kind in this segment
+  int     late_kind_max = 0;
   bit     edge_case;
   bit     passed_case;
 
@@ -649,7 +651,10 @@ module tb_brx;
       lane = word_lane(u);
       live = (c > align_cycle);
     end
-    if (!live) expected_late++;
+    if (!live) begin
+      expected_late++;
+      late_kind[k]++;
+    end
     else if (expect_q[k].exists(c)) begin
       errors++;
       $display("ERROR: scenario has two strobes of kind %0d in cycle %0d", k, c);
@@ -660,7 +665,10 @@ module tb_brx;
   endtask
 
   task automatic clear_expected();
-    for (int k = 0; k < KINDS; k++) expect_q[k].delete();
+    for (int k = 0; k < KINDS; k++) begin
+      expect_q[k].delete();
+      late_kind[k] = 0;
+    end
     expected_total = 0;
     expected_late  = 0;
   endtask
@@ -691,7 +699,13 @@ module tb_brx;
   // one in lane 1 of the cycle after it, and its third one puts the last
   // reset strobe of frame 0 in that cycle of the free-running count. In
   // brx_realign_passed every segment is late and frame 1 starts each kind on
-  // the word of the realign cycle, behind the strobes the realign has passed.
+  // the word of the realign cycle, behind the strobes the realign has passed:
+  // one to ten of frame 0 after the strobe cycle and, for about half of the
+  // kinds, one two words before the realign word. The realign leaves the
+  // queue without the read-ahead those took, so the strobes after the realign
+  // word follow bursts of 10 to 14 words, each strobe up to 8 words early, as
+  // the lead spread and monitor rules of the commit check allow (M + 1 at
+  // least 10). The first one can come two words after the realign word.
   task automatic make_aligned_segment(int s, bit late);
     longint ws;
     longint first_word;
@@ -699,13 +713,16 @@ module tb_brx;
     int     ahead;
     int     behind;
     int     after;
+    bit     early;
+    longint base;
     clear_expected();
     align_lane     = (s < SEGMENTS - LANE0_SEGMENTS);
     ws             = $urandom_range(3000, 30000);
     align_cycle    = floor_div(2 * ws, 3);
     first_word     = align_lane ? 2 : 3;
     ahead          = $urandom_range(3, 8);
-    behind         = late ? $urandom_range(1, 2) : 0;
+    if (passed_case) behind = $urandom_range(1, 10);
+    else behind = late ? $urandom_range(1, 2) : 0;
     after          = 40;
 
     burst_count[0] = ahead + behind;
@@ -717,17 +734,26 @@ module tb_brx;
         burst_offset[0][b][k] = w;
         w -= (b > ahead - 4) ? $urandom_range(2, 5) : $urandom_range(2, 400);
       end
-      w = ws + $urandom_range(10, 30000);
+      w = ws + (passed_case ? $urandom_range(10, 3000) : $urandom_range(10, 30000));
       for (int b = ahead; b < ahead + behind; b++) begin
         burst_offset[0][b][k] = w;
-        w += $urandom_range(2, 30000);
+        w += passed_case ? $urandom_range(2, 6000) : $urandom_range(2, 30000);
       end
       if (late) w = int'($urandom_range(0, 4)) - 4;
       else w = first_word + ((k + s) % 3 == 2 ? $urandom_range(0, 1) : (k + s) % 3);
       if ((edge_case && s == 1 && k == 0) || passed_case) w = first_word - 1;
+      early = passed_case && ($urandom_range(0, 1) == 1);
+      if (early) w -= 2;
+      base = w;
       for (int b = 0; b < after; b++) begin
         burst_offset[1][b][k] = w;
-        if (late && b == 0) w = 40 + $urandom_range(0, 20);
+        if (early && b == 0) begin
+          w += 2;
+          base = w;
+        end else if (passed_case && b < 20) begin
+          base += $urandom_range(10, 14);
+          w = base - $urandom_range(0, 8);
+        end else if (late && !passed_case && b == 0) w = 40 + $urandom_range(0, 20);
         else if (edge_case && s == 1 && k == 0 && b == 0) w += 2;
         else w += (b < 20) ? $urandom_range(2, 5) : $urandom_range(2, 500);
       end
@@ -875,6 +901,7 @@ module tb_brx;
       missed += count_missed();
       total += expected_total;
       total_late += expected_late;
+      for (int k = 0; k < KINDS; k++) if (late_kind[k] > late_kind_max) late_kind_max = late_kind[k];
     end
 
     // RESULT
@@ -886,6 +913,7 @@ module tb_brx;
              count_align_fire[0][1]);
     $display("on the word of the first realign cycle %0d, discarded %0d", count_on_word,
              count_discarded);
+    $display("most late strobes of one kind in a segment %0d", late_kind_max);
     if (slip_case)
       $display("at the slip, on the old count %0d, on the new word after lane 1 %0d, lane 0 %0d",
                count_slip_old, count_slip_new[1], count_slip_new[0]);
