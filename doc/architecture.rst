@@ -180,7 +180,7 @@ bits) stay in flops.
      - 321
    * - pk_brx_queue FIFOs (3)
      - 16 x 62
-     - flops, unchanged
+     - flops, unchanged (since V17 in pk_brx_queue itself)
      - 615
      - 407
      - 661
@@ -190,6 +190,10 @@ bits) stay in flops.
      - 360
      - 234
      - 361
+
+pk_brx_queue keeps its FIFO in flops of its own rather than in ``pk_fifo``,
+because the realign of a first alignment compares every slot and drops several
+entries at once (Time).
 
 Unit interfaces
 ---------------
@@ -266,18 +270,40 @@ every strobe port of pk_brx comes straight from a flop, so pk_brx decides them
 in the strobe cycle. For this pk_tbase gives the realign of the next cycle
 before its strobe register: ``tb_realign_soon`` (``realign_next``, the term
 that also selects ``tb_cutoff_soon``), ``tb_realign_lane_soon``,
-``tb_align_tag_soon`` and ``tb_slip_soon``. In pk_brx they feed only the fire
-flops. The lane picks the word of the realign cycle for a short compare, and
-the realign term selects between the fire decided from the flywheel and the
-one decided for that word, so the path from ``frame_strobe`` is a few gates
-long.
+``tb_align_tag_soon`` and ``tb_slip_soon``. In pk_brx the realign term and
+the lane feed the fire flops and the queue state that a realign changes (read
+pointer, FIFO count, slot valid bits, head state and the mask of passed
+entries), each through a final select between the value of the flywheel and
+the values prepared for either lane, so the path from ``frame_strobe`` is a
+few gates long. ``tb_align_tag_soon`` comes from registers of pk_tbase, not
+from ``frame_strobe``, and feeds the compares themselves.
 
 A queue entry that fires stays in the head one cycle longer, marked done, while
-the entry behind it is compared straight from the FIFO. When the next cycle
-realigns and the entry was not on its word, it goes to a second slot and is
-compared with the new time until it fires or is dropped as late. An entry on
-the word of the realign cycle that was not the one compared in the strobe cycle
-is missed (Known issues).
+the entry behind it is compared straight from the FIFO. In the strobe cycle of
+a first alignment, the only realign that is not a slip, each queue compares
+every entry it holds, the head and all 16 FIFO slots, with the word of the
+realign cycle and the frame tag of the realign, for either lane. Strobes of
+one kind are in time order, so the entries that the new time has passed and
+the one on that word are a front run of the queue, and all of them leave at
+the realign. The head is emptied and marked done, and the read pointer moves
+to the first slot that stays, the only one that follows a slot that leaves or
+sits at the read pointer (to the write pointer when none stays). Each slot's
+count to the write pointer is ready before the compares, so the new FIFO
+count is picked, not added. The entry on the word fires in lane 0 of the realign cycle with its
+profile, the passed ones count as late, and the first entry that stays is
+compared from the FIFO with the new time in the realign cycle. This is enough
+while every strobe up to the realign word is queued by the strobe cycle, not
+a read still in flight or unread in the ring, which the checker asserts
+(``a_realign_queued``). The queue then holds only the entries behind that word
+and refills at one ring read a cycle shared by the three kinds (Known issues).
+
+A late entry is dropped at once: a late head in the cycle it is found late,
+and the passed entries of a realign together. Each queue keeps a count of its
+drops, and pk_brx grants one queue a cycle, whose count gives one ``ev_late``
+pulse, so BRX_LATE counts every drop once, a cycle or more after it. The
+passed entries join the count one cycle after the realign, from a mask that
+the strobe cycle registers, so the count of the mask is off the path from the
+compares.
 
 Table read ports of pk_csr
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

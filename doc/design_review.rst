@@ -333,6 +333,29 @@ the reference model together.
      - unit_brx_edge (a first alignment with a strobe on the new word and the
        next in lane 1 after it, and one due on the old count), brx_realign,
        unit_tbase, strobe_realign, strobe_cross
+   * - V17
+     - pk_brx decided the fire of the realign cycle from the one entry it
+       compared in the strobe cycle, the head or the FIFO entry behind a head
+       that had fired. When the new time had passed that entry but the old
+       count had not reached it, a strobe behind it on the word of the
+       realign cycle did not fire and counted in BRX_LATE, and the passed
+       entries left one a cycle, each holding up the entries behind it.
+     - medium
+     - In the strobe cycle of a first alignment each queue compares its head
+       and all 16 FIFO entries with the word of the realign cycle in both
+       lanes. The passed entries and the one on that word are a front run of
+       the queue, and all of them leave at the realign: the one on the word
+       fires in lane 0 of the realign cycle, and the passed ones join a count
+       that feeds BRX_LATE. The lane and the realign term pick the read
+       pointer, FIFO count, slot valid bits and head state of either lane in
+       front of their flops. Every strobe up to that word must be queued by
+       the strobe cycle, which the checker asserts (``a_realign_queued``).
+     - unit_brx_passed (1 to 11 passed strobes of each kind ahead of one on
+       the realign word, in both lanes), strobe_passed (top level, not yet in
+       this tree: a realign with strobes queued behind entries the new time
+       has passed, every strobe against the model; on its author's branch
+       with this RTL it passed in both builds, seed 1), brx_realign,
+       unit_brx_edge, strobe_realign
 
 Budgets checked by the review
 -----------------------------

@@ -9,23 +9,15 @@ reported without failing it.
 Failing tests
 -------------
 
-- unit_brx_passed (brx_realign_passed) fails. pk_brx decides the fire of the
-  realign cycle in the strobe cycle from the entry compared there (the head,
-  or the FIFO entry behind a head that has fired). When that entry is neither
-  due nor late on the old count but late on the new one, the entry behind it
-  on the word of the realign cycle does not fire, and it is dropped as late
-  after the realign and counted in BRX_LATE. The specification has that
-  strobe fire in lane 0 of the realign cycle, and only the passed entries
-  count as late. The case puts one or two frame 0 strobes of each kind after
-  the strobe cycle of a first alignment and the first frame 1 strobe of each
-  kind on the word of the realign cycle. In all 12 segments (both strobe
-  lanes) the 3 strobes on that word are missed and counted late
-  (``make test TEST=unit_brx_passed``, seed 1, current RTL).
-
-No other test of the CI list or the long list is known to fail. The long
-list passed 50 of 50 runs of both builds in one ``make test-long-both`` run
-on the RTL before V16 (README). The runs made on the current RTL are listed
-in the README under Current RTL.
+No test of the CI list or the long list is known to fail. The long list
+passed 50 of 50 runs of both builds in one ``make test-long-both`` run on the
+RTL before V16 (README). The runs that the README lists under Current RTL were
+made before V17, which changes only pk_brx_queue (with pk_brx's comments, its
+checker and unit test). On the RTL of V17 unit_brx, unit_brx_edge,
+unit_brx_slip and unit_brx_passed (seeds 1 to 8), unit_tbase, smoke (both
+builds), strobe_cross, strobe_realign (long list, both builds), the proof
+brx_queue, lint of both builds and the elaboration of the full build have run
+and passed.
 
 Targets and checks not yet run
 ------------------------------
@@ -33,7 +25,8 @@ Targets and checks not yet run
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
   pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range
-  (README). pk_ctx's layout is of the RTL before V11. pk_map has no finished
+  (README). pk_ctx's layout is of the RTL before V11, pk_brx's of the RTL
+  before V17. pk_map has no finished
   layout. Its first run was stopped in detailed placement, and its second left global routing with overflow after 22 of its
   30 extra iterations (64 macros at 25% utilization) and was ended for lack
   of time. Its next setting (halo 4, 20% utilization, less derated layers)
@@ -119,10 +112,16 @@ Targets and checks not yet run
   380 s each and range_short 491 s) and the mutant simulations (915 s).
   The last CI run took 51 min beside two layouts and single tests, of
   which the instrumented list took 1,689 s.
+  The proof brx_queue took 101 s on the RTL of V17 against 22 s before it,
+  each run alone at a load of about 8. The CI run was not timed again on
+  V17.
 - The long list has not run as a whole on the current RTL. It passed as a
   whole on the RTL before V16. V16 changes only how pk_brx fires the strobes
   of the realign cycle, and on it range_drift, mon_dense, strobe_realign and
-  the CI list have run (README).
+  the CI list have run (README). V17 changes only pk_brx_queue, and on it
+  strobe_realign of the long list has run in both builds. The CI list has not
+  run as a whole on V17, nor ``make coverage`` and the mutant run beyond the
+  rows of pk_brx_queue.
 - pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
   of the flow on the unit alone
   (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)
@@ -229,18 +228,46 @@ Weaknesses
 - pk_tbase gives pk_brx the realign of the next cycle (``tb_realign_soon``,
   ``tb_realign_lane_soon``, ``tb_align_tag_soon``, ``tb_slip_soon``) from
   ``frame_strobe`` and ``frame_strobe_lane`` past their input register, so
-  that the strobes of the realign cycle come from flops. In a synthesis of
-  pk_brx alone, run by hand with the flow setting ``UNIT=pk_brx`` of
-  ``syn/config.mk`` and ``syn/sta.tcl`` because ``make synth`` has no unit
-  top, the path from these inputs to the fire flops has +1,101.1 ps of slack
-  at WC against 500 ps of input delay. The worst clk setup slack of pk_brx
-  at WC is +609.8 ps (21,129 cells), against +803.0 ps (18,769 cells) on the
-  RTL before V16. The path from the block port through pk_tbase into pk_brx
-  has not been timed, because ``make synth`` of pk_top has not run on this
-  RTL.
+  that the strobes of the realign cycle come from flops and the entries that
+  a first alignment passes leave in the realign. In a synthesis of pk_brx
+  alone, run by hand with the flow setting ``UNIT=pk_brx`` of
+  ``syn/config.mk`` (only its ``synth`` step) and ``syn/sta.tcl`` with
+  ``STA_TOP=pk_brx``, because ``make synth`` has no unit top, the paths from
+  ``tb_realign_soon``, ``tb_realign_lane_soon`` and ``tb_slip_soon`` have
+  +999.7, +898.4 and +1,006.5 ps of slack at WC against 500 ps of input
+  delay. ``tb_align_tag_soon`` feeds the compares of the realign scan, and
+  its path into the FIFO count is the worst of the unit, +602.9 ps (+679.2 ps
+  into the fire flops). The worst clk setup slack of pk_brx at WC is
+  +602.9 ps (23,094 cells), against +609.8 ps (21,129 cells) on the RTL
+  before V17 and +803.0 ps (18,769 cells) on the RTL before V16. In pk_top
+  ``tb_align_tag_soon`` comes from registers of pk_tbase through its next
+  state, not from the frame strobe input. The path from the block port
+  through pk_tbase into pk_brx has not been timed, because ``make synth`` of
+  pk_top has not run on this RTL.
+- The realign scan of a first alignment sees only the entries queued in the
+  strobe cycle, the head and the 16 FIFO entries, fewer by the ring reads
+  still in flight. A strobe at or before the realign word that is still in
+  flight or unread then does not leave with the others: a passed one is
+  dropped later as a late head and holds up the entries behind it, and one
+  on the realign word does not fire and counts as late. The checker asserts
+  that no such entry is pushed from the strobe cycle on
+  (``a_realign_queued``). After the realign the queue holds only the entries
+  behind that word and refills at one ring read a cycle shared by the three
+  kinds, the first new entry some 8 cycles later, so the strobes due before
+  then must be among those that stayed. With bursts of at least 10 words
+  (M + 1 in the commit check) these are the next two, by reasoning, not
+  measured. unit_brx_passed meets both with up to 11 passed strobes of a
+  kind. Only the first alignment after reset realigns without a slip, and in
+  pk_top its queues can hold passed entries only when the first frame strobe
+  comes after the first map with bursts, at least eight frames after reset.
+- A queue drops a late entry at once and counts it for BRX_LATE later: pk_brx
+  grants one queue a cycle, in the fixed order reset, open, close, so
+  ``ev_late`` comes a cycle or more after the drop, and the close queue's
+  count can wait while the other two have counts. The passed entries of a
+  first alignment, up to 17 a queue, are counted over as many cycles. The
+  checker asserts that each count stays under 32 of its 64.
 - A late entry still in the FIFO behind a head that has fired waits until it
-  is the head, so its drop and its BRX_LATE count come one cycle later than
-  with a head of its own.
+  is the head, so it is dropped one cycle later than with a head of its own.
 - The drift margin ahead of an extent covers only bursts already in the
   monitor's list. A burst enters the list at least
   ``16 x (M + 1) - (RL_max - OL_min) - 32`` words before its reset word, so

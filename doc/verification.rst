@@ -209,10 +209,16 @@ Unit tests
        test fails when any strobe of the frames planned before the slip fires
        after the slip cycle or counts in BRX_LATE
    * - unit_brx_passed
-     - a first alignment with one or two strobes of each kind that the new
-       time has passed ahead of a strobe on the word of the realign cycle,
+     - a first alignment in either lane with 1 to 11 strobes of each kind
+       that the new time has passed (1 to 10 of frame 0 after the strobe
+       cycle and, for about half of the kinds, one two words before the
+       realign word) ahead of a strobe on the word of the realign cycle,
        which must fire there in lane 0 while only the passed ones count in
-       BRX_LATE (Known issues, Failing tests)
+       BRX_LATE. The strobes after it follow bursts of 10 to 14 words, each
+       up to 8 words early, as the commit check allows, from two words after
+       the realign word on. On a scratch copy with the decision of the RTL
+       before V17 (the one entry compared in the strobe cycle) the case
+       fails in all 12 segments, with 95 strobes missed (seed 1)
    * - unit_notice
      - notices at nine in ten cycles against a model of the store and the
        read-out: every miss cause, back-to-back notices to one cell, demand
@@ -407,8 +413,12 @@ concurrent SVA for the simulations.
    * - brx_queue
      - 4 entries
      - reads in flight equal grants less pushes and skips, no push into a
-       full FIFO, reads within a frame go up by one from index 0, and entries
-       reach the head in push order
+       full FIFO, reads within a frame go up by one from index 0, the slot
+       valid bits are the slots from the read pointer on, and entries leave
+       the queue from its front in push order, through the head or, at the
+       realign of a first alignment, several at once from the FIFO. The
+       entries that leave there are assumed to be a front run, as the time
+       order of the strobes makes them
    * - csr_event
      - as built
      - a flag write clears only the flags of its ones and an event of the
@@ -607,13 +617,25 @@ the four slots. It survives unit_map and is proved equivalent through
 ``dv/formal/eqy/reset_value.sh`` with every net matched, because both copies
 elaborate alike.
 
+V17 rewrote the queue of pk_brx_queue around the realign scan. M19 (a pop
+that sets ``head_valid_reg`` instead of clearing it) finds the same logic one
+level deeper, in the branch that a realign does not take, so it keeps its id
+and fault on line 407. M79, drawn in its place with
+``scripts/mutant_draw.sh brx 1 19`` before we saw that, left the table again.
+M20 (the frame tag of the reader stepping back) kept its line.
+``scripts/mutant_run.sh`` with ``JOBS=2`` and the ids M19 and M20 killed both
+through unit_brx on the RTL of V17, each by ``a_late_wait_room`` of the
+pk_brx_queue checker (39 s and 42 s). M79, run once before it left, was
+killed by ``a_slot_valid``.
+
 Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 We went through the history of ``dv/mutants.tsv`` for every row that left it
 or changed more than its line number. No fault text of a kept row was
 rewritten. M21, M22 and M24 moved to the files that the register file was
-split into, with their text unchanged. These rows left:
+split into, with their text unchanged, and M19 only took the indent of its
+new branch (V17). These rows left:
 
 .. list-table::
    :header-rows: 1
@@ -646,6 +668,9 @@ split into, with their text unchanged. These rows left:
    * - M77
      - it does not build (the commit check rows above)
      - replaced by M78
+   * - M79
+     - drawn in place of M19, whose line had only moved (above)
+     - M19 is back on its line, killed by unit_brx
 
 Since M70 has its proof, no row is waived and ``dv/mutants_waived.list`` is
 empty. ``make mutants`` runs every row of the table, then the proofs, and ends
@@ -810,6 +835,10 @@ test.
    * - ``c_brx_late``
      - pk_brx_queue_chk
      - a burst read arrives after its first strobe word
+   * - ``c_brx_realign_passed``
+     - pk_brx_queue_chk
+     - two or more entries of one queue that the new time has passed leave
+       at the realign of a first alignment
    * - ``c_range_ok``
      - pk_range_chk
      - a ranging window gives an EqD
