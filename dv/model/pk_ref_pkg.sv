@@ -135,6 +135,9 @@ package pk_ref_pkg;
     // time, called in time order with absolute clk cycles
     extern function void ref_frame_start(int unsigned frame, longint cycle, int phase);  // A, B, C
     extern function void ref_slip();
+    // First alignment of a free run that the model planned. The planned frames stay and take
+    // the times of the new count, so it is called after ref_frame_start of the aligned frame.
+    extern function void ref_retime();
 
     // traffic
     // A report is applied in the frame of its acceptance. One accepted from
@@ -239,6 +242,8 @@ package pk_ref_pkg;
     extern function void suspend(int o, int cause);
     extern function void add_expected(ref_map m, int kind, int onu, int unsigned t, int r, int o,
                                       int c, int d, int l);
+    extern function longint miss_cycle_at(int unsigned t, int c);
+    extern function void map_times(ref_map m);
 
     // window state
     bit win_out;            // a window is outstanding
@@ -831,6 +836,39 @@ package pk_ref_pkg;
     aligned = 0;
   endfunction
 
+  function void pk_ref_model::ref_retime();
+    if (win_out) begin
+      $display("pk_ref: window outstanding at a first alignment, which is not modelled");
+      errors++;
+    end
+    foreach (maps[i]) begin
+      map_times(maps[i]);
+      foreach (maps[i].expected[k]) begin
+        longint c = maps[i].expected[k].c;
+        maps[i].expected[k].miss_cycle = miss_cycle_at(int'(c / 100000), int'(c % 100000));
+      end
+    end
+    foreach (mon_exp[i]) begin
+      longint c = mon_exp[i].c;
+      if (!mon_exp[i].decided) mon_exp[i].miss_cycle = miss_cycle_at(int'(c / 100000), int'(c % 100000));
+    end
+    mon_next_tick = 0;
+  endfunction
+
+  // Strobe cycles and abort point of a planned map, assuming the flywheel holds.
+  function void pk_ref_model::map_times(ref_map m);
+    longint c;
+    bit l;
+    int lead = (glob('h094) & 32'h1FFFF) + (glob('h098) & 32'hFFFF);
+    foreach (m.strobes[i]) begin
+      ref_word_cycle(m.frame, m.strobes[i].word, c, l);
+      m.strobes[i].cycle = c;
+      m.strobes[i].lane = l;
+    end
+    ref_word_cycle(m.frame, -lead, c, l);
+    m.abort_cycle = c;
+  endfunction
+
   function void pk_ref_model::ref_word_cycle(int unsigned frame, int word, output longint cycle,
                                              output bit lane);
     longint c0 = cur_cycle0;
@@ -1105,21 +1143,7 @@ package pk_ref_pkg;
       m.beats.push_back({4'hF, 12'd0, 16'(count_records), crc});
     end
 
-    // strobe cycles and abort point, assuming the flywheel holds
-    foreach (m.strobes[i]) begin
-      longint c;
-      bit l;
-      ref_word_cycle(t, m.strobes[i].word, c, l);
-      m.strobes[i].cycle = c;
-      m.strobes[i].lane = l;
-    end
-    begin
-      longint c;
-      bit l;
-      int lead = (glob('h094) & 32'h1FFFF) + (glob('h098) & 32'hFFFF);
-      ref_word_cycle(t, -lead, c, l);
-      m.abort_cycle = c;
-    end
+    map_times(m);
     maps.push_back(m);
 
     // reports held at the cutoff
@@ -1756,8 +1780,6 @@ package pk_ref_pkg;
   function void pk_ref_model::add_expected(ref_map m, int kind, int onu, int unsigned t, int r,
                                            int o, int c, int d, int l);
     ref_expected_t x;
-    longint cy;
-    bit lane;
     x.window = (kind != 0);
     x.onu = onu;
     x.r = word_pos(t, r);
@@ -1765,12 +1787,18 @@ package pk_ref_pkg;
     x.c = word_pos(t, c);
     x.d = word_pos(t, d);
     x.l = word_pos(t, l);
-    // decided missing in the first cycle whose lane-0 word lies after C + 384
-    ref_word_cycle(t, c + 385, cy, lane);
-    x.miss_cycle = lane ? cy + 1 : cy;
+    x.miss_cycle = miss_cycle_at(t, c);
     x.taken = 0;
     x.decided = 0;
     m.expected.push_back(x);
+  endfunction
+
+  // An expected burst is decided missing in the first cycle whose lane-0 word lies after C + 384.
+  function longint pk_ref_model::miss_cycle_at(int unsigned t, int c);
+    longint cy;
+    bit lane;
+    ref_word_cycle(t, c + 385, cy, lane);
+    return lane ? cy + 1 : cy;
   endfunction
 
   function void pk_ref_model::ref_measure(int word, int bits, longint cycle);

@@ -49,10 +49,14 @@ module pk_sb #(
   int maps_aborted;
   int records_checked;
   int strobes_checked;
+  int strobes_expected;  // strobes of delivered maps
+  int strobes_late[3];   // strobes that a first alignment passed, by kind
 
   // TIME BASE
   longint      cycle;
   bit          aligned;
+  bit          free_run = 1'b0;   // the model plans the free run after rst, set before rst falls
+  bit          modelled;          // the model follows the time base
   int unsigned frame;
   longint      frame_cycle0;
   int          phase;
@@ -147,6 +151,24 @@ module pk_sb #(
       int at = expected[k].size();
       while (at > 0 && expected[k][at-1].cycle > s.cycle) at--;
       expected[k].insert(at, s);
+      strobes_expected++;
+    end
+  endfunction
+
+  // A first alignment of a planned free run keeps the frames planned in it, and their strobes
+  // follow the new count. A strobe whose word now lies in the strobe cycle or before it has
+  // passed, so it is late and never fires.
+  function automatic void retime_strobes(longint strobe_cycle);
+    model.ref_retime();
+    for (int k = 0; k < 3; k++) begin
+      ref_strobe_t queued[$] = expected[2'(k)];
+      expected[2'(k)].delete();
+      foreach (queued[i]) begin
+        ref_strobe_t s = queued[i];
+        model.ref_word_cycle(s.frame, s.word, s.cycle, s.lane);
+        if (s.cycle > strobe_cycle) expected[2'(k)].push_back(s);
+        else strobes_late[k]++;
+      end
     end
   endfunction
 
@@ -187,7 +209,7 @@ module pk_sb #(
     frame++;
     frame_cycle0 = cycle;
     next_cycle0 = cycle + frame_length(phase);
-    if (aligned) model.ref_frame_start(frame, cycle, phase);
+    if (modelled) model.ref_frame_start(frame, cycle, phase);
   endfunction
 
   function automatic bit in_place(longint strobe_cycle, bit lane);
@@ -201,6 +223,7 @@ module pk_sb #(
     longint strobe_cycle = cycle - 1;
     bit step = frame_cycle0 != strobe_cycle;
     bit was_aligned = aligned;
+    bit was_modelled = modelled;
     if (in_place(strobe_cycle, lane)) return 0;
 
     // slip
@@ -220,8 +243,9 @@ module pk_sb #(
     frame_cycle0 = strobe_cycle;
     next_cycle0 = strobe_cycle + frame_length(phase);
     aligned = 1;
+    modelled = 1;
     realign_cycle = cycle;
-    if (step || !was_aligned) begin
+    if (step || !was_modelled) begin
       model.ref_frame_start(frame, strobe_cycle, phase);
     end else begin
       // The flywheel already started this frame in the strobe cycle and may have run its
@@ -229,6 +253,7 @@ module pk_sb #(
       model.cur_phase = phase;
       model.aligned = 1;
     end
+    if (was_modelled && !was_aligned) retime_strobes(strobe_cycle);
     return step;
   endfunction
 
@@ -329,6 +354,7 @@ module pk_sb #(
       ntc_open = 0;
       model.ref_reset();
       aligned = 0;
+      modelled = 0;
 
       // free run from frame 0, word 0 in the first cycle after rst
       frame = 0;
@@ -350,6 +376,10 @@ module pk_sb #(
       expected[2].delete();
     end else begin
       // time of this cycle
+      if (free_run && !modelled && cycle == frame_cycle0) begin
+        model.ref_frame_start(frame, cycle, phase);
+        modelled = 1;
+      end
       if (strobe_held) void'(strobe_event(strobe_held_lane));
       if (cycle == next_cycle0) flywheel_start();
       strobe_held = frame_strobe;
@@ -362,18 +392,18 @@ module pk_sb #(
           !(model.swap_frame && cycle - frame_cycle0 < REF_SWAP_HOLD)) begin
         cutoff_cycle0 = frame_cycle0;
         readout_end   = cycle + 32;
-        if (aligned) void'(model.ref_run(frame));
+        if (modelled) void'(model.ref_run(frame));
       end
       cutoff_block = model.ref_cutoff();
 
       // ports
-      if (aligned) begin
+      if (modelled) begin
         model.ref_tick(cycle);
         if (phy_meas_valid) model.ref_measure(phy_meas_word, phy_meas_bit, cycle);
         if (phy_energy != 0) model.ref_energy(phy_energy, cycle);
       end
       if (s_rpt_tvalid && s_rpt_tready) begin
-        if (aligned) void'(model.ref_report(s_rpt_tdata, frame, int'(cycle - frame_cycle0)));
+        if (modelled) void'(model.ref_report(s_rpt_tdata, frame, int'(cycle - frame_cycle0)));
         else fail("report accepted before the time base is aligned, which is not modelled");
       end
       notice_cycle();
@@ -418,6 +448,9 @@ module pk_sb #(
     errors = 0;
     messages = 0;
     notices_seen = 0;
+    strobes_expected = 0;
+    strobes_late = '{0, 0, 0};
+    modelled = 0;
     ntc_ready_errors = 0;
     ntc_open = 0;
     frame_cycle0 = 0;

@@ -26,6 +26,7 @@ module pk_brx_model (
   bit exp_lane[3][DEPTH];
   int exp_prof[3][DEPTH];
   int exp_frame[3][DEPTH];
+  int exp_word[3][DEPTH];
   int exp_onu[3][DEPTH];
   int head[3];
   int tail[3];
@@ -40,6 +41,7 @@ module pk_brx_model (
   longint strobes_exact[3];
   longint strobes_missing[3];
   longint strobes_unexpected[3];
+  longint strobes_late[3];  // dropped by a first alignment that passed their words
   longint error_bins[ERR_BINS];
   longint error_large = 0;
   longint crossed[3];  // expected strobes in a neighbouring frame
@@ -218,6 +220,7 @@ module pk_brx_model (
       strobes_exact[k] = 0;
       strobes_missing[k] = 0;
       strobes_unexpected[k] = 0;
+      strobes_late[k] = 0;
       crossed[k] = 0;
     end
     for (int i = 0; i < ERR_BINS; i++) error_bins[i] = 0;
@@ -226,6 +229,15 @@ module pk_brx_model (
 
   function automatic int pending(int k);
     return (tail[k] - head[k] + DEPTH) % DEPTH;
+  endfunction
+
+  function automatic void move(int k, int to, int from);
+    exp_cycle[k][to] = exp_cycle[k][from];
+    exp_lane[k][to] = exp_lane[k][from];
+    exp_prof[k][to] = exp_prof[k][from];
+    exp_frame[k][to] = exp_frame[k][from];
+    exp_word[k][to] = exp_word[k][from];
+    exp_onu[k][to] = exp_onu[k][from];
   endfunction
 
   // Inserts in time order; strobes of a later map normally land at the tail.
@@ -239,11 +251,7 @@ module pk_brx_model (
     end
     while (i != head[k] && exp_cycle[k][(i+DEPTH-1)%DEPTH] > c) begin
       int j = (i + DEPTH - 1) % DEPTH;
-      exp_cycle[k][i] = exp_cycle[k][j];
-      exp_lane[k][i] = exp_lane[k][j];
-      exp_prof[k][i] = exp_prof[k][j];
-      exp_frame[k][i] = exp_frame[k][j];
-      exp_onu[k][i] = exp_onu[k][j];
+      move(k, i, j);
       i = j;
     end
     if (w < 0 || w >= FRAME_WORDS) crossed[k]++;
@@ -251,8 +259,31 @@ module pk_brx_model (
     exp_lane[k][i] = tb_top.word_lane(index);
     exp_prof[k][i] = prof;
     exp_frame[k][i] = t;
+    exp_word[k][i] = w;
     exp_onu[k][i] = onu;
     tail[k] = (tail[k] + 1) % DEPTH;
+  endfunction
+
+  // First alignment with strobe cycle s, the time base of the testbench already moved to it.
+  // Strobes due after s take the new count, and those it puts in cycle s or before are late.
+  function automatic void realign(longint s);
+    for (int k = 0; k < 3; k++) begin
+      int kept = head[k];
+      for (int i = head[k]; i != tail[k]; i = (i + 1) % DEPTH) begin
+        if (exp_cycle[k][i] > s) begin
+          longint index = tb_top.word_index(exp_frame[k][i], exp_word[k][i]);
+          exp_cycle[k][i] = tb_top.word_cycle(index);
+          exp_lane[k][i] = tb_top.word_lane(index);
+          if (exp_cycle[k][i] <= s) begin
+            strobes_late[k]++;
+            continue;
+          end
+        end
+        move(k, kept, i);
+        kept = (kept + 1) % DEPTH;
+      end
+      tail[k] = kept;
+    end
   endfunction
 
   function automatic void map_delivered(int slot);

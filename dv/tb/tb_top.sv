@@ -300,24 +300,25 @@ module tb_top;
   bit tb_running = 1'b0;
   bit strobe_en = 1'b1;
   longint tb_origin = 0;
+  int tb_origin_frame = 1;  // frame whose word 0 lies at tb_origin, in phase A
   int tb_frame = 0;
   int tb_fcycle = 0;
   longint tb_next_start = 0;
   bit frame_start_now = 1'b0;
 
   function automatic longint frame_start(int f);
-    longint words = longint'(FRAME_WORDS) * (f - 1);
+    longint words = longint'(FRAME_WORDS) * (f - tb_origin_frame);
     return tb_origin + (2 * words) / 3;
   endfunction
 
   function automatic bit frame_lane(int f);
-    longint words = longint'(FRAME_WORDS) * (f - 1);
+    longint words = longint'(FRAME_WORDS) * (f - tb_origin_frame);
     return (words % 3) == 1;
   endfunction
 
-  // Continuous word index counted from word 0 of frame 1.
+  // Continuous word index counted from word 0 of frame tb_origin_frame.
   function automatic longint word_index(int f, int w);
-    return longint'(FRAME_WORDS) * (f - 1) + w;
+    return longint'(FRAME_WORDS) * (f - tb_origin_frame) + w;
   endfunction
 
   function automatic longint word_cycle(longint index);
@@ -357,10 +358,24 @@ module tb_top;
   task automatic timebase_start(int lead = 8);
     @(posedge clk);
     tb_origin = cycle + lead;
+    tb_origin_frame = 1;
     tb_frame = 0;
     tb_next_start = tb_origin;
     tb_running = 1'b1;
     wait_frame(1);
+  endtask
+
+  // Follows the free run that starts with word 0 of frame 0 in the first cycle after rst,
+  // without strobes. Called after the reset, it takes that cycle from the scoreboard.
+  task automatic timebase_free();
+    @(negedge clk);
+    tb_origin = sb.frame_cycle0;
+    tb_origin_frame = 0;
+    tb_frame = 0;
+    tb_fcycle = int'(cycle - tb_origin);
+    tb_next_start = frame_start(1);
+    strobe_en = 1'b0;
+    tb_running = 1'b1;
   endtask
 
   task automatic wait_frame(int f);
@@ -1012,6 +1027,7 @@ module tb_top;
 `include "strobe_cross.sv"
 `include "strobe_short.sv"
 `include "strobe_realign.sv"
+`include "strobe_passed.sv"
 `include "map_deadline.sv"
 `include "commit_traffic.sv"
 `include "commit_flag_clear.sv"
@@ -1075,7 +1091,7 @@ module tb_top;
                            "report_return", "stat_saturate", "notice_expired",
                            "commit_range_fit", "commit_index", "commit_profile_index", "commit_cutoff",
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
-                           "swap_all", "realign_busy", "realign_backlog"};
+                           "swap_all", "realign_busy", "realign_backlog", "strobe_passed"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1138,6 +1154,7 @@ module tb_top;
   `PK_TEST(swap_all)
   `PK_TEST(realign_busy)
   `PK_TEST(realign_backlog)
+  `PK_TEST(strobe_passed)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -4,6 +4,7 @@
   task automatic realign_at(longint s);
     if (tb_frame % 3 == 2) fail($sformatf("realign from frame %0d would start a phase C frame", tb_frame));
     tb_origin = s - (2 * longint'(FRAME_WORDS) * tb_frame) / 3;
+    tb_origin_frame = 1;
     tb_next_start = s;
   endtask
 
