@@ -21,6 +21,14 @@ Failing tests
   kind on the word of the realign cycle. In all 12 segments (both strobe
   lanes) the 3 strobes on that word are missed and counted late
   (``make test TEST=unit_brx_passed``, seed 1, current RTL).
+- strobe_passed fails for the same reason at the ports of ``pk_top``. In each
+  of its four first alignments, in both strobe lanes, the two strobes on the
+  word of the realign cycle (reset or lock open of the frame's first burst,
+  and the lock close of the last burst of the frame before) do not fire,
+  and BRX_LATE reads 2 more than the passed strobes (7, 5, 6 and 8 against
+  5, 3, 4 and 6). Every other strobe fires on its word. Both builds fail
+  alike (``make test TEST=strobe_passed`` with ``BUILD=full`` and
+  ``BUILD=min``, seed 1, current RTL).
 
 No other test of the CI list or the long list is known to fail. The long
 list passed 50 of 50 runs of both builds in one ``make test-long-both`` run

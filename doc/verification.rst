@@ -19,6 +19,10 @@ The scoreboard keeps its own copy of the time base and, like the block, acts on
 a frame strobe in the cycle after it. A report, notice, map beat or receiver
 strobe in the strobe cycle is therefore judged against the flywheel time, and a
 slip discards the planned maps and the expected strobes from the next cycle on.
+A test can also have the model plan the free run after ``rst``. The first
+alignment then keeps the frames planned in it, the expected strobes move to
+the new count, and a strobe whose word the new count has passed is dropped
+and counted as late, in the scoreboard and in the burst-receiver model alike.
 
 Running
 -------
@@ -1026,6 +1030,25 @@ their counts and grants against values worked out from the specification.
        with grants, every record and strobe is compared with the model, STALE
        must stay 0 and no deadline may be missed (full build in the long
        list)
+   * - strobe_passed
+     - strobes that a realign passes ahead of strobes on the word of the
+       realign cycle. A slip discards every planned frame, so this can only
+       happen at the first alignment after ``rst``. The test makes four
+       resets, each followed by a free run that the model plans and by a
+       first alignment late in frame F, after the map of F + 2 went out.
+       Three silent ONUs with fixed grants fill every map, so that the first
+       burst puts its reset or lock open strobe, and the last burst of frame
+       F its lock close, on the word of the realign cycle (word 1 after a
+       lane 1 strobe, word 2 after lane 0), just behind one or two strobes of
+       each kind that the new count has passed. The four alignments cover
+       both lanes, either kind of the first burst on that word and one or two
+       passed strobes ahead of it. The strobes on the
+       realign word must fire there in lane 0, BRX_LATE must equal the
+       passed strobes by kind of the scoreboard and of the burst-receiver
+       model and the count worked out from the layout, and every strobe of
+       a delivered map must be compared with the model, have passed or still
+       be due, with none missing (full build in the CI list, both builds in
+       the long list, Known issues)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around
