@@ -9,28 +9,7 @@ reported without failing it.
 Failing tests
 -------------
 
-- unit_brx_passed (brx_realign_passed) fails. pk_brx decides the fire of the
-  realign cycle in the strobe cycle from the entry compared there (the head,
-  or the FIFO entry behind a head that has fired). When that entry is neither
-  due nor late on the old count but late on the new one, the entry behind it
-  on the word of the realign cycle does not fire, and it is dropped as late
-  after the realign and counted in BRX_LATE. The specification has that
-  strobe fire in lane 0 of the realign cycle, and only the passed entries
-  count as late. The case puts one or two frame 0 strobes of each kind after
-  the strobe cycle of a first alignment and the first frame 1 strobe of each
-  kind on the word of the realign cycle. In all 12 segments (both strobe
-  lanes) the 3 strobes on that word are missed and counted late
-  (``make test TEST=unit_brx_passed``, seed 1, current RTL).
-- strobe_passed fails for the same reason at the ports of ``pk_top``. In each
-  of its four first alignments, in both strobe lanes, the two strobes on the
-  word of the realign cycle (reset or lock open of the frame's first burst,
-  and the lock close of the last burst of the frame before) do not fire,
-  and BRX_LATE reads 2 more than the passed strobes (7, 5, 6 and 8 against
-  5, 3, 4 and 6). Every other strobe fires on its word. Both builds fail
-  alike (``make test TEST=strobe_passed`` with ``BUILD=full`` and
-  ``BUILD=min``, seed 1, current RTL).
-
-No other test of the CI list or the long list is known to fail. The long
+No test of the CI list or the long list is known to fail. The long
 list passed 50 of 50 runs of both builds in one ``make test-long-both`` run
 on the RTL before V16 (README). The runs made on the current RTL are listed
 in the README under Current RTL.

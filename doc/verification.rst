@@ -216,7 +216,7 @@ Unit tests
      - a first alignment with one or two strobes of each kind that the new
        time has passed ahead of a strobe on the word of the realign cycle,
        which must fire there in lane 0 while only the passed ones count in
-       BRX_LATE (Known issues, Failing tests)
+       BRX_LATE
    * - unit_notice
      - notices at nine in ten cycles against a model of the store and the
        read-out: every miss cause, back-to-back notices to one cell, demand
@@ -1048,7 +1048,7 @@ their counts and grants against values worked out from the specification.
        model and the count worked out from the layout, and every strobe of
        a delivered map must be compared with the model, have passed or still
        be due, with none missing (full build in the CI list, both builds in
-       the long list, Known issues)
+       the long list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around
