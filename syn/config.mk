@@ -33,8 +33,10 @@ endif
 # registers, the commit check and the register reads, and 8 slots give 40,503.
 # Its 18 RAM macros are three quarters of its area, so at 40% utilization the
 # die was 227 um wide and detailed routing with 4 threads passed 21 GB. The
-# core is raised to 55% to shorten the port and RAM bus wires, and the run
-# uses 2 threads, because detailed routing holds its working memory per thread.
+# core is raised to shorten the port and RAM bus wires, and the run uses 2
+# threads, because detailed routing holds its working memory per thread. At 55%
+# the clock tree step could not place two leaf buffers (DPL-0036), so the core
+# is at 50%.
 # The override is needed because scripts/pnr.sh sets NUM_CORES on the command
 # line.
 ifeq ($(UNIT),pk_csr)
@@ -92,7 +94,7 @@ UTILIZATION_pk_map = 20
 UTILIZATION_pk_plan = 35
 UTILIZATION_pk_brx = 40
 UTILIZATION_pk_dba = 40
-UTILIZATION_pk_csr = 55
+UTILIZATION_pk_csr = 50
 
 DENSITY_pk_top = 0.60
 DENSITY_pk_tbase = 0.60
