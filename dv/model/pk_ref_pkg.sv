@@ -142,6 +142,11 @@ package pk_ref_pkg;
     // called in the cutoff cycle before the reports of that cycle.
     extern function int ref_report(bit [63:0] beat, int unsigned frame, int unsigned fcycle);
     extern function ref_map ref_run(int unsigned n);  // plans frame n + 2
+    // The cutoff of frame n in the given cycle. Its run starts at once unless the run before
+    // it may still be in progress, and then the cutoff is kept (see KEPT CUTOFF).
+    extern function void ref_cutoff_at(int unsigned n, longint cycle);
+    // A map header for frame t on the port, which shows that the run planning t has ended.
+    extern function void ref_map_header(int unsigned t);
     // An accepted notice beat, with the frame and frame cycle of its acceptance.
     extern function int ref_notice(bit [63:0] beat, int unsigned frame, int unsigned fcycle);
     extern function void ref_map_delivered(int unsigned t);
@@ -197,6 +202,24 @@ package pk_ref_pkg;
     bit run_done;
     bit swap_frame;  // the banks were swapped at the start of this frame
     bit [63:0] held_reports[$];
+    int held_after;  // held reports at the end of the queue that come after the next cutoff
+
+    // KEPT CUTOFF
+    // A cutoff that comes while a run is in progress waits for it, and a newer cutoff that
+    // comes before that run ends replaces it. A run is taken to last at least run_min and at
+    // most run_max cycles from its start. Both are 0 unless a test sets them, so every run
+    // then starts and ends at its own cutoff.
+    int run_min;
+    int run_max;
+    longint run_first;  // earliest start of the last run started
+    longint run_last;   // latest start
+    bit kept;
+    int unsigned kept_frame;
+    bit kept_discarded;  // a slip came after it, so its map is never sent
+    bit kept_enable[256];  // grant-enable vector latched at its cutoff
+    bit cut_enable[256];   // the same for the run being planned
+    ref_pin_t kept_found[$];  // its read-out, before the quiet windows
+    longint unsigned kept_dropped;  // cutoffs replaced by a newer one
 
     // NOTICE STORE
     bit notice_en;
@@ -301,7 +324,13 @@ package pk_ref_pkg;
     extern function void queue_update(int o, bit [21:0] value, int seq);
     extern function int take(int o, int a, int want);
     extern function int ntc_slot(int alloc);
-    extern function void ntc_readout(int unsigned t);
+    extern function void ntc_readout(int unsigned t, output ref_pin_t found[$]);
+    extern function void ntc_place(ref_pin_t found[$]);
+    extern function void cutoff_taken(int unsigned n, output ref_pin_t found[$]);
+    extern function ref_map run_frame(int unsigned n, ref_pin_t found[$], bit queued);
+    extern function void apply_held(int keep);
+    extern function void kept_start(int keep);
+    extern function void kept_drop(int keep);
     extern function void ntc_capacity();
     extern function void pack(ref_map m, int unsigned t, int sweep[$], int allocs[256][$]);
     extern function void emit_burst(ref_map m, ref_burst_t b);
@@ -312,6 +341,8 @@ package pk_ref_pkg;
 
     function new();
       notice_en = 1;
+      run_min = 0;
+      run_max = 0;
       ref_reset();
     endfunction
   endclass
@@ -407,6 +438,13 @@ package pk_ref_pkg;
     cur_phase = 0;
     run_done = 0;
     held_reports.delete();
+    held_after = 0;
+    run_first = -1_000_000_000;
+    run_last = -1_000_000_000;
+    kept = 0;
+    kept_discarded = 0;
+    kept_found.delete();
+    kept_dropped = 0;
     maps.delete();
     count = '{default: 0};
     for (int f = 0; f < 16; f++)
@@ -800,12 +838,13 @@ package pk_ref_pkg;
       $display("pk_ref: frame %0d ended without a run", cur_frame);
       errors++;
     end
-    if (held_reports.size() != 0) begin
+    if (held_reports.size() != 0 && !kept) begin
       $display("pk_ref: %0d held reports of frame %0d never applied", held_reports.size(),
                cur_frame);
       errors++;
       held_reports.delete();
     end
+    held_after = 0;
     aligned = 1;
     cur_frame = frame;
     cur_cycle0 = cycle;
@@ -826,6 +865,7 @@ package pk_ref_pkg;
 
   function void pk_ref_model::ref_slip();
     while (maps.size() != 0) ref_map_aborted(maps[0].frame);
+    if (kept) kept_discarded = 1;
     if (win_out) window_cancel();
     mon_exp.delete();
     aligned = 0;
@@ -892,6 +932,11 @@ package pk_ref_pkg;
     end
     if (fcycle >= ref_cutoff_cycle() && !run_done) begin
       held_reports.push_back(beat);
+      held_after++;
+      return REF_RPT_OK;
+    end
+    if (kept) begin
+      held_reports.push_back(beat);
       return REF_RPT_OK;
     end
     if (fcycle < ref_cutoff_cycle() && run_done) begin
@@ -932,7 +977,91 @@ package pk_ref_pkg;
     return g;
   endfunction
 
+  // Takes the cutoff of frame n and reads out its notices.
+  function void pk_ref_model::cutoff_taken(int unsigned n, output ref_pin_t found[$]);
+    if (n != cur_frame || run_done) begin
+      $display("pk_ref: run for frame %0d out of order (frame %0d)", n, cur_frame);
+      errors++;
+    end
+    run_done = 1;
+    for (int o = 0; o < 256; o++) cut_enable[o] = onu_state[o] == REF_OST_SERVICE;
+    ntc_readout(n + 2, found);
+  endfunction
+
+  // Applies the held reports except the last keep, which come after a cutoff not yet run.
+  function void pk_ref_model::apply_held(int keep);
+    while (held_reports.size() > keep) apply_report(held_reports.pop_front());
+  endfunction
+
   function ref_map pk_ref_model::ref_run(int unsigned n);
+    ref_pin_t found[$];
+    ref_map m;
+    held_after = 0;
+    cutoff_taken(n, found);
+    m = run_frame(n, found, 1);
+    apply_held(0);
+    return m;
+  endfunction
+
+  function void pk_ref_model::ref_cutoff_at(int unsigned n, longint cycle);
+    ref_pin_t found[$];
+    int after = held_after;
+    held_after = 0;
+    cutoff_taken(n, found);
+
+    // a cutoff already kept
+    if (kept) begin
+      if (cycle < run_first + longint'(run_min)) begin
+        kept_drop(after);
+      end else begin
+        if (cycle < run_last + longint'(run_max)) begin
+          $display("pk_ref: cutoff of frame %0d may come before or after the end of the run ahead of frame %0d's, which is not modelled",
+                   n, kept_frame);
+          errors++;
+        end
+        kept_start(after);
+      end
+    end
+
+    if (!kept && cycle >= run_last + longint'(run_max)) begin
+      void'(run_frame(n, found, 1));
+      run_first = cycle;
+      run_last = cycle;
+      apply_held(0);
+    end else begin
+      kept = 1;
+      kept_frame = n;
+      kept_found = found;
+      kept_enable = cut_enable;
+      kept_discarded = 0;
+    end
+  endfunction
+
+  // The run before has ended, so the kept cutoff's run starts.
+  function void pk_ref_model::kept_start(int keep);
+    cut_enable = kept_enable;
+    void'(run_frame(kept_frame, kept_found, !kept_discarded));
+    run_first += run_min;
+    run_last += run_max;
+    kept = 0;
+    apply_held(keep);
+  endfunction
+
+  // A newer cutoff replaces the kept one, whose frame gets no run. Its pinned grants count
+  // as expired.
+  function void pk_ref_model::kept_drop(int keep);
+    ntc.miss[REF_NTC_EXPIRED] += kept_found.size();
+    kept_dropped++;
+    kept = 0;
+    apply_held(keep);
+  endfunction
+
+  function void pk_ref_model::ref_map_header(int unsigned t);
+    if (kept && !kept_discarded && t == kept_frame + 2) kept_start(0);
+  endfunction
+
+  // Plans frame n + 2 from the pinned grants read out at its cutoff.
+  function ref_map pk_ref_model::run_frame(int unsigned n, ref_pin_t found[$], bit queued);
     int unsigned t = n + 2;
     int sweep[$];
     int allocs[256][$];
@@ -946,17 +1075,13 @@ package pk_ref_pkg;
     bit all_open;
     ref_map m = new();
 
-    if (n != cur_frame || run_done) begin
-      $display("pk_ref: run for frame %0d out of order (frame %0d)", n, cur_frame);
-      errors++;
-    end
     window_decide(n);
 
     // sweep order and run start
     for (int k = 0; k < 256; k++) begin
       int o = (start_onu + k) % 256;
       sweep_rank[o] = 256;
-      if (onu_state[o] == REF_OST_SERVICE) begin
+      if (cut_enable[o]) begin
         int first = onu_active[o][49:40];
         int cnt = onu_active[o][60:56];
         sweep_rank[o] = sweep.size();
@@ -976,7 +1101,7 @@ package pk_ref_pkg;
     cut_rank = 256;
 
     // pinned grants and capacity
-    ntc_readout(t);
+    ntc_place(found);
     ntc_capacity();
 
     // pass 1
@@ -1120,11 +1245,7 @@ package pk_ref_pkg;
       ref_word_cycle(t, -lead, c, l);
       m.abort_cycle = c;
     end
-    maps.push_back(m);
-
-    // reports held at the cutoff
-    run_done = 1;
-    while (held_reports.size() != 0) apply_report(held_reports.pop_front());
+    if (queued) maps.push_back(m);
     return m;
   endfunction
 
@@ -1186,12 +1307,10 @@ package pk_ref_pkg;
     return REF_NTC_STORED;
   endfunction
 
-  // Reads and empties the cells of frame t, keeping the pinned grants that no quiet window hits.
-  function void pk_ref_model::ntc_readout(int unsigned t);
+  // Reads and empties the cells of frame t at its cutoff.
+  function void pk_ref_model::ntc_readout(int unsigned t, output ref_pin_t found[$]);
     int row = t % 16;
-    ref_pin_t found[$];
-    pins.delete();
-    foreach (pin_words[a]) pin_words[a] = 0;
+    found.delete();
     if (!notice_en) return;
 
     for (int k = 0; k < 32; k++) begin
@@ -1219,6 +1338,12 @@ package pk_ref_pkg;
         if (pin.words != 0) found.push_back(pin);
       end
     end
+  endfunction
+
+  // Keeps the pinned grants of the run that no quiet window hits.
+  function void pk_ref_model::ntc_place(ref_pin_t found[$]);
+    pins.delete();
+    foreach (pin_words[a]) pin_words[a] = 0;
 
     // quiet windows win over pinned bursts
     foreach (found[i]) begin

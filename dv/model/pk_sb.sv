@@ -238,9 +238,11 @@ module pk_sb #(
     trailer_at_slip = 0;
     if (beat_index == 0) begin
       // A map aborted before its header went out is a lone trailer.
-      if (data[63:60] == 4'h1)
+      if (data[63:60] == 4'h1) begin
+        model.ref_map_header(data[31:0]);
         while (discarded.size() != 0 && discarded[0].frame != data[31:0])
           void'(discarded.pop_front());
+      end
       if (discarded.size() != 0) current = discarded.pop_front();
       else if (model.maps.size() != 0) current = model.maps[0];
       else begin
@@ -362,7 +364,7 @@ module pk_sb #(
           !(model.swap_frame && cycle - frame_cycle0 < REF_SWAP_HOLD)) begin
         cutoff_cycle0 = frame_cycle0;
         readout_end   = cycle + 32;
-        if (aligned) void'(model.ref_run(frame));
+        if (aligned) model.ref_cutoff_at(frame, cycle);
       end
       cutoff_block = model.ref_cutoff();
 
@@ -407,6 +409,8 @@ module pk_sb #(
                          expected[k][i].frame, expected[k][i].word));
     if (model.maps.size() != 0 && model.maps[0].abort_cycle + ABORT_SLACK < cycle)
       fail($sformatf("map %0d neither delivered nor aborted", model.maps[0].frame));
+    if (model.kept && !model.kept_discarded)
+      fail($sformatf("the kept cutoff of frame %0d never got its map", model.kept_frame));
     if (model.errors != 0) fail($sformatf("%0d model call errors", model.errors));
     $display("pk_sb: %0d maps delivered, %0d aborted, %0d records, %0d strobes, %0d errors",
              maps_delivered, maps_aborted, records_checked, strobes_checked, errors);

@@ -171,6 +171,80 @@ module pk_ref_test;
     finish_case();
   endtask
 
+  // Pinned words and DBA words of one allocation in a map.
+  function automatic int map_words(ref_map m, int alloc, bit pinned_only);
+    int words = 0;
+    foreach (m.beats[i])
+      if (m.beats[i][63:60] == (pinned_only ? 4'h4 : 4'h2) && m.beats[i][49:40] == alloc)
+        words += m.beats[i][16:0];
+    return words;
+  endfunction
+
+  // Two realigns with CUTOFF 1 within the run of frame 9. The cutoff of frame 10 is kept and
+  // then replaced by that of frame 11, so frame 12 gets no run and its pinned grant expires.
+  // The reports held since the cutoff of frame 10 count in the run of frame 11.
+  task automatic case_kept_cutoff();
+    longint s1;
+    longint s2;
+    ref_map m;
+    start_case("kept cutoff replaced by a newer one");
+    model.ref_write_reg(12'h080, 1);
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 0, 2));
+    model.ref_write_sla(0, sla(1, 1, 0, 64 * 1000, 1000, 0));
+    model.ref_write_sla(1, sla(1, 1, 0, 0, 100000, 0));
+    model.ref_write_reg(12'h200, 32'h8000_0000 | 600);
+    model.ref_write_reg(12'h204, (1 << 20) | 200);
+    bring_up();
+    model.run_min = 2000;
+    model.run_max = 6000;
+
+    // frame 9, run at once
+    check("notice 11", model.ref_notice(notice(1, 11, 150), 9, 0), REF_NTC_STORED);
+    check("notice 12", model.ref_notice(notice(1, 12, 120), 9, 0), REF_NTC_STORED);
+    check("notice 13", model.ref_notice(notice(1, 13, 90), 9, 0), REF_NTC_STORED);
+    check("report of frame 9", model.ref_report(report(0, 1, 1, 300), 9, 0), REF_RPT_OK);
+    model.ref_cutoff_at(9, cycle0 + 1);
+    check("map 11 planned", model.maps.size(), 1);
+    check("grant of map 11", map_words(model.maps[0], 0, 0), 300);
+
+    // first realign, cutoff kept
+    s1 = cycle0 + 400;
+    model.ref_slip();
+    model.ref_frame_start(10, s1, 0);
+    model.ref_cutoff_at(10, s1 + 1);
+    check("cutoff of frame 10 kept", model.kept, 1);
+    check("map 11 discarded, map 12 not planned", model.maps.size(), 0);
+    check("report after the kept cutoff", model.ref_report(report(0, 1, 2, 500), 10, 50), REF_RPT_OK);
+    check("estimate before it is applied", model.est[0], 0);
+
+    // second realign, its cutoff replaces the kept one
+    s2 = s1 + 300;
+    model.ref_slip();
+    model.ref_frame_start(11, s2, 1);
+    check("report before the newer cutoff", model.ref_report(report(0, 1, 3, 700), 11, 0), REF_RPT_OK);
+    model.ref_cutoff_at(11, s2 + 1);
+    check("cutoff of frame 11 kept", model.kept_frame, 11);
+    check("cutoffs replaced", model.kept_dropped, 1);
+    check("pinned grant of frame 12 expired", model.ntc.miss[REF_NTC_EXPIRED], 1);
+    check("estimate from the report before the newer cutoff", model.est[0], 700);
+    check("report after the newer cutoff", model.ref_report(report(0, 1, 3, 900), 11, 100), REF_RPT_OK);
+    check("no map yet", model.maps.size(), 0);
+
+    // the header of map 13 shows that its run has ended
+    model.ref_map_header(13);
+    check("kept cutoff run", model.kept, 0);
+    check("map 13 planned alone", model.maps.size(), 1);
+    m = model.maps[0];
+    check("map 13 frame", m.frame, 13);
+    check("pinned words of frame 13", map_words(m, 1, 1), 90);
+    check("grant of map 13 from the report before the newer cutoff", map_words(m, 0, 0), 700);
+    check("report after the newer cutoff applied after its run", model.est[0], 900 - 700);
+    model.ref_map_delivered(13);
+    check("no other miss", model.ntc.miss[REF_NTC_TRUNCATED] + model.ntc.miss[REF_NTC_REASSIGNED] +
+          model.ntc.miss[REF_NTC_DISABLED], 0);
+    finish_case();
+  endtask
+
   // CASES
   task automatic case_crc();
     bit [63:0] beats[$];
@@ -977,6 +1051,7 @@ module pk_ref_test;
     case_cutoff();
     case_commit_check();
     case_pinned();
+    case_kept_cutoff();
     case_ranging();
     case_ranging_frame_end();
     case_swap_history();
