@@ -20,6 +20,16 @@ a frame strobe in the cycle after it. A report, notice, map beat or receiver
 strobe in the strobe cycle is therefore judged against the flywheel time, and a
 slip discards the planned maps and the expected strobes from the next cycle on.
 
+A cutoff that comes while a run is in progress waits in the model for that run,
+and a newer cutoff that comes before the run ends replaces it. The model does
+not see when a run ends, so a test that makes two cutoffs within one run gives
+it the shortest and the longest run in cycles (``run_min`` and ``run_max``,
+2,000 and 6,000 in realign_twice). A cutoff that comes between the two bounds
+of the run ahead of a kept one is reported as not modelled. A kept cutoff's
+run starts at the header of its map or at the next cutoff, whichever comes
+first. Every other test leaves both bounds at 0, so each run starts at its own
+cutoff, which gives the same maps while no second cutoff comes within a run.
+
 Running
 -------
 
@@ -1026,6 +1036,31 @@ their counts and grants against values worked out from the specification.
        with grants, every record and strobe is compared with the model, STALE
        must stay 0 and no deadline may be missed (full build in the long
        list)
+   * - realign_twice
+     - the population of realign_backlog, with every one of its 1,024
+       allocations reporting a saturated queue, and seven pinned slots, one of
+       them with SIZE 0. Six times, two slips with CUTOFF 1 come within the
+       first 1,500 cycles of a run and at least 70 cycles apart, so the cutoff
+       of the first realigned frame is kept and the second replaces it. Every
+       slot gets a notice for each frame from the cut run's to four frames
+       on, and one slot a second notice between the two cutoffs for the
+       newer one's frame. The replaced frame must get no map, the cut run's
+       map must not follow when its output had not started, and the next
+       three maps must arrive whole with DBA grants and with the pinned words
+       the notices ask for. NTC_EXPIRED must count the pinned grants with
+       words of every replaced frame, SLIP every slip, and every notice
+       counter and NOTICE_MISS must match the model (both builds, long list)
+   * - realign_deadline
+     - the population of realign_twice with DEADLINE 8,048, first with
+       CUTOFF 1 and then with CUTOFF 2,048, a span of 6,000, and the abort
+       point of every map at word 12,525 of the frame that plans it, about
+       300 cycles after DEADLINE. Each slip comes 40 to 1,500 cycles after a
+       cutoff, so the realigned cutoff is kept and its map can be late. That
+       map and the next are compared with the model, the change of
+       DEADLINE_MISS and MAP_ABORT over the slip must match the maps that the
+       framer took after DEADLINE or saw with the abort mark, and the DEADLINE
+       and ABORT flags must follow. The test fails when no kept cutoff's map
+       was late (both builds, long list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around

@@ -1059,6 +1059,8 @@ module tb_top;
 `include "swap_all.sv"
 `include "rogue_early.sv"
 `include "realign_busy.sv"
+`include "realign_twice.sv"
+`include "realign_deadline.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1075,7 +1077,8 @@ module tb_top;
                            "report_return", "stat_saturate", "notice_expired",
                            "commit_range_fit", "commit_index", "commit_profile_index", "commit_cutoff",
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
-                           "swap_all", "realign_busy", "realign_backlog"};
+                           "swap_all", "realign_busy", "realign_backlog", "realign_twice",
+                           "realign_deadline"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1138,6 +1141,8 @@ module tb_top;
   `PK_TEST(swap_all)
   `PK_TEST(realign_busy)
   `PK_TEST(realign_backlog)
+  `PK_TEST(realign_twice)
+  `PK_TEST(realign_deadline)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
