@@ -129,6 +129,7 @@ module pk_top #(
   wire [63:0] rpt_op_arg;
   wire rpt_drained;
   wire rpt_run_cutoff;
+  wire rpt_cutoff_drop;
   wire [`PK_FRAME_W-1:0] rpt_run_frame;
   wire [1:0] rpt_run_mod3;
   wire plan_idle;
@@ -242,6 +243,7 @@ module pk_top #(
           .tb_cutoff(tb_cutoff),
           .tb_cutoff_soon(tb_cutoff_soon),
           .tb_cutoff_taken(tb_cutoff_taken),
+          .cutoff_drop(rpt_cutoff_drop),
           .cfg_pinned(cfg_pinned),
           .cfg_pin_order(cfg_pin_order),
           .cfg_pin_onu(cfg_pin_onu),
@@ -285,7 +287,8 @@ module pk_top #(
         cfg_pin_order,
         plan_pin_ready,
         tb_cutoff_soon,
-        tb_cutoff_taken
+        tb_cutoff_taken,
+        rpt_cutoff_drop
       };
     end
   endgenerate
@@ -587,6 +590,7 @@ module pk_top #(
       .plan_idle(plan_idle),
       .rpt_drained(rpt_drained),
       .run_cutoff(rpt_run_cutoff),
+      .cutoff_drop(rpt_cutoff_drop),
       .run_frame(rpt_run_frame),
       .run_mod3(rpt_run_mod3),
       .rpt_init_done(rpt_init_done),

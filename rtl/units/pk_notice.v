@@ -13,6 +13,7 @@ module pk_notice (
     input  wire                      tb_cutoff,
     input  wire                      tb_cutoff_soon,
     input  wire                      tb_cutoff_taken,
+    input  wire                      cutoff_drop,
     input  wire [            2047:0] cfg_pinned,
     input  wire [             159:0] cfg_pin_order,
     input  wire [             255:0] cfg_pin_onu,
@@ -73,9 +74,13 @@ module pk_notice (
     end
   end
 
+  // Each step carries its tag, so the steps of a read-out that a cutoff cuts
+  // short still read their own row.
+  wire [`PK_NTC_TAG_W-1:0] ro_tag = tb_frame[`PK_NTC_TAG_W-1:0] + 5'd2;
+
   always @(posedge clk) begin
     if (tb_cutoff) begin
-      run_tag_reg <= tb_frame[`PK_NTC_TAG_W-1:0] + 5'd2;
+      run_tag_reg <= ro_tag;
     end
   end
 
@@ -93,20 +98,28 @@ module pk_notice (
 
   reg a_valid_reg;
   reg a_ro_reg;
+  reg a_cut_reg;  // step 0 of a read-out, or the cutoff of a sweep
+  reg a_sweep_reg;
   reg a_last_reg;
   reg [`PK_PIN_W-1:0] a_slot_reg;
   reg [`PK_STREAM_W-1:0] a_data_reg;
   reg [`PK_FR16_W-1:0] a_open_reg;
+  reg [`PK_NTC_TAG_W-1:0] a_ro_tag_reg;
   reg ev_accepted_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       a_valid_reg <= 1'b0;
       a_ro_reg <= 1'b0;
+      a_cut_reg <= 1'b0;
+      a_sweep_reg <= 1'b0;
       ev_accepted_reg <= 1'b0;
     end else begin
       a_valid_reg <= accept;
       a_ro_reg <= ro_step;
+      // A cutoff inside the sweep reads nothing and gives the end beat alone.
+      a_cut_reg <= tb_cutoff;
+      a_sweep_reg <= tb_cutoff && !init_done_reg;
       ev_accepted_reg <= accept;
     end
   end
@@ -114,10 +127,11 @@ module pk_notice (
   assign ev_ntc_accepted = ev_accepted_reg;
 
   always @(posedge clk) begin
-    a_last_reg <= (ro_index == RO_LAST);
-    a_slot_reg <= cfg_pin_order[ro_index*`PK_PIN_W+:`PK_PIN_W];
-    a_data_reg <= s_ntc_tdata;
-    a_open_reg <= tb_frame[`PK_FR16_W-1:0] + (past_cutoff ? 16'd3 : 16'd2);
+    a_last_reg   <= (ro_index == RO_LAST);
+    a_slot_reg   <= cfg_pin_order[ro_index*`PK_PIN_W+:`PK_PIN_W];
+    a_data_reg   <= s_ntc_tdata;
+    a_open_reg   <= tb_frame[`PK_FR16_W-1:0] + (past_cutoff ? 16'd3 : 16'd2);
+    a_ro_tag_reg <= tb_cutoff ? ro_tag : run_tag_reg;
   end
 
   // STAGE B: SLOT MATCH AND DISTANCE
@@ -126,6 +140,9 @@ module pk_notice (
 
   reg b_valid_reg;
   reg b_ro_reg;
+  reg b_cut_reg;
+  reg b_sweep_reg;
+  reg b_drop_reg;  // the list before this cutoff's is dropped
   reg b_last_reg;
   reg [`PK_PIN_W-1:0] b_slot_reg;
   reg [`PK_NUM_PINNED-1:0] b_match_reg;
@@ -146,20 +163,27 @@ module pk_notice (
                  (a_alloc_id[`PK_ALLOC_ID_W-1:`PK_ALLOC_W] != 2'd0);
     b_late_reg <= a_dist[`PK_FR16_W-1];
     b_beyond_reg <= !a_dist[`PK_FR16_W-1] && (a_dist[`PK_FR16_W-2:`PK_NTC_ROW_W] != 11'd0);
-    b_tag_reg <= a_data_reg[16+:`PK_NTC_TAG_W];
+    b_tag_reg <= a_ro_reg ? a_ro_tag_reg : a_data_reg[16+:`PK_NTC_TAG_W];
     b_alloc_reg <= a_alloc_id[`PK_ALLOC_W-1:0];
     b_demand_reg <= a_data_reg[`PK_NTC_DEMAND];
     b_slot_reg <= a_slot_reg;
-    b_last_reg <= a_last_reg;
+    // A cutoff during a read-out ends that read-out at the step in stage A.
+    b_last_reg <= a_last_reg || tb_cutoff;
   end
 
   always @(posedge clk) begin
     if (rst) begin
       b_valid_reg <= 1'b0;
       b_ro_reg <= 1'b0;
+      b_cut_reg <= 1'b0;
+      b_sweep_reg <= 1'b0;
+      b_drop_reg <= 1'b0;
     end else begin
       b_valid_reg <= a_valid_reg;
       b_ro_reg <= a_ro_reg;
+      b_cut_reg <= a_cut_reg;
+      b_sweep_reg <= a_sweep_reg;
+      b_drop_reg <= a_cut_reg && cutoff_drop;
     end
   end
 
@@ -183,6 +207,9 @@ module pk_notice (
 
   reg i_valid_reg;
   reg i_ro_reg;
+  reg i_cut_reg;
+  reg i_sweep_reg;
+  reg i_drop_reg;
   reg i_last_reg;
   reg [`PK_NTC_CELL_AW-1:0] i_addr_reg;
   reg [`PK_NTC_TAG_W-1:0] i_tag_reg;
@@ -195,10 +222,16 @@ module pk_notice (
     if (rst) begin
       i_valid_reg <= 1'b0;
       i_ro_reg <= 1'b0;
+      i_cut_reg <= 1'b0;
+      i_sweep_reg <= 1'b0;
+      i_drop_reg <= 1'b0;
       c_miss_reg <= 3'd0;
     end else begin
       i_valid_reg <= b_store || b_ro_reg;
       i_ro_reg <= b_ro_reg;
+      i_cut_reg <= b_cut_reg;
+      i_sweep_reg <= b_sweep_reg;
+      i_drop_reg <= b_drop_reg;
       c_miss_reg <= {
         b_valid_reg && !b_no_slot && !b_late && b_beyond,
         b_valid_reg && !b_no_slot && b_late,
@@ -209,13 +242,8 @@ module pk_notice (
 
   always @(posedge clk) begin
     i_last_reg <= b_ro_reg && b_last_reg;
-    if (b_ro_reg) begin
-      i_addr_reg <= {run_tag_reg[`PK_NTC_ROW_W-1:0], c_slot};
-      i_tag_reg  <= run_tag_reg;
-    end else begin
-      i_addr_reg <= {b_tag_reg[`PK_NTC_ROW_W-1:0], c_slot};
-      i_tag_reg  <= b_tag_reg;
-    end
+    i_addr_reg <= {b_tag_reg[`PK_NTC_ROW_W-1:0], c_slot};
+    i_tag_reg <= b_tag_reg;
     i_alloc_reg <= b_alloc_reg;
     i_demand_reg <= b_demand_reg;
     i_onu_reg <= cfg_pin_onu[b_slot_reg*`PK_ONU_W+:`PK_ONU_W];  // read-out only
@@ -243,6 +271,9 @@ module pk_notice (
   // STAGE M: READ IN FLIGHT
   reg m_valid_reg;
   reg m_ro_reg;
+  reg m_cut_reg;
+  reg m_sweep_reg;
+  reg m_drop_reg;
   reg m_last_reg;
   reg [`PK_NTC_CELL_AW-1:0] m_addr_reg;
   reg [`PK_NTC_TAG_W-1:0] m_tag_reg;
@@ -255,10 +286,16 @@ module pk_notice (
     if (rst) begin
       m_valid_reg <= 1'b0;
       m_ro_reg <= 1'b0;
+      m_cut_reg <= 1'b0;
+      m_sweep_reg <= 1'b0;
+      m_drop_reg <= 1'b0;
       m_last_reg <= 1'b0;
     end else begin
       m_valid_reg <= i_valid_reg;
       m_ro_reg <= i_ro_reg;
+      m_cut_reg <= i_cut_reg;
+      m_sweep_reg <= i_sweep_reg;
+      m_drop_reg <= i_drop_reg;
       m_last_reg <= i_last_reg;
     end
   end
@@ -276,6 +313,9 @@ module pk_notice (
   // STAGE X: CELL UPDATE
   reg x_valid_reg;
   reg x_ro_reg;
+  reg x_cut_reg;
+  reg x_sweep_reg;
+  reg x_drop_reg;
   reg x_last_reg;
   reg [`PK_NTC_CELL_AW-1:0] x_addr_reg;
   reg [`PK_NTC_TAG_W-1:0] x_tag_reg;
@@ -298,10 +338,16 @@ module pk_notice (
     if (rst) begin
       x_valid_reg <= 1'b0;
       x_ro_reg <= 1'b0;
+      x_cut_reg <= 1'b0;
+      x_sweep_reg <= 1'b0;
+      x_drop_reg <= 1'b0;
       x_last_reg <= 1'b0;
     end else begin
       x_valid_reg <= m_valid_reg;
       x_ro_reg <= m_ro_reg;
+      x_cut_reg <= m_cut_reg;
+      x_sweep_reg <= m_sweep_reg;
+      x_drop_reg <= m_drop_reg;
       x_last_reg <= m_last_reg;
     end
   end
@@ -373,6 +419,141 @@ module pk_notice (
     f2_cell_reg <= f1_cell_reg;
   end
 
+  // PINNED GRANT LISTS
+  // The last step of a read-out puts its grant in the beat marked last, or a
+  // beat of zero words when it has none, so every step takes one list slot
+  // at most and back-to-back read-outs never meet at the list input.
+  wire x_give = x_grant && (x_words != {`PK_GRANT_W{1'b0}});
+  wire x_end = x_valid_reg && x_ro_reg && x_last_reg;
+
+  reg p_valid_reg;
+  reg p_grant_reg;
+  reg [`PK_PIN_BEAT_W-1:0] p_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      p_valid_reg <= 1'b0;
+      p_grant_reg <= 1'b0;
+    end else begin
+      p_valid_reg <= x_give || x_end || x_sweep_reg;
+      p_grant_reg <= x_give;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (x_give) begin
+      p_data_reg <= {x_last_reg, x_offset_reg, x_words, old_alloc, x_onu_reg, x_prof_reg};
+    end else begin
+      p_data_reg <= {1'b1, {(`PK_PIN_BEAT_W - 1) {1'b0}}};
+    end
+  end
+
+  // Each list has a bank of its own, so the list of a dropped cutoff can be
+  // cleared while the list of the run before it still waits. The list of the
+  // cutoff that dropped it takes the same bank. A cutoff's list starts when
+  // its first step reaches stage X, where the beats before it are already in
+  // stage P, so the clear takes the last beat of the dropped list with it.
+  reg wr_bank_reg;  // bank of the newest list
+  reg rd_bank_reg;  // bank the planner reads
+  reg [5:0] list_grants_reg;  // grant beats of the newest list
+
+  wire list_start = x_cut_reg;
+  wire list_clear = x_cut_reg && x_drop_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_bank_reg <= 1'b1;
+      rd_bank_reg <= 1'b0;
+      list_grants_reg <= 6'd0;
+    end else begin
+      if (list_start && !list_clear) wr_bank_reg <= !wr_bank_reg;
+      if (pin_valid && pin_ready && pin_last) rd_bank_reg <= !rd_bank_reg;
+      if (list_start) list_grants_reg <= 6'd0;
+      else if (p_valid_reg && p_grant_reg) list_grants_reg <= list_grants_reg + 1'b1;
+    end
+  end
+
+  // From the drop pulse until the clear the planner sees nothing of the bank
+  // that the drop clears. That is the bank of the newest list once the list
+  // starts still in the pipeline ahead of the dropping cutoff have taken
+  // their banks. Drops do not move the bank, so a second drop in flight
+  // clears the same one.
+  wire ahead_flip = (b_cut_reg && !b_drop_reg) ^ (i_cut_reg && !i_drop_reg) ^
+      (m_cut_reg && !m_drop_reg) ^ (x_cut_reg && !x_drop_reg);
+  wire drop_bank = wr_bank_reg ^ ahead_flip;
+  wire drop_flight = b_drop_reg || i_drop_reg || m_drop_reg || x_drop_reg;
+
+  reg drop_bank_reg;
+
+  always @(posedge clk) begin
+    if (cutoff_drop) drop_bank_reg <= drop_bank;
+  end
+
+  wire list_hide = (cutoff_drop && (rd_bank_reg == drop_bank)) ||
+      (drop_flight && (rd_bank_reg == drop_bank_reg));
+
+  wire [2*`PK_PIN_BEAT_W-1:0] bank_data;
+  wire [1:0] bank_out_valid;
+  wire [1:0] bank_in_ready;
+  wire [11:0] bank_count;
+
+  genvar g;
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_bank
+      localparam [0:0] BANK = g;
+
+      pk_fifo #(
+          .DEPTH(32),
+          .WIDTH(`PK_PIN_BEAT_W)
+      ) u_list (
+          .clk(clk),
+          .rst(rst || (list_clear && (wr_bank_reg == BANK))),
+          .in_valid(p_valid_reg && !list_clear && (wr_bank_reg == BANK)),
+          .in_data(p_data_reg),
+          .in_ready(bank_in_ready[g]),
+          .out_valid(bank_out_valid[g]),
+          .out_data(bank_data[g*`PK_PIN_BEAT_W+:`PK_PIN_BEAT_W]),
+          .out_ready(pin_ready && !list_hide && (rd_bank_reg == BANK)),
+          .count(bank_count[g*6+:6])
+      );
+    end
+  endgenerate
+
+  wire [`PK_PIN_BEAT_W-1:0] list_data = bank_data[rd_bank_reg*`PK_PIN_BEAT_W+:`PK_PIN_BEAT_W];
+
+  assign pin_valid = bank_out_valid[rd_bank_reg] && !list_hide;
+  assign pin_last = list_data[54];
+  assign pin_offset = list_data[53:37];
+  assign pin_words = list_data[36:20];
+  assign pin_alloc = list_data[19:10];
+  assign pin_onu = list_data[9:2];
+  assign pin_prof = list_data[1:0];
+
+  // DROPPED GRANTS
+  // A dropped grant counts as expired in a cycle in which the store counts no
+  // miss of its own, so the cell events stay one-hot. The step of the last
+  // cycle is taken off the count one cycle late, which keeps the compare off
+  // the cell path.
+  wire x_cell_miss = x_expired || x_reassigned || (x_valid_reg && x_disabled);
+  wire [6:0] expire_add = list_clear ? {1'b0, list_grants_reg} + {6'd0, p_valid_reg && p_grant_reg}
+                                     : 7'd0;
+
+  reg [6:0] expire_left_reg;  // dropped grants not yet counted
+  reg expire_step_reg;
+
+  wire expire_have = expire_left_reg > {6'd0, expire_step_reg};
+  wire expire_step = expire_have && !x_cell_miss;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      expire_left_reg <= 7'd0;
+      expire_step_reg <= 1'b0;
+    end else begin
+      expire_left_reg <= expire_left_reg + expire_add - {6'd0, expire_step_reg};
+      expire_step_reg <= expire_step;
+    end
+  end
+
   // EVENTS
   reg [`PK_NTC_MISS_N-1:0] ev_miss_reg;
 
@@ -385,69 +566,16 @@ module pk_notice (
       ev_miss_reg[`PK_NTC_NO_SLOT] <= c_miss_reg[0];
       ev_miss_reg[`PK_NTC_REASSIGNED] <= x_reassigned;
       ev_miss_reg[`PK_NTC_DISABLED] <= x_valid_reg && x_disabled;
-      ev_miss_reg[`PK_NTC_EXPIRED] <= x_expired;
+      ev_miss_reg[`PK_NTC_EXPIRED] <= x_expired || expire_step;
       ev_miss_reg[`PK_NTC_TRUNCATED] <= x_truncated;
     end
   end
 
   assign ev_ntc_miss = ev_miss_reg;
 
-  // PINNED GRANT LIST
-  // Each read-out ends with a beat of zero words marked last, so the planner
-  // can tell an empty list from a late one. A cutoff inside the sweep finds
-  // the store empty and gives that beat alone.
-  reg p_valid_reg;
-  reg p_end_reg;
-  reg [`PK_PIN_BEAT_W-1:0] p_data_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      p_valid_reg <= 1'b0;
-      p_end_reg   <= 1'b0;
-    end else begin
-      p_valid_reg <= (x_grant && (x_words != {`PK_GRANT_W{1'b0}})) || p_end_reg;
-      p_end_reg   <= (x_valid_reg && x_ro_reg && x_last_reg) || (tb_cutoff && !init_done_reg);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (p_end_reg) begin
-      p_data_reg <= {1'b1, {(`PK_PIN_BEAT_W - 1) {1'b0}}};
-    end else begin
-      p_data_reg <= {1'b0, x_offset_reg, x_words, old_alloc, x_onu_reg, x_prof_reg};
-    end
-  end
-
-  wire [`PK_PIN_BEAT_W-1:0] list_data;
-  wire list_in_ready;
-  wire [5:0] list_count;
-
-  pk_fifo #(
-      .DEPTH(40),
-      .WIDTH(`PK_PIN_BEAT_W)
-  ) u_list (
-      .clk(clk),
-      .rst(rst),
-      .in_valid(p_valid_reg),
-      .in_data(p_data_reg),
-      .in_ready(list_in_ready),
-      .out_valid(pin_valid),
-      .out_data(list_data),
-      .out_ready(pin_ready),
-      .count(list_count)
-  );
-
-  assign pin_last = list_data[54];
-  assign pin_offset = list_data[53:37];
-  assign pin_words = list_data[36:20];
-  assign pin_alloc = list_data[19:10];
-  assign pin_onu = list_data[9:2];
-  assign pin_prof = list_data[1:0];
-
-  // The list holds one frame, at most 33 beats, so it never fills.
   wire unused_bits = ^{
-      list_in_ready,
-      list_count,
+      bank_in_ready,
+      bank_count,
       tb_frame[`PK_FRAME_W-1:`PK_FR16_W],
       a_dist[`PK_NTC_ROW_W-1:0]
   };

@@ -37,6 +37,7 @@ module pk_rpt (
     input  wire                    plan_idle,
     output wire                    rpt_drained,
     output wire                    run_cutoff,
+    output wire                    cutoff_drop,
     output wire [ `PK_FRAME_W-1:0] run_frame,
     output wire [             1:0] run_mod3,
     output wire                    rpt_init_done,
@@ -102,12 +103,15 @@ module pk_rpt (
 
   // A cutoff that comes before dba_done of the run before is kept and
   // drained once that run is done, so that the realigned frame still gets
-  // its run.
+  // its run. A second cutoff in that time takes the place of the kept one,
+  // whose frame then gets no run, and cutoff_drop tells pk_notice to drop
+  // the pinned list read out for it.
   reg kept_reg;
   reg [CNT_W-1:0] kept_left_reg;  // reports before the kept cutoff still in the FIFO
   reg [`PK_FRAME_W-1:0] kept_frame_reg;
   reg [1:0] kept_mod3_reg;
   reg drain_cutoff_reg;
+  reg drop_cutoff_reg;
   reg [`PK_FRAME_W-1:0] drain_frame_reg;
   reg [1:0] drain_mod3_reg;
 
@@ -115,6 +119,7 @@ module pk_rpt (
   wire drain_start = ((state_reg == ST_FREE) && tb_cutoff) || (hold_end && (kept_reg || tb_cutoff));
   wire keep_cutoff = tb_cutoff && ((state_reg == ST_DRAIN) ||
       ((state_reg == ST_HOLD) && (!dba_done || kept_reg)));
+  wire drop_cutoff = keep_cutoff && kept_reg && !hold_end;
   wire [`PK_FRAME_W-1:0] start_frame = kept_reg ? kept_frame_reg : tb_frame;
   wire [1:0] start_mod3 = kept_reg ? kept_mod3_reg : tb_mod3;
 
@@ -422,6 +427,7 @@ module pk_rpt (
       init_done_reg    <= 1'b0;
       kept_reg         <= 1'b0;
       drain_cutoff_reg <= 1'b0;
+      drop_cutoff_reg  <= 1'b0;
     end else begin
       init_done_reg <= 1'b1;
       drained_reg   <= drain_end;
@@ -430,6 +436,7 @@ module pk_rpt (
       else if (settle_reg != 3'd0) settle_reg <= settle_reg - 1'b1;
 
       drain_cutoff_reg <= drain_start;
+      drop_cutoff_reg  <= drop_cutoff;
       if (drain_start) begin
         drain_frame_reg <= start_frame;
         drain_mod3_reg  <= start_mod3;
@@ -470,6 +477,7 @@ module pk_rpt (
 
   assign rpt_drained   = drained_reg;
   assign run_cutoff    = drain_cutoff_reg;
+  assign cutoff_drop   = drop_cutoff_reg;
   assign run_frame     = drain_frame_reg;
   assign run_mod3      = drain_mod3_reg;
   assign rpt_init_done = init_done_reg;
