@@ -160,12 +160,12 @@ bits) stay in flops.
      - 1,841
      - 636
      - 1,145
-   * - pk_notice pinned list
-     - 40 x 55
-     - flops, now RAM (1 fakeregfile_64x64)
-     - 1,355
-     - 452
-     - 618
+   * - pk_notice pinned lists (2)
+     - 32 x 55
+     - RAM (2 fakeregfile_32x46 each)
+     - not measured
+     - not measured
+     - not measured
    * - pk_range_upd queues (2)
      - 256 x 8
      - flops, now RAM (2 fakeregfile_128x64 each)
@@ -410,6 +410,20 @@ during a run does not change the frame that run plans. pk_plan latches
 the frame at ``tb_cutoff`` and takes it at ``run_start``, which comes after
 the run before has closed.
 
+pk_rpt keeps one cutoff. A cutoff that comes while one is kept, and not in
+the cycle of ``dba_done``, takes its place with its own frame and report
+count, and pk_rpt pulses ``cutoff_drop`` in the next cycle so that pk_notice
+drops the pinned list of the replaced cutoff (Pinned grants). A cutoff in the
+cycle of ``dba_done`` starts the drain of the kept one and is kept itself,
+with no drop. The frame that pk_plan latches at ``tb_cutoff`` is already the
+newer one, and pk_range latches its grant-enable vector and quiet window list
+at each cutoff too, so the run of the newer cutoff gets nothing of the
+dropped frame. pk_dba latches only at ``run_cutoff``, which the dropped
+cutoff never gives. The window that pk_range placed for the dropped frame is
+cancelled by the slip before the newer cutoff, like any window of a
+discarded frame, unless that slip comes in the three cycles before pk_range
+places it (Known issues).
+
 Capacity and grants
 ~~~~~~~~~~~~~~~~~~~
 
@@ -426,8 +440,11 @@ Pinned grants
 
 pk_notice sends the pinned grants of frame T on the ``pin_*`` port of pk_plan,
 one beat per grant in offset order, after the read-out that starts at
-``tb_cutoff``. Every list ends with a beat of zero words and ``pin_last``, so an
-empty list is that beat alone. With ``PIN_WAIT`` set (the notice queue built)
+``tb_cutoff``. The last step of a read-out marks its beat with ``pin_last``, a
+grant beat when that step gives a grant and a beat of zero words when it gives
+none, so an empty list is a single beat of zero words. Each step then gives at
+most one beat, and a read-out that starts right after another, or cuts one
+short, does not meet it at the list input. With ``PIN_WAIT`` set (the notice queue built)
 pk_plan waits for that beat however late it comes, and without it pk_plan
 treats a list that shows no beat within 4 cycles as empty. pk_plan passes every
 pinned burst it keeps (one that meets no quiet window) to pk_dba on
@@ -441,6 +458,23 @@ that need it: in pass 1 the words come off the estimate, and in pass 3 they are
 added to the history entry. The passes never overlap, so one bank of 32
 comparators serves both, fed from stage R in pass 1 and from stage E in pass 3.
 Either way the words arrive two cycles after the allocation.
+
+Each list has a FIFO bank of its own, 32 x 55 (``pk_fifo``), and pk_plan
+reads the banks in turn, moving on after a beat with ``pin_last``. At most two
+lists wait at once: the list of the run in progress or about to start, and the
+list of the kept cutoff. A new list takes the other bank from the newest one,
+which its run has emptied, and the pk_notice checker asserts that it is empty.
+When ``cutoff_drop`` comes, the drop flag rides with the first step of the
+newer read-out. When that step reaches the cell stage, every beat of the
+dropped list is in its bank or in the push stage. pk_notice then clears the
+bank through the FIFO's reset, discards the beat in the push stage, and keeps
+the bank for the newer list. Each grant beat of the dropped list goes to a
+count that gives one NTC_EXPIRED event per cycle, in cycles in which the cell
+stage gives no miss of its own. From the pulse to the clear pin_valid stays
+low while pk_plan faces the bank being cleared, so a run that starts during
+a drop sees only the newer list. Each read-out step carries the tag of its
+own frame, so the last steps of a read-out that a cutoff cuts short still
+read their own row.
 
 The notice pipeline has five register stages: accept, slot match, classify
 and RAM read issue, RAM read, cell update. The cell update writes in the cycle it reads
@@ -538,8 +572,8 @@ What was left, and why:
   are needed because every check rewrites the check's own, also one that is
   refused.
 - ``cfg_pin_count`` has no reader in pk_top. Synthesis of the top removes it.
-- The pinned grant list in pk_notice (a FIFO of 40 x 55 bits, 2,200 flops) is
-  now the largest state of pk_notice. A beat could carry the slot number in
+- The two pinned grant lists in pk_notice (FIFOs of 32 x 55 bits) are now the
+  largest state of pk_notice. A beat could carry the slot number in
   place of OFFSET, the allocation, the ONU and the profile if pk_plan read
   those from the active table, but that needs the table to stay unchanged
   until pk_plan takes the list, which we have not shown for a run after a

@@ -333,6 +333,30 @@ the reference model together.
      - unit_brx_edge (a first alignment with a strobe on the new word and the
        next in lane 1 after it, and one due on the old count), brx_realign,
        unit_tbase, strobe_realign, strobe_cross
+   * - V18
+     - Two realigns within one run gave two cutoffs during it. pk_rpt kept
+       the second in place of the first, so the first frame got no run, but
+       the pinned list that pk_notice had read out for it stayed in the list
+       FIFO. The next run took that list as its own and placed its grants in
+       another frame, and two lists could overfill the 40-entry FIFO. A
+       read-out cut short by a cutoff ended its list with no last beat and
+       read the new frame's row in its last steps, and two read-outs 32
+       cycles apart lost a grant at the list input. The specification did
+       not say that the map of a kept cutoff can miss DEADLINE.
+     - serious
+     - pk_rpt pulses ``cutoff_drop`` when a cutoff replaces the kept one.
+       pk_notice keeps each list in a bank of its own, clears the bank of the
+       dropped list, hides it from pk_plan until then and counts each of its
+       grants in NTC_EXPIRED. The last step of a read-out carries the last
+       mark on its own beat, and each step carries the tag of its frame. The
+       specification gives the drop, its counts and the lateness of a kept
+       cutoff's map (Frame timeline).
+     - unit_notice (notice_drop: realigns 1 to 160 cycles after a cutoff
+       during runs modelled on pk_rpt, drops behind a list not yet read, runs
+       that start during a drop, read-outs cut short and back to back, every
+       list and count against the model), unit_rpt (rpt_drop: two cutoffs in
+       a run, a cutoff in the cycle of ``dba_done`` with one kept, two cutoffs
+       in a long drain), realign_twice and realign_deadline (full build)
 
 Budgets checked by the review
 -----------------------------

@@ -323,6 +323,29 @@ The run takes at most 6,000 cycles after the cutoff with 1,024 backlogged
 allocations and an idle framer, so the map ends before the deadline with the
 reset values.
 
+A realign can bring a cutoff while the run of an earlier cutoff is still in
+progress. That cutoff is kept, and its run starts when the run in progress
+ends. When a further cutoff comes while one is kept, the kept cutoff is
+dropped and the new one is kept in its place. The frame of a dropped cutoff
+gets no run and no map, so nothing is sent to the framer for it, as for a
+slip between a cutoff and the start of its run's map output. Its pinned grants
+count as misses (Misses under Notices). Every drop follows a realign, so the
+SLIP flag and counter record it. A report counts in the run of a kept cutoff
+when it was accepted before that cutoff, also when an earlier kept cutoff was
+dropped.
+
+The run of a kept cutoff starts up to one run length late, and its map is
+late by as much. With 1,024 backlogged allocations a map is complete about
+4,660 cycles after its run starts (``make test TEST=map_deadline``, README),
+so the map of a kept cutoff can be complete about 9,300 cycles after that
+cutoff. Such a map is treated like any late map. If it has not been fully
+accepted by DEADLINE, the DEADLINE flag is set and DEADLINE_MISS counts, and if
+it is not delivered by its abort point it is aborted with the abort mark and
+counts in MAP_ABORT. With the span from CUTOFF (or 2,048 in a swap frame) to
+DEADLINE near the 6,000 cycles that the commit check admits, a realign during a
+run therefore makes the next map miss DEADLINE, and with ABORT_LEAD near its
+largest value that map is aborted.
+
 A map is **delivered** when the framer has accepted its trailer. The **abort
 point** of the map for frame T lies ABORT_LEAD = T_EQ + TX_LATENCY words before
 word 0 of frame T. A map not delivered by the abort point is aborted: its
@@ -490,6 +513,13 @@ the cutoff are used. A non-empty cell of slot s gives exactly one of these:
 An empty cell gives nothing and counts nothing. Read-out events are counted by
 frame cycle CUTOFF + 48.
 
+A cutoff that a realign brings during a read-out ends that read-out in the
+cycle before its own, which starts the read-out of the new frame. The cells of
+the earlier frame not yet read stay in the store and count as expired when a
+later notice or read-out finds them. The last two or three cells read before
+the new cutoff can already be checked against the grant-enable vector latched
+at it.
+
 Pinned grants in the map
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -580,7 +610,8 @@ Misses
    * - NTC_EXPIRED
      - 0x0D8
      - a cell was found holding another frame's tag, by a later notice or at
-       the read-out
+       the read-out, or a pinned grant was read out for a cutoff that was
+       dropped
    * - NTC_TRUNCATED
      - 0x0DC
      - a cell's demand exceeded its slot's SIZE at the read-out
@@ -600,6 +631,16 @@ discarded by a slip leave no record and count as nothing more, except that a
 pinned burst meeting a quiet window still counts in NTC_QW_DROP. A cutoff
 that a slip skips leaves its cells unread, and they count as expired when a
 later notice or read-out finds them.
+
+A cutoff that is dropped while kept (Frame timeline) has its cells read out
+and counted as at any cutoff, but its pinned grants are placed in no map. Each
+of them counts once in NTC_EXPIRED, and so in NOTICE_MISS, one per cycle from
+frame cycle c + 6 of the cutoff that dropped it, where c is the frame cycle of
+that cutoff. The count skips every cycle in which the store counts a miss of
+its own, so the grants are counted by frame cycle c + 80 unless notices
+accepted from frame cycle c + 32 on find cells of another frame or owner,
+which delay it by one cycle each. The pinned grants of the cutoff that
+dropped it go to its own run.
 
 Resets and the min build
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1938,7 +1979,7 @@ than 1).
    * - 0x0D4
      - NTC_DISABLED, ONU not grant-enabled at the cutoff
    * - 0x0D8
-     - NTC_EXPIRED, stored demand overwritten by a later frame's notice
+     - NTC_EXPIRED, stored demand of another frame, or a pinned grant of a dropped cutoff
    * - 0x0DC
      - NTC_TRUNCATED, demand above the slot size
    * - 0x0E0

@@ -45,6 +45,11 @@ Targets and checks not yet run
   setting of 55% utilization and 2 threads has not run. The layouts ran two
   or three at a time beside simulations and synthesis at a load of 2 to 23
   on 8 cores, so no run time comes from a quiet machine.
+- The pinned lists of pk_notice are two FIFOs of 32 x 55 since V18, which
+  ``pk_fifo`` maps to four fakeregfile_32x46 in place of one 64 x 64 file,
+  and the drop logic adds flops and gates to the cell stage. Neither has been
+  synthesized, timed or laid out, and the layout of pk_notice in the README
+  is of the RTL before V18.
 - The reduced builds of pk_range and pk_mon are not simulated as whole
   units, and their layouts show area, timing and routability, not function.
   The 32 list entries of the reduced pk_mon are too few for the densest burst
@@ -280,15 +285,17 @@ Weaknesses
   runs and is not applied.
 - Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
   finds it by its line number alone, and a moved line will need a new draw.
-- pk_rpt keeps one cutoff that comes during a run. A second cutoff before
-  that run ends (two realigns within one run) replaces the first, so the
-  frame of the first gets no run, and the pinned list that pk_notice read
-  out at the first is still waiting when the second run starts. We found
-  this by reading the RTL, and no test makes it.
-- A kept cutoff starts its run when the run before has ended, up to one run
-  length late. With the span from CUTOFF to DEADLINE near its lower bound of
-  6,000 cycles, the map of that run can then miss DEADLINE and be aborted.
-  We found this by reading the RTL, and no test makes it.
+- A cutoff that a realign brings while pk_rpt still drains for the cutoff
+  before it (up to ``rpt_drained``) is kept, but pk_plan latches the newer
+  frame at ``tb_cutoff``, and a slip in the cycle of that cutoff is lost to
+  the run that starts next. That run, which pk_dba plans for the earlier
+  frame, is then sent as the map of the newer frame, and the run of the newer
+  cutoff sends a second map for the same frame. We found this by reading the
+  RTL while checking V18, and no test makes it.
+- pk_range places the window of a cutoff three cycles after it. A slip in
+  those cycles discards the frame but does not cancel a window placed after
+  it, so the window waits for a burst that no map grants, and its ranging
+  fails or retries. We found this by reading the RTL, and no test makes it.
 - The coverage report takes its counts from the lcov trace of
   ``verilator_coverage``. It marks the line of an ``if`` as hit when only the
   ``else`` arm runs, and it counts a line that two builds share as a branch,

@@ -19,6 +19,12 @@ module pk_rpt_chk (
     input logic        opq_push,
     input logic        opq_in_ready,
     input logic        rpt_drained,
+    input logic        tb_cutoff,
+    input logic [31:0] tb_frame,
+    input logic        run_cutoff,
+    input logic        cutoff_drop,
+    input logic        kept,
+    input logic [31:0] kept_frame,
     input logic        run_push,
     input logic        run_last_valid,
     input logic [15:0] run_frame_new,
@@ -72,6 +78,25 @@ module pk_rpt_chk (
   a_drained_pulse :
   assert property (@(posedge clk) disable iff (rst) rpt_drained |=> !rpt_drained);
 
+  // KEPT CUTOFF
+  // Every cutoff starts a drain or is kept. One that comes while another is
+  // kept and starts no drain replaces it and gives a drop the cycle after.
+  a_cutoff_taken :
+  assert property (@(posedge clk) disable iff (rst) tb_cutoff |=> run_cutoff || kept);
+
+  a_replace_drops :
+  assert property (@(posedge clk) disable iff (rst) tb_cutoff && kept |=> run_cutoff || cutoff_drop);
+
+  a_drop_replaces :
+  assert property (@(posedge clk) disable iff (rst)
+    cutoff_drop |-> !run_cutoff && kept && $past(
+      kept
+  ) && $past(
+      tb_cutoff
+  ) && (kept_frame == $past(
+      tb_frame
+  )));
+
   // RUN RECORD
   // The record of six runs reaches back to frame N - 2 only with one run per frame number.
   a_run_frame_order :
@@ -86,6 +111,8 @@ module pk_rpt_chk (
   // COVERAGE
   c_rpt_kept :
   cover property (@(posedge clk) disable iff (rst) kept_hit);
+  c_rpt_cutoff_drop :
+  cover property (@(posedge clk) disable iff (rst) cutoff_drop);
   c_rpt_stall :
   cover property (@(posedge clk) disable iff (rst) sys_ready && s_rpt_tvalid && !s_rpt_tready);
   c_rpt_drop_range :
@@ -122,6 +149,12 @@ bind pk_rpt pk_rpt_chk u_pk_rpt_chk (
     .opq_push      (apply),
     .opq_in_ready  (opq_in_ready),
     .rpt_drained   (rpt_drained),
+    .tb_cutoff     (tb_cutoff),
+    .tb_frame      (tb_frame),
+    .run_cutoff    (run_cutoff),
+    .cutoff_drop   (cutoff_drop),
+    .kept          (kept_reg),
+    .kept_frame    (kept_frame_reg),
     .run_push      (drain_end),
     .run_last_valid(run_valid_reg[0]),
     .run_frame_new (cut_frame_reg + 16'd2),

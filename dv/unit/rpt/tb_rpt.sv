@@ -38,6 +38,9 @@ module tb_rpt;
   logic [            63:0] ctx_op_arg;
   logic                    dba_done = 1'b0;
   logic                    rpt_drained;
+  logic                    run_start;
+  logic                    cutoff_drop;
+  logic [ `PK_FRAME_W-1:0] run_frame;
   logic                    rpt_init_done;
   logic                    ev_accepted;
   logic [  `PK_DROP_N-1:0] ev_drop;
@@ -73,8 +76,9 @@ module tb_rpt;
       .dba_done       (dba_done),
       .plan_idle      (1'b1),
       .rpt_drained    (rpt_drained),
-      .run_cutoff     (),
-      .run_frame      (),
+      .run_cutoff     (run_start),
+      .cutoff_drop    (cutoff_drop),
+      .run_frame      (run_frame),
       .run_mod3       (),
       .rpt_init_done  (rpt_init_done),
       .ev_accepted    (ev_accepted),
@@ -208,6 +212,17 @@ module tb_rpt;
   // cutoff bookkeeping
   bit held = 0;  // between a cutoff and dba_done
   bit cut_req = 0;
+  bit drop_due = 0;  // the next cutoff replaces a kept one
+  int unsigned last_cut_cyc = 0;
+  int unsigned done_cyc = 0;  // last dba_done, where the drain of a kept cutoff starts
+  bit done_req = 0;
+  bit dba_done_next = 0;
+  bit done_pulse = 0;
+  int unsigned n_cut_at_done = 0;
+  int unsigned n_drop = 0;
+  logic [`PK_FRAME_W-1:0] cut_frames_q[$];  // frame of every cutoff
+  logic [`PK_FRAME_W-1:0] run_frames_q[$];  // frame of every run start
+  logic [`PK_FRAME_W-1:0] run_due_q[$];  // frame of the next runs, when not the last cutoff's
 
   task automatic fail(string msg);
     $display("FAIL rpt: %s at cycle %0d", msg, cyc);
@@ -283,10 +298,25 @@ module tb_rpt;
     if (!rst) begin
       if (tb_cutoff) cut_frame = tb_frame;
 
+      // A drop follows only a cutoff that replaces a kept one, one cycle later.
+      if (cutoff_drop) begin
+        if (!drop_due || cyc != last_cut_cyc + 1) fail("drop pulse without a replaced kept cutoff");
+        n_drop++;
+      end
+      if (tb_cutoff) begin
+        last_cut_cyc = cyc;
+        cut_frames_q.push_back(tb_frame);
+      end
+      if (run_start) run_frames_q.push_back(run_frame);
+      if (dba_done) done_cyc = cyc;
+      if (dba_done && tb_cutoff) n_cut_at_done++;
+
       // runs and swaps in the order pk_rpt sees them: a run that starts in a
       // swap cycle is old, and a lookup granted in a swap cycle sees the swap
       if (rpt_drained) begin
-        run_frame_q.push_front(cut_frame + 2);
+        // A kept cutoff can start its run after a newer cutoff has come.
+        if (run_due_q.size() != 0) run_frame_q.push_front(run_due_q.pop_front() + 2);
+        else run_frame_q.push_front(cut_frame + 2);
         run_onus_q.push_front(grant_en);
         run_swaps_q.push_front(n_swaps_prev);
         if (run_frame_q.size() > 6) begin
@@ -402,7 +432,8 @@ module tb_rpt;
         if (n_ops != 0 && cyc - last_op_cyc < 8) fail("drained before the last op reached the RAM");
         // Dropped reports at the end of the marked run make no op, so the
         // bound runs from the later of the last op and the last outcome.
-        if (last_op_cyc > cut_cyc && cyc - last_op_cyc > 12 && cyc - last_event_cyc > 12)
+        if (last_op_cyc > cut_cyc && last_op_cyc > done_cyc && cyc - last_op_cyc > 12 &&
+            cyc - last_event_cyc > 12)
           fail("drained late after the last op and the last report outcome");
         n_drained++;
         drained_cyc = cyc;
@@ -457,6 +488,15 @@ module tb_rpt;
       cut_cyc = cyc;
       n_cut++;
     end
+    // dba_done in the cycle of a cutoff, on request
+    if (done_req) begin
+      done_req = 0;
+      dba_done <= 1'b1;
+    end else if (done_pulse) begin
+      dba_done <= 1'b0;
+    end
+    done_pulse = dba_done_next;
+    dba_done_next = 0;
   end
 
   // SEQUENCE HELPERS
@@ -511,6 +551,116 @@ module tb_rpt;
     if (n_drained != 1) fail("drained pulse count");
     if (epoch_q.size() != 0 && epoch_q[0] != n_cut) fail("report before the mark still waiting");
     end_run();
+  endtask
+
+  // dba_done with a kept cutoff, whose drain follows
+  task automatic end_run_kept();
+    dba_done <= 1'b1;
+    frame_steps += 1;
+    @(posedge clk);
+    dba_done <= 1'b0;
+  endtask
+
+  // A cutoff that a realign brings, one frame on
+  task automatic realign_cutoff(bit drops);
+    frame_steps += 1;
+    drop_due = drops;
+    cut_req = 1;
+    repeat (3) @(posedge clk);
+    drop_due = 0;
+  endtask
+
+  task automatic wait_drained();
+    int unsigned t0 = cyc;
+    while (n_drained == 0) begin
+      @(posedge clk);
+      if (cyc - t0 > 5000) fail("no drained pulse");
+    end
+  endtask
+
+  // The run in progress, the run of the kept cutoff after it, then quiet
+  task automatic finish_kept();
+    wait_drained();
+    repeat (5) @(posedge clk);
+    n_drained = 0;
+    end_run_kept();
+    wait_drained();
+    repeat (5) @(posedge clk);
+    end_run();
+    quiesce();
+  endtask
+
+  // Two cutoffs during a run, the second replacing the first, then a cutoff
+  // in the cycle of dba_done while one is kept, then two cutoffs during a
+  // long drain. Only a replaced cutoff gives a drop, and its frame no run.
+  task automatic drop_case();
+    logic [`PK_FRAME_W-1:0] want_q[$];
+    int unsigned drops;
+
+    // two cutoffs during a run, reports flowing between them
+    src_en = 1;
+    n_drained = 0;
+    cut_req = 1;
+    wait_drained();
+    want_q.push_back(cut_frames_q[$]);
+    repeat ($urandom_range(5, 60)) @(posedge clk);
+    realign_cutoff(0);
+    repeat ($urandom_range(1, 60)) @(posedge clk);
+    realign_cutoff(1);
+    want_q.push_back(cut_frames_q[$]);
+    if (n_drop != 1) fail($sformatf("%0d drops after the second cutoff in a run, expected 1", n_drop));
+    repeat (30) @(posedge clk);
+    src_en = 0;
+    n_drained = 0;
+    end_run_kept();
+    wait_drained();
+
+    // a cutoff in the cycle of dba_done starts the kept one and is kept
+    repeat (10) @(posedge clk);
+    realign_cutoff(0);
+    want_q.push_back(cut_frames_q[$]);
+    run_due_q.push_back(cut_frames_q[$]);
+    repeat (10) @(posedge clk);
+    n_drained = 0;
+    frame_steps += 1;
+    cut_req = 1;
+    done_req = 1;
+    dba_done_next = 1;
+    repeat (3) @(posedge clk);
+    want_q.push_back(cut_frames_q[$]);
+    finish_kept();
+
+    // two cutoffs during a drain that slow context ops make long
+    ctx_pct = 2;
+    src_mode = 1;
+    src_en = 1;
+    repeat (300) @(posedge clk);
+    src_en = 0;
+    n_drained = 0;
+    cut_req = 1;
+    held = 1;
+    repeat (3) @(posedge clk);
+    want_q.push_back(cut_frames_q[$]);
+    run_due_q.push_back(cut_frames_q[$]);
+    realign_cutoff(0);
+    realign_cutoff(1);
+    want_q.push_back(cut_frames_q[$]);
+    if (n_drained != 0) fail("drain ended before the cutoffs it was to keep");
+    ctx_pct = 85;
+    src_mode = 0;
+    finish_kept();
+
+    drops = n_drop;
+    if (drops != 2) fail($sformatf("%0d drops, expected 2", drops));
+    if (n_cut_at_done != 1) fail("no cutoff in the cycle of dba_done");
+    if (run_frames_q.size() != want_q.size())
+      fail($sformatf("%0d runs, expected %0d", run_frames_q.size(), want_q.size()));
+    foreach (want_q[i]) begin
+      if (i < run_frames_q.size() && run_frames_q[i] != want_q[i])
+        fail($sformatf("run %0d of frame %0d, expected %0d", i, run_frames_q[i], want_q[i]));
+    end
+    $display("PASS rpt_drop");
+    $finish;
   endtask
 
   // A run with no report traffic, then the next frame
@@ -638,6 +788,10 @@ module tb_rpt;
     if (!rpt_init_done) fail("rpt_init_done low after reset");
     sys_ready <= 1'b1;
     if (test_name == "rpt_keep") keep_case();
+    if (test_name == "rpt_drop") begin
+      run_frames_q.delete();
+      drop_case();
+    end
 
     // mixed traffic with random grants and context stalls
     for (int k = 0; k < 6; k++) begin
