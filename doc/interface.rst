@@ -635,7 +635,7 @@ later notice or read-out finds them.
 A cutoff that is dropped while kept (Frame timeline) has its cells read out
 and counted as at any cutoff, but its pinned grants are placed in no map. Each
 of them counts once in NTC_EXPIRED, and so in NOTICE_MISS, one per cycle from
-frame cycle c + 6 of the cutoff that dropped it, where c is the frame cycle of
+frame cycle c + 7 of the cutoff that dropped it, where c is the frame cycle of
 that cutoff. The count skips every cycle in which the store counts a miss of
 its own, so the grants are counted by frame cycle c + 80 unless notices
 accepted from frame cycle c + 32 on find cells of another frame or owner,
