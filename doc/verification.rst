@@ -1037,9 +1037,10 @@ their counts and grants against values worked out from the specification.
        must stay 0 and no deadline may be missed (full build in the long
        list)
    * - realign_twice
-     - the population of realign_backlog, with every one of its 1,024
-       allocations reporting a saturated queue, and seven pinned slots, one of
-       them with SIZE 0. Six times, two slips with CUTOFF 1 come within the
+     - the population of map_deadline (1,024 allocations on 256 ONUs) with
+       silent ONUs, STALE_FRAMES 0 and one report of a saturated queue from
+       every allocation, so every run is backlogged, and seven pinned slots,
+       one of them with SIZE 0. Six times, two slips with CUTOFF 1 come within the
        first 1,500 cycles of a run and at least 70 cycles apart, so the cutoff
        of the first realigned frame is kept and the second replaces it. Every
        slot gets a notice for each frame from the cut run's to four frames
@@ -1054,13 +1055,17 @@ their counts and grants against values worked out from the specification.
      - the population of realign_twice with DEADLINE 8,048, first with
        CUTOFF 1 and then with CUTOFF 2,048, a span of 6,000, and the abort
        point of every map at word 12,525 of the frame that plans it, about
-       300 cycles after DEADLINE. Each slip comes 40 to 1,500 cycles after a
+       300 cycles after DEADLINE. Each slip comes 40 to 2,500 cycles after a
        cutoff, so the realigned cutoff is kept and its map can be late. That
-       map and the next are compared with the model, the change of
-       DEADLINE_MISS and MAP_ABORT over the slip must match the maps that the
-       framer took after DEADLINE or saw with the abort mark, and the DEADLINE
-       and ABORT flags must follow. The test fails when no kept cutoff's map
-       was late (both builds, long list)
+       map and the next are compared with the model. The change of
+       DEADLINE_MISS over the slip must equal the maps that the framer took
+       after DEADLINE or saw with the abort mark (a map taken in the DEADLINE
+       cycle may count either way), the change of MAP_ABORT the maps with the
+       abort mark, and the DEADLINE and ABORT flags must follow. The
+       specification does not say whether the abort mark of a frame
+       discarded by the slip counts in MAP_ABORT, so such a map may add one.
+       The test fails when no kept cutoff's map was late (both builds, long
+       list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around

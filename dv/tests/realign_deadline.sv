@@ -2,8 +2,8 @@
   // the commit check admits. The cutoff of the realigned frame waits for the run before it,
   // so its map can miss DEADLINE, and with the abort point close behind DEADLINE it can be
   // aborted. The counters must match what the framer saw.
-  int late_offsets_1[5] = '{40, 250, 500, 800, 1500};
-  int late_offsets_2[6] = '{40, 200, 350, 500, 700, 1200};
+  int late_offsets_1[5] = '{40, 300, 600, 1400, 2500};
+  int late_offsets_2[8] = '{40, 150, 300, 350, 450, 600, 800, 1700};
   int late_outcomes[3];  // on time, late, aborted
 
   task automatic late_at(int x);
@@ -15,6 +15,7 @@
     int late_min = 0;
     int late_max = 0;
     int aborts = 0;
+    int discards;
     bit started;
     bit [31:0] missed;
     bit [31:0] aborted;
@@ -41,6 +42,7 @@
     // the map of the kept cutoff and the one after it
     wait_frame_cycle(g + 2, 20000);
     cut_unsent_expect(g + 2, started);
+    discards = sink.map_frame[(g + 2) % sink.RING] == g + 2 && sink.map_aborted[(g + 2) % sink.RING];
     for (int t = g + 3; t <= g + 4; t++) begin
       int k = t % sink.RING;
       string seen;
@@ -75,9 +77,12 @@
     aborted = value - aborted;
     if (missed < late_min || missed > late_max)
       fail($sformatf("offset %0d: DEADLINE_MISS counted %0d, the framer saw %0d late maps", x, missed, late_min));
-    if (aborted != aborts) fail($sformatf("offset %0d: MAP_ABORT counted %0d, the framer saw %0d aborted maps", x, aborted, aborts));
+    // The specification does not say whether the abort mark of a discarded frame counts.
+    if (aborted < aborts || aborted > aborts + discards)
+      fail($sformatf("offset %0d: MAP_ABORT counted %0d, the framer saw %0d aborted maps and %0d discarded", x,
+                     aborted, aborts, discards));
     flag_expect(FL_DEADLINE, missed != 0, "DEADLINE");
-    flag_expect(FL_ABORT, aborts != 0, "ABORT");
+    flag_expect(FL_ABORT, aborted != 0, "ABORT");
     if (sb.errors != mismatches) fail($sformatf("offset %0d: %0d scoreboard mismatches", x, sb.errors - mismatches));
     $display("%6d  %8d  %5d  %6d  %-26s  %-20s  %13d  %9d", cut, deadline, g, x, cut_map(g + 2, s), outcome,
              missed, aborted);

@@ -1,7 +1,9 @@
   // SLIPS DURING A RUN
-  // Population of realign_backlog with every one of its 1,024 allocations reporting a
-  // saturated queue, and seven pinned slots among them. The last slot has SIZE 0, so its
-  // notices are truncated and place nothing.
+  // The population of map_deadline, whose runs take the longest: 1,024 allocations with random
+  // weights on 256 ONUs with an overhead of 32 words, and up to 255 polls. Every allocation
+  // reports a saturated queue and STALE_FRAMES is 0, so every run is backlogged. The ONUs send
+  // no burst, and with MISS_LIMIT 0 they stay in service. Seven allocations own a pinned slot.
+  // The last slot has SIZE 0, so its notices are truncated and place nothing.
   localparam int CUT_SLOTS = 7;
   int cut_alloc[CUT_SLOTS] = '{5, 133, 262, 391, 520, 700, 1001};
   int cut_offset[CUT_SLOTS] = '{5000, 20000, 40000, 60000, 80000, 90000, 97000};
@@ -10,17 +12,30 @@
   int cut_slips = 0;
 
   task automatic cut_start(int cutoff, int deadline);
+    int sf;
     start_up();
+    reg_write(REG_MISS_LIMIT, 0);
+    for (int p = 0; p < 4; p++) profile_write(p, prof_make(8, 16, 8, 60, 8, 20));
+    global_write(REG_POLL, {16'd8, 8'd255, 8'd8});
     global_write(REG_CUTOFF, cutoff);
     global_write(REG_DEADLINE, deadline);
     global_write(REG_STALE, 0);
+    pop.place_onus(sh_teq);
+    onus_preset(0, 256, 4, 0);
+    for (int a = 0; a < 1024; a++) begin
+      sla_set(a, 0, 0, 100000, 1 + pop.rnd() % 255, a / 4);
+      pop.saturate(a);
+    end
     for (int s = 0; s < CUT_SLOTS; s++) pin_write(s, cut_offset[s], cut_size[s], cut_alloc[s]);
-    silent_population(128, 8, 0, 1'b1);
+    commit(1'b1, 0, -1, sf);
     pins_swapped();
+    wait_frame(service_frame(sf, 256) + 2);
+    for (int o = 0; o < 256; o++) pop.silent[o] = 1'b1;
+    pop.reports_on = 1'b0;
 
     // one report of a saturated queue from every allocation
     wait_frame_cycle(tb_frame + 1, 1000);
-    for (int a = 0; a < 1024; a++) rpt.push(pop.report_beat(a, a / 8, tb_frame, pop.OCC_FULL));
+    for (int a = 0; a < 1024; a++) rpt.push(pop.report_beat(a, a / 4, tb_frame, pop.OCC_FULL));
     while (rpt.level != 0 || s_rpt_tvalid) @(posedge clk);
     wait_frame(tb_frame + 2);
     counters_clear();
@@ -85,8 +100,8 @@
 
   // REALIGN TWICE
   // Strobes of each pair, in cycles from word 0 of frame g, whose run starts at its cutoff in
-  // frame cycle 1. That run takes about 4,000 cycles, so both realigned cutoffs come in its
-  // first 1,500 cycles. They are at least 64 cycles apart, so that their read-outs do not
+  // frame cycle 1. Its map is complete about 4,660 cycles later, so both realigned cutoffs
+  // come in the first 1,500 cycles of the run. They are at least 64 cycles apart, so that their read-outs do not
   // overlap.
   int twice_first[6] = '{40, 100, 300, 600, 1000, 1400};
   int twice_second[6] = '{110, 700, 400, 1400, 1100, 1500};
