@@ -486,7 +486,8 @@ module pk_notice (
   reg drop_bank_reg;
 
   always @(posedge clk) begin
-    if (cutoff_drop) drop_bank_reg <= drop_bank;
+    if (rst) drop_bank_reg <= 1'b0;
+    else if (cutoff_drop) drop_bank_reg <= drop_bank;
   end
 
   wire list_hide = (cutoff_drop && (rd_bank_reg == drop_bank)) ||
