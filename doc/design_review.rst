@@ -356,7 +356,8 @@ the reference model together.
        that start during a drop, read-outs cut short and back to back, every
        list and count against the model), unit_rpt (rpt_drop: two cutoffs in
        a run, a cutoff in the cycle of ``dba_done`` with one kept, two cutoffs
-       in a long drain), realign_twice and realign_deadline (full build)
+       in a long drain), realign_twice and realign_deadline (both builds,
+       both failing on the map of the cut run, Known issues)
 
 Budgets checked by the review
 -----------------------------

@@ -334,17 +334,19 @@ SLIP flag and counter record it. A report counts in the run of a kept cutoff
 when it was accepted before that cutoff, also when an earlier kept cutoff was
 dropped.
 
-The run of a kept cutoff starts up to one run length late, and its map is
-late by as much. With 1,024 backlogged allocations a map is complete about
-4,660 cycles after its run starts (``make test TEST=map_deadline``, README),
-so the map of a kept cutoff can be complete about 9,300 cycles after that
-cutoff. Such a map is treated like any late map. If it has not been fully
-accepted by DEADLINE, the DEADLINE flag is set and DEADLINE_MISS counts, and if
-it is not delivered by its abort point it is aborted with the abort mark and
-counts in MAP_ABORT. With the span from CUTOFF (or 2,048 in a swap frame) to
-DEADLINE near the 6,000 cycles that the commit check admits, a realign during a
-run therefore makes the next map miss DEADLINE, and with ABORT_LEAD near its
-largest value that map is aborted.
+The run of a kept cutoff starts up to one run length late, about 4,660 cycles
+with 1,024 backlogged allocations (``make test TEST=map_deadline``, README),
+and its map is late by as much. Such a map is treated like any late map. If it
+has not been fully accepted by DEADLINE, the DEADLINE flag is set and
+DEADLINE_MISS counts, and if it is not delivered by its abort point it is
+aborted with the abort mark and counts in MAP_ABORT. With 1,024 backlogged
+allocations and an idle framer, a realign 40 cycles into a run gave the map of
+the kept cutoff complete in frame cycle 7,803 of its frame, both at CUTOFF 1
+and at CUTOFF 2,048 (``make test-long TEST=realign_deadline``). That is 245
+cycles before the smallest DEADLINE the commit check admits, 8,048, which is
+6,000 cycles after ``max(CUTOFF, 2,048)``. With DEADLINE near that value, a
+framer that holds the map back makes it miss DEADLINE, and with ABORT_LEAD near
+its largest value it is then aborted.
 
 A map is **delivered** when the framer has accepted its trailer. The **abort
 point** of the map for frame T lies ABORT_LEAD = T_EQ + TX_LATENCY words before

@@ -22,6 +22,23 @@ Failing tests
   lanes) the 3 strobes on that word are missed and counted late
   (``make test TEST=unit_brx_passed``, seed 1, current RTL).
 
+- realign_twice and realign_deadline (both builds) fail on the map of the
+  run that the first slip cuts. Each realigns 40 to 1,500 cycles after a
+  cutoff at CUTOFF 1 (or 2,048) in a run of 1,024 backlogged allocations,
+  and expects no map for the cut run's frame when its header was not on the
+  map port at the slip. From a slip 100 cycles into the run on, pk_plan has
+  already opened that map in pk_map, which then sends it as its header and an
+  aborted trailer with 0 records, 5 cycles after the strobe, and counts it in
+  MAP_ABORT. The specification gives both rules (Time base: no map for a slip
+  before its run's map output starts, Frame timeline: a map discarded by a
+  slip is a header and an aborted trailer), so the test and the specification
+  must agree on where the map output starts. In realign_twice the pinned
+  lists, the expired counts and every other map match the model. In
+  realign_deadline the map of every kept cutoff is also on time, complete by
+  frame cycle 7,803 against DEADLINE 8,048, so its late case is not made
+  (``make test-long TEST=realign_twice`` and ``TEST=realign_deadline``, with
+  ``BUILD=full`` and ``BUILD=min``, seed 1).
+
 No other test of the CI list or the long list is known to fail. The long
 list passed 50 of 50 runs of both builds in one ``make test-long-both`` run
 on the RTL before V16 (README). The runs made on the current RTL are listed
