@@ -29,15 +29,18 @@ Failing tests
   with a record count of 0, 5 cycles after the strobe, and MAP_ABORT counts
   it. This happened for every slip from 100 to 2,500 cycles after the cutoff,
   and in the min build also for those 40 cycles after it. In the full build
-  the slips 40 cycles after the cutoff gave no map. Every other check of the
-  two tests passes on the RTL with V18 (``make test-long TEST=realign_twice``
-  and ``TEST=realign_deadline``, ``BUILD=full`` and ``BUILD=min``, seed 1).
-  In realign_twice the six replaced frames got no map, NTC_EXPIRED counted
-  their 36 pinned grants as the model does, and the map of each newer cutoff
-  carried the pinned grants of its own frame. In realign_deadline the map of
-  the kept cutoff was late six times and aborted three times in 13 slips in
-  the full build (five and two in the min build), and DEADLINE_MISS and
-  MAP_ABORT followed the maps that the framer saw.
+  the slips 40 cycles after the cutoff gave no map. The specification also
+  gives a map discarded by a slip as its header and an aborted trailer (Frame
+  timeline), so the two rules must be made to agree on where a map's output
+  starts. Every other check of the two tests passes on the RTL with V18
+  (``make test-long TEST=realign_twice`` and ``TEST=realign_deadline``,
+  ``BUILD=full`` and ``BUILD=min``, seed 1). In realign_twice the six
+  replaced frames got no map, NTC_EXPIRED counted their 36 pinned grants as
+  the model does, and the map of each newer cutoff carried the pinned grants
+  of its own frame. In realign_deadline the map of the kept cutoff was late
+  six times and aborted three times in 13 slips in the full build (five and
+  two in the min build), and DEADLINE_MISS and MAP_ABORT followed the maps
+  that the framer saw.
 
 No other test of the CI list or the long list is known to fail. The long
 list passed 50 of 50 runs of both builds in one ``make test-long-both`` run
