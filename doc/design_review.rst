@@ -354,11 +354,35 @@ the reference model together.
        front of their flops. Every strobe up to that word must be queued by
        the strobe cycle, which the checker asserts (``a_realign_queued``).
      - unit_brx_passed (1 to 11 passed strobes of each kind ahead of one on
-       the realign word, in both lanes), strobe_passed (top level, not yet in
-       this tree: a realign with strobes queued behind entries the new time
-       has passed, every strobe against the model; on its author's branch
-       with this RTL it passed in both builds, seed 1), brx_realign,
+       the realign word, in both lanes), strobe_passed (top level, first
+       alignments with strobes queued behind entries the new time has passed,
+       every strobe against the model, both builds), brx_realign,
        unit_brx_edge, strobe_realign
+   * - V18
+     - Two realigns within one run gave two cutoffs during it. pk_rpt kept
+       the second in place of the first, so the first frame got no run, but
+       the pinned list that pk_notice had read out for it stayed in the list
+       FIFO. The next run took that list as its own and placed its grants in
+       another frame, and two lists could overfill the 40-entry FIFO. A
+       read-out cut short by a cutoff ended its list with no last beat and
+       read the new frame's row in its last steps, and two read-outs 32
+       cycles apart lost a grant at the list input. The specification did
+       not say that the map of a kept cutoff can miss DEADLINE.
+     - serious
+     - pk_rpt pulses ``cutoff_drop`` when a cutoff replaces the kept one.
+       pk_notice keeps each list in a bank of its own, clears the bank of the
+       dropped list, hides it from pk_plan until then and counts each of its
+       grants in NTC_EXPIRED. The last step of a read-out carries the last
+       mark on its own beat, and each step carries the tag of its frame. The
+       specification gives the drop, its counts and the lateness of a kept
+       cutoff's map (Frame timeline).
+     - unit_notice (notice_drop: realigns 1 to 160 cycles after a cutoff
+       during runs modelled on pk_rpt, drops behind a list not yet read, runs
+       that start during a drop, read-outs cut short and back to back, every
+       list and count against the model), unit_rpt (rpt_drop: two cutoffs in
+       a run, a cutoff in the cycle of ``dba_done`` with one kept, two cutoffs
+       in a long drain), realign_twice and realign_deadline (both builds,
+       both failing on the map of the cut run, Known issues)
    * - V20
      - Two registers of the table window showed bits that the register map
        gives as reading 0. TBL_CMD read back the whole word of its last

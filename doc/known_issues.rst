@@ -9,7 +9,27 @@ reported without failing it.
 Failing tests
 -------------
 
-No test of the CI list or the long list is known to fail. The long list
+- realign_twice and realign_deadline fail in both builds on one rule. A slip
+  that comes after a cutoff, while its run is in progress and before any beat
+  of its map has left, should give no map for that frame at all (Time base).
+  The block instead sends the frame's map as a header and an aborted trailer
+  with a record count of 0, 5 cycles after the strobe, and MAP_ABORT counts
+  it. This happened for every slip from 100 to 2,500 cycles after the cutoff,
+  and in the min build also for those 40 cycles after it. In the full build
+  the slips 40 cycles after the cutoff gave no map. The specification also
+  gives a map discarded by a slip as its header and an aborted trailer (Frame
+  timeline), so the two rules must be made to agree on where a map's output
+  starts. Every other check of the two tests passes on the RTL with V18
+  (``make test-long TEST=realign_twice`` and ``TEST=realign_deadline``,
+  ``BUILD=full`` and ``BUILD=min``, seed 1). In realign_twice the six
+  replaced frames got no map, NTC_EXPIRED counted their 36 pinned grants as
+  the model does, and the map of each newer cutoff carried the pinned grants
+  of its own frame. In realign_deadline the map of the kept cutoff was late
+  six times and aborted three times in 13 slips in the full build (five and
+  two in the min build), and DEADLINE_MISS and MAP_ABORT followed the maps
+  that the framer saw.
+
+No other test of the CI list or the long list is known to fail. The long list
 passed 50 of 50 runs of both builds in one ``make test-long-both`` run on the
 RTL before V16 (README). The runs that the README lists under Current RTL were
 made before V17, which changes only pk_brx_queue (with pk_brx's comments, its
@@ -39,6 +59,11 @@ Targets and checks not yet run
   setting of 55% utilization and 2 threads has not run. The layouts ran two
   or three at a time beside simulations and synthesis at a load of 2 to 23
   on 8 cores, so no run time comes from a quiet machine.
+- The pinned lists of pk_notice are two FIFOs of 32 x 55 since V18, which
+  ``pk_fifo`` maps to four fakeregfile_32x46 in place of one 64 x 64 file,
+  and the drop logic adds flops and gates to the cell stage. Neither has been
+  synthesized, timed or laid out, and the layout of pk_notice in the README
+  is of the RTL before V18.
 - The reduced builds of pk_range and pk_mon are not simulated as whole
   units, and their layouts show area, timing and routability, not function.
   The 32 list entries of the reduced pk_mon are too few for the densest burst
@@ -316,15 +341,28 @@ Weaknesses
   runs and is not applied.
 - Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
   finds it by its line number alone, and a moved line will need a new draw.
-- pk_rpt keeps one cutoff that comes during a run. A second cutoff before
-  that run ends (two realigns within one run) replaces the first, so the
-  frame of the first gets no run, and the pinned list that pk_notice read
-  out at the first is still waiting when the second run starts. We found
-  this by reading the RTL, and no test makes it.
-- A kept cutoff starts its run when the run before has ended, up to one run
-  length late. With the span from CUTOFF to DEADLINE near its lower bound of
-  6,000 cycles, the map of that run can then miss DEADLINE and be aborted.
-  We found this by reading the RTL, and no test makes it.
+- A cutoff that a realign brings while pk_rpt still drains for the cutoff
+  before it (up to ``rpt_drained``) is kept, but pk_plan latches the newer
+  frame at ``tb_cutoff``, and a slip in the cycle of that cutoff is lost to
+  the run that starts next. That run, which pk_dba plans for the earlier
+  frame, is then sent as the map of the newer frame, and the run of the newer
+  cutoff sends a second map for the same frame. We found this by reading the
+  RTL while checking V18, and no test makes it.
+- The model cannot see when a run ends, so realign_twice tells it that a run
+  lasts from 2,000 to 6,000 cycles, and places both realigned cutoffs within
+  1,500 cycles of the cutoff whose run they cut. The lower bound rests on the
+  run length of about 4,000 cycles stated for 1,024 backlogged allocations,
+  not on a measurement at the ports. A cutoff between the two bounds is
+  reported as not modelled rather than judged.
+- The specification does not say whether the abort mark that a slip puts on
+  a discarded frame's map counts in MAP_ABORT. The block counts it, and
+  realign_deadline accepts either. It also accepts either count of
+  DEADLINE_MISS for a map whose trailer is taken in the DEADLINE cycle
+  itself.
+- pk_range places the window of a cutoff three cycles after it. A slip in
+  those cycles discards the frame but does not cancel a window placed after
+  it, so the window waits for a burst that no map grants, and its ranging
+  fails or retries. We found this by reading the RTL, and no test makes it.
 - The coverage report takes its counts from the lcov trace of
   ``verilator_coverage``. It marks the line of an ``if`` as hit when only the
   ``else`` arm runs, and it counts a line that two builds share as a branch,

@@ -1075,6 +1075,8 @@ module tb_top;
 `include "swap_all.sv"
 `include "rogue_early.sv"
 `include "realign_busy.sv"
+`include "realign_twice.sv"
+`include "realign_deadline.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1091,7 +1093,8 @@ module tb_top;
                            "report_return", "stat_saturate", "notice_expired",
                            "commit_range_fit", "commit_index", "commit_profile_index", "commit_cutoff",
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
-                           "swap_all", "realign_busy", "realign_backlog", "strobe_passed"};
+                           "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
+                           "realign_deadline"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1155,6 +1158,8 @@ module tb_top;
   `PK_TEST(realign_busy)
   `PK_TEST(realign_backlog)
   `PK_TEST(strobe_passed)
+  `PK_TEST(realign_twice)
+  `PK_TEST(realign_deadline)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
