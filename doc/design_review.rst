@@ -367,7 +367,9 @@ the reference model together.
        read-out cut short by a cutoff ended its list with no last beat and
        read the new frame's row in its last steps, and two read-outs 32
        cycles apart lost a grant at the list input. The specification did
-       not say that the map of a kept cutoff can miss DEADLINE.
+       not say that the map of a kept cutoff can miss DEADLINE, and it gave
+       two rules for a frame discarded by a slip during its run (no map, or
+       a header and an aborted trailer).
      - serious
      - pk_rpt pulses ``cutoff_drop`` when a cutoff replaces the kept one.
        pk_notice keeps each list in a bank of its own, clears the bank of the
@@ -375,14 +377,15 @@ the reference model together.
        grants in NTC_EXPIRED. The last step of a read-out carries the last
        mark on its own beat, and each step carries the tag of its frame. The
        specification gives the drop, its counts and the lateness of a kept
-       cutoff's map (Frame timeline).
+       cutoff's map (Frame timeline), and lets a frame discarded before its
+       map is sent have either outcome, as far as the planner has gone, with
+       the aborted trailer counted in MAP_ABORT (Time base).
      - unit_notice (notice_drop: realigns 1 to 160 cycles after a cutoff
        during runs modelled on pk_rpt, drops behind a list not yet read, runs
        that start during a drop, read-outs cut short and back to back, every
        list and count against the model), unit_rpt (rpt_drop: two cutoffs in
        a run, a cutoff in the cycle of ``dba_done`` with one kept, two cutoffs
-       in a long drain), realign_twice and realign_deadline (both builds,
-       both failing on the map of the cut run, Known issues)
+       in a long drain), realign_twice and realign_deadline (both builds)
    * - V20
      - Two registers of the table window showed bits that the register map
        gives as reading 0. TBL_CMD read back the whole word of its last

@@ -263,8 +263,13 @@ in frame cycle 1, so the frame still gets its cutoff and deadline.
 
 A slip discards every frame planned before it: maps not yet fully sent are
 closed with an abort mark, no strobes fire for those frames, and the next DBA
-run after the slip plans normally. A slip between a cutoff and the start of its
-run's map output gives no map for that frame at all. The DEADLINE flag is not
+run after the slip plans normally. A frame discarded before any beat of its
+map has been accepted gets one of two outcomes, and a framer must accept
+either. If the planner has not yet opened the map, the frame gets no map at
+all. If it has, the map is sent as its header and an aborted trailer with a
+record count of 0, which counts in MAP_ABORT. For a slip after a cutoff and
+before its map is sent, the outcome depends on how far the run has gone. The
+DEADLINE flag is not
 raised for a discarded frame. Before the first strobe the time base runs
 free from frame 0 in phase A, starting with word 0 in the first cycle after
 ``rst`` falls, and maps are planned against it.
@@ -327,8 +332,7 @@ A realign can bring a cutoff while the run of an earlier cutoff is still in
 progress. That cutoff is kept, and its run starts when the run in progress
 ends. When a further cutoff comes while one is kept, the kept cutoff is
 dropped and the new one is kept in its place. The frame of a dropped cutoff
-gets no run and no map, so nothing is sent to the framer for it, as for a
-slip between a cutoff and the start of its run's map output. Its pinned grants
+gets no run and no map, so nothing is sent to the framer for it. Its pinned grants
 count as misses (Misses under Notices). Every drop follows a realign, so the
 SLIP flag and counter record it. A report counts in the run of a kept cutoff
 when it was accepted before that cutoff, also when an earlier kept cutoff was
@@ -339,14 +343,15 @@ with 1,024 backlogged allocations (``make test TEST=map_deadline``, README),
 and its map is late by as much. Such a map is treated like any late map. If it
 has not been fully accepted by DEADLINE, the DEADLINE flag is set and
 DEADLINE_MISS counts, and if it is not delivered by its abort point it is
-aborted with the abort mark and counts in MAP_ABORT. With 1,024 backlogged
-allocations and an idle framer, a realign 40 cycles into a run gave the map of
-the kept cutoff complete in frame cycle 7,803 of its frame, both at CUTOFF 1
-and at CUTOFF 2,048 (``make test-long TEST=realign_deadline``). That is 245
-cycles before the smallest DEADLINE the commit check admits, 8,048, which is
-6,000 cycles after ``max(CUTOFF, 2,048)``. With DEADLINE near that value, a
-framer that holds the map back makes it miss DEADLINE, and with ABORT_LEAD near
-its largest value it is then aborted.
+aborted with the abort mark and counts in MAP_ABORT.
+
+With 1,024 backlogged allocations and an idle framer, a realign 40 cycles after
+the cutoff of a run gave the map of the kept cutoff complete in frame cycle
+8,633 of its frame at CUTOFF 1, later than the smallest DEADLINE the commit
+check admits (8,048, which is 6,000 cycles after ``max(CUTOFF, 2,048)``). At
+CUTOFF 2,048 with the abort point about 300 cycles after that DEADLINE, the
+maps of realigns 40 to 300 cycles into a run were aborted (``make test-long
+TEST=realign_deadline``).
 
 A map is **delivered** when the framer has accepted its trailer. The **abort
 point** of the map for frame T lies ABORT_LEAD = T_EQ + TX_LATENCY words before

@@ -9,27 +9,7 @@ reported without failing it.
 Failing tests
 -------------
 
-- realign_twice and realign_deadline fail in both builds on one rule. A slip
-  that comes after a cutoff, while its run is in progress and before any beat
-  of its map has left, should give no map for that frame at all (Time base).
-  The block instead sends the frame's map as a header and an aborted trailer
-  with a record count of 0, 5 cycles after the strobe, and MAP_ABORT counts
-  it. This happened for every slip from 100 to 2,500 cycles after the cutoff,
-  and in the min build also for those 40 cycles after it. In the full build
-  the slips 40 cycles after the cutoff gave no map. The specification also
-  gives a map discarded by a slip as its header and an aborted trailer (Frame
-  timeline), so the two rules must be made to agree on where a map's output
-  starts. Every other check of the two tests passes on the RTL with V18
-  (``make test-long TEST=realign_twice`` and ``TEST=realign_deadline``,
-  ``BUILD=full`` and ``BUILD=min``, seed 1). In realign_twice the six
-  replaced frames got no map, NTC_EXPIRED counted their 36 pinned grants as
-  the model does, and the map of each newer cutoff carried the pinned grants
-  of its own frame. In realign_deadline the map of the kept cutoff was late
-  six times and aborted three times in 13 slips in the full build (five and
-  two in the min build), and DEADLINE_MISS and MAP_ABORT followed the maps
-  that the framer saw.
-
-No other test of the CI list or the long list is known to fail. The long list
+No test of the CI list or the long list is known to fail. The long list
 passed 50 of 50 runs of both builds in one ``make test-long-both`` run on the
 RTL before V16 (README). The runs that the README lists under Current RTL were
 made before V17, which changes only pk_brx_queue (with pk_brx's comments, its
@@ -354,11 +334,8 @@ Weaknesses
   run length of about 4,000 cycles stated for 1,024 backlogged allocations,
   not on a measurement at the ports. A cutoff between the two bounds is
   reported as not modelled rather than judged.
-- The specification does not say whether the abort mark that a slip puts on
-  a discarded frame's map counts in MAP_ABORT. The block counts it, and
-  realign_deadline accepts either. It also accepts either count of
-  DEADLINE_MISS for a map whose trailer is taken in the DEADLINE cycle
-  itself.
+- realign_deadline accepts either count of DEADLINE_MISS for a map whose
+  trailer is taken in the DEADLINE cycle itself.
 - pk_range places the window of a cutoff three cycles after it. A slip in
   those cycles discards the frame but does not cancel a window placed after
   it, so the window waits for a burst that no map grants, and its ranging

@@ -1138,7 +1138,8 @@ their counts and grants against values worked out from the specification.
        slot gets a notice for each frame from the cut run's to four frames
        on, and one slot a second notice between the two cutoffs for the
        newer one's frame. The replaced frame must get no map, the cut run's
-       map must not follow when its output had not started, and the next
+       map may follow only as a header and an aborted trailer with no record
+       when its output had not started, and the next
        three maps must arrive whole with DBA grants and with the pinned words
        the notices ask for. NTC_EXPIRED must count the pinned grants with
        words of every replaced frame, SLIP every slip, and every notice
@@ -1153,9 +1154,8 @@ their counts and grants against values worked out from the specification.
        DEADLINE_MISS over the slip must equal the maps that the framer took
        after DEADLINE or saw with the abort mark (a map taken in the DEADLINE
        cycle may count either way), the change of MAP_ABORT the maps with the
-       abort mark, and the DEADLINE and ABORT flags must follow. The
-       specification does not say whether the abort mark of a frame
-       discarded by the slip counts in MAP_ABORT, so such a map may add one.
+       abort mark, and the DEADLINE and ABORT flags must follow. The aborted trailer of a frame
+       discarded by the slip counts in MAP_ABORT as well.
        The test fails when no kept cutoff's map was late (both builds, long
        list)
    * - notice_load

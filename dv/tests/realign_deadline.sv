@@ -77,8 +77,7 @@
     aborted = value - aborted;
     if (missed < late_min || missed > late_max)
       fail($sformatf("offset %0d: DEADLINE_MISS counted %0d, the framer saw %0d late maps", x, missed, late_min));
-    // The specification does not say whether the abort mark of a discarded frame counts.
-    if (aborted < aborts || aborted > aborts + discards)
+    if (aborted != aborts + discards)
       fail($sformatf("offset %0d: MAP_ABORT counted %0d, the framer saw %0d aborted maps and %0d discarded", x,
                      aborted, aborts, discards));
     flag_expect(FL_DEADLINE, missed != 0, "DEADLINE");

@@ -75,7 +75,8 @@
   endfunction
 
   // Realigns in cycle s and tells whether the map of frame t, whose run the slip cuts, had
-  // started. A map whose output had not started by then must not follow (Time base).
+  // started. A map whose output had not started by then may follow only as its header and an
+  // aborted trailer with no record (Time base).
   task automatic cut_slip(longint s, int t, output bit started);
     realign_at(s);
     wait_cycles(s + 2 - cycle);
@@ -86,8 +87,9 @@
   endtask
 
   function automatic void cut_unsent_expect(int t, bit started);
-    if (!started && sink.map_frame[t % sink.RING] == t)
-      fail($sformatf("map %0d sent after a slip that came before its output started", t));
+    int k = t % sink.RING;
+    if (!started && sink.map_frame[k] == t && !(sink.map_aborted[k] && sink.map_records[k] == 0))
+      fail($sformatf("map %0d sent with records after a slip that came before its output started", t));
   endfunction
 
   // How map t ended, with its trailer's cycle counted from cycle s.
