@@ -9,41 +9,57 @@ reported without failing it.
 Failing tests
 -------------
 
-No test of the CI list or the long list is known to fail. The long list
-passed 50 of 50 runs of both builds in one ``make test-long-both`` run on the
-RTL before V16 (README). The runs that the README lists under Current RTL were
-made before V17, which changes only pk_brx_queue (with pk_brx's comments, its
-checker and unit test). On the RTL of V17 unit_brx, unit_brx_edge,
-unit_brx_slip and unit_brx_passed (seeds 1 to 8), unit_tbase, smoke (both
-builds), strobe_cross, strobe_realign (long list, both builds), the proof
-brx_queue, lint of both builds and the elaboration of the full build have run
-and passed.
+No test of the CI list or the long list is known to fail. On the current
+RTL this holds for the tests that have run on it. The long list has not run
+on it as a whole, and the last whole run of the CI list was on the RTL of V16
+(below). The long list passed 50 of 50 runs of both builds in
+one ``make test-long-both`` run on the RTL before V16. On the RTL of V17
+unit_brx, unit_brx_edge, unit_brx_slip and unit_brx_passed (seeds 1 to 8),
+unit_tbase, smoke (both builds), strobe_cross, strobe_realign (long list, both
+builds), the proof brx_queue, lint of both builds and the elaboration of the
+full build have run and passed. On the current RTL realign_twice and
+realign_deadline pass in both builds.
 
 Targets and checks not yet run
 ------------------------------
 
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
-  pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range
-  (README). pk_ctx's layout is of the RTL before V11, pk_brx's of the RTL
-  before V17, and pk_rpt's has the moved bits in flops, not in their two
-  tiles. pk_map has no finished
-  layout. Its first run was stopped in detailed placement, and its second left global routing with overflow after 22 of its
-  30 extra iterations (64 macros at 25% utilization) and was ended for lack
-  of time. Its next setting (halo 4, 20% utilization, less derated layers)
-  has not run. The reduced pk_mon (DEPTH 32, 29,852 cells, +297.3 ps at WC
-  after global routing) was ended by the kernel for lack of memory in the
-  second iteration of detailed routing (815 violations after the first
-  pass), beside two other layouts and a CI run. The reduced pk_csr (4 slots)
-  was ended the same way in its first pass (21.3 GB peak), and its new
-  setting of 55% utilization and 2 threads has not run. The layouts ran two
-  or three at a time beside simulations and synthesis at a load of 2 to 23
-  on 8 cores, so no run time comes from a quiet machine.
+  pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range and
+  pk_mon (Layout in the implementation notes). pk_ctx's layout is of the
+  RTL of V20 and current. pk_notice's is of the RTL before V18, pk_brx's of
+  the RTL before V17, and pk_rpt's has the moved bits in flops, not in their
+  two tiles. pk_map and the reduced pk_csr have no finished layout (next two
+  items), so ``make pnr`` misses its target. The layouts ran beside other
+  runs, so no run time comes from a quiet machine.
+- pk_map has no finished layout after three attempts. The first stopped in
+  detailed placement, and the second (halo 2, 25% utilization) left global
+  routing with overflow after 22 of its 30 extra iterations and was ended
+  for lack of time. The third, with the setting now in ``syn/config.mk``
+  (halo 4, 20% utilization, routing layer adjustment 0.20), finished global
+  routing with no overflow, using 14.1% of the routing resources and
+  1,091,975 um of wire, on a die of 314.3 x 314.3 um with its 64
+  register-file macros. Detailed routing reached 10.9 GB within 2 minutes
+  and 18.3 GB at its peak, and a memory guard ended it at about 10% of the
+  first pass, because the machine has 23 GB. We plan fewer, wider macros,
+  for example eight one-port 256 x 256 macros for the two rings, which
+  shrinks the die and with it the memory of the router.
+- The reduced pk_csr (4 slots) has no finished layout after three attempts.
+  The first (40% utilization, 4 threads, RTL before V15) was ended by the
+  kernel for lack of memory in detailed routing at 21.3 GB, with 4,832
+  violations at 70% of the first pass, the furthest it got. At 55% and 2
+  threads the clock tree step failed, because detailed placement could not
+  place two leaf clock buffers (DPL-0036, 41,802 cells). At 50%, now the
+  setting in ``syn/config.mk``, it failed the same way on one leaf buffer
+  (41,231 cells).
 - The pinned lists of pk_notice are two FIFOs of 32 x 55 since V18, which
   ``pk_fifo`` maps to four fakeregfile_32x46 in place of one 64 x 64 file,
-  and the drop logic adds flops and gates to the cell stage. Neither has been
-  synthesized, timed or laid out, and the layout of pk_notice in the README
-  is of the RTL before V18.
+  and the drop logic adds flops and gates to the cell stage. The synthesis
+  step of the flow on pk_notice alone and ``syn/sta.tcl`` with
+  ``STA_TOP=pk_notice`` give 11,320 standard cells and 8 macros, +771.3 ps of
+  setup and +2.6 ps of hold at WC and +1.8 ps of hold at BC, before
+  placement (RTL of V18). pk_notice has not been laid out since, and its
+  layout is of the RTL before V18.
 - The reduced builds of pk_range and pk_mon are not simulated as whole
   units, and their layouts show area, timing and routability, not function.
   The 32 list entries of the reduced pk_mon are too few for the densest burst
@@ -59,12 +75,12 @@ Targets and checks not yet run
   indexes, the update queue counts and the value RAM addresses, and one for
   the unused upper address bits, while the flow's own elaboration of the same
   build reports none.
-- Hold before placement at the fast corner is -2.3 ps on 148 endpoints
-  (``make synth``, current RTL), all write pins of register files driven
-  straight from flops, with ideal clocks and no wires: 67 on the list RAM of
-  pk_notice, 49 on the monitor's payload file and 32 on the discovery log of
-  pk_range. It is left to the hold repair of the layout. The fake macros
-  have one liberty view, used at both corners.
+- Hold before placement at the fast corner is -2.3 ps (``make synth``, RTL
+  of V16). On the RTL before V15 it fell on 148 endpoints, all write pins of
+  register files driven straight from flops, with ideal clocks and no wires:
+  67 on the list RAM of pk_notice, 49 on the monitor's payload file and 32
+  on the discovery log of pk_range. It is left to the hold repair of the
+  layout. The fake macros have one liberty view, used at both corners.
 - The reduced pk_csr (``-D PK_UNIT_PINS=4``) drops every write to slots 4
   to 31, so its layout shows area, timing and routability, not function. It
   was linted with Verilator at 2, 4 and 8 slots and is not simulated, and
@@ -82,8 +98,8 @@ Targets and checks not yet run
   on the full unit gave 60,807 cells before the option and 60,674 after,
   both with 9,225 flops and 18 macros, so its cell count is not exact enough
   to show that the two are the same. An earlier run of that step gave
-  60,468 cells, and the row of 128 ONUs in the README was not measured
-  again.
+  60,468 cells, and the row of 128 ONUs in the implementation notes was
+  not measured again.
 - pk_mon timed alone (``syn/sta.tcl`` with ``STA_TOP=pk_mon`` on the netlist of
   the unit synthesis given below) has WC setup +497.1 ps and BC hold -10.4 ps
   on 60 endpoints, all write pins of its register files: 54 on the payload
@@ -116,18 +132,21 @@ Targets and checks not yet run
   with the instrumented CI list in place of the plain one. Most of it is the
   instrumented list (1,097 s, of which the two simulator builds take about
   380 s each and range_short 491 s) and the mutant simulations (915 s).
-  The last CI run took 51 min beside two layouts and single tests, of
-  which the instrumented list took 1,689 s.
+  The last CI run, on the RTL of V16, took 2,540 s (42 min) beside three
+  layouts, of which the instrumented list took 1,216 s.
   The proof brx_queue took 101 s on the RTL of V17 against 22 s before it,
   each run alone at a load of about 8. The CI run was not timed again on
   V17.
 - The long list has not run as a whole on the current RTL. It passed as a
-  whole on the RTL before V16. V16 changes only how pk_brx fires the strobes
-  of the realign cycle, and on it range_drift, mon_dense, strobe_realign and
-  the CI list have run (README). V17 changes only pk_brx_queue, and on it
-  strobe_realign of the long list has run in both builds. The CI list has not
-  run as a whole on V17, nor ``make coverage`` and the mutant run beyond the
-  rows of pk_brx_queue.
+  whole on the RTL before V16. realign_backlog and the checks that came with
+  it into realign_busy ran alone on that RTL, outside that run. V16 changes
+  only how pk_brx fires the strobes of the realign cycle, and on it
+  range_drift, mon_dense, strobe_realign and the CI list have run. V17
+  changes only pk_brx_queue, and on it strobe_realign of the long list has
+  run in both builds. The last whole runs
+  of the CI list, ``make coverage``, ``make synth`` and the mutant table were
+  on the RTL of V16, and on V17 the mutants of pk_brx_queue have run. On the
+  current RTL realign_twice and realign_deadline have run in both builds.
 - pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
   of the flow on the unit alone
   (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)
@@ -138,7 +157,7 @@ Targets and checks not yet run
   window cannot replace (Arrival monitor in the specification).
   The reduced layout run uses an expected-burst list of 32 entries
   (29,852 cells from the same step with ``VERILOG_TOP_PARAMS="DEPTH 32"``).
-  ``make synth SYNTH_HIERARCHICAL=1`` on the current RTL gives pk_mon 53,127
+  ``make synth SYNTH_HIERARCHICAL=1`` on the RTL before V15 gives pk_mon 53,127
   cells and 7,498 flops (91,210 and 13,899 before the register files).
   pk_csr (64,604) and pk_range (50,079) are also over the limit at full size.
   pk_rpt grew from 6,368 to 17,018 cells with its record of six runs, and the
@@ -348,14 +367,14 @@ Weaknesses
   against 99.6% in the trace.
 - The filter of the coverage report merges points of one kind on one line,
   because the trace gives no column, so a point that one line holds twice is
-  counted once. In the data of ``make coverage`` on the current RTL the inner
-  ``?:`` of ``hit_l0`` and ``hit_l1`` in ``rtl/units/pk_brx_queue.v``, which
+  counted once. In the data of ``make coverage`` on the RTL before V16 the
+  inner ``?:`` of ``hit_l0`` and ``hit_l1`` in ``rtl/units/pk_brx_queue.v``, which
   picks lane 1 during a realignment, takes its lane 1 arm 27 times in
   unit_brx (brx_realign) and never in a top-level test. The annotated
   sources in ``build/cov/annotated`` show such counts.
 - The record RAM of pk_map now gives its read data straight from the row
   multiplexer, valid only in the data cycle, which pk_map and pk_stat_rx
-  respect. In the flat netlist of ``make synth`` (current RTL, before
+  respect. In the flat netlist of ``make synth`` (RTL before V14, before
   placement) its worst path, found with ``report_checks -through`` the read
   pins of the RAM, has +1,087.8 ps at the slow corner, into the record store
   of pk_stat.
