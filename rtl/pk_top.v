@@ -690,9 +690,11 @@ module pk_top #(
   ) u_plan (
       .clk(clk),
       .rst(rst),
-      .tb_frame(tb_frame),
       .tb_cutoff(tb_cutoff),
       .tb_slip(tb_slip),
+      .run_cutoff(rpt_run_cutoff),
+      .run_frame(rpt_run_frame),
+      .cutoff_drop(rpt_cutoff_drop),
       .run_start(rpt_drained),
       .cfg_profiles(cfg_profiles),
       .cfg_ovh_max(cfg_ovh_max),

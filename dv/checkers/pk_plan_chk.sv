@@ -5,6 +5,9 @@ module pk_plan_chk (
     input logic        clk,
     input logic        rst,
     input logic        run_start,
+    input logic        run_cutoff,
+    input logic        cutoff_drop,
+    input logic [ 1:0] pend_reg,
     input logic [ 3:0] state_reg,
     input logic        gnt_valid,
     input logic        gnt_first,
@@ -96,6 +99,14 @@ module pk_plan_chk (
       burst_data[`PK_BD_OPEN] != `PK_BD_NONE && burst_data[`PK_BD_CLOSE] != `PK_BD_NONE &&
       burst_data[`PK_BD_COUNT] != '0);
 
+  // CUTOFFS
+  // pk_rpt starts or drops only a cutoff it has seen, and keeps one at most.
+  a_cut_started: assert property (@(posedge clk) disable iff (rst)
+      run_cutoff |-> pend_reg != 2'd0);
+  a_cut_dropped: assert property (@(posedge clk) disable iff (rst)
+      cutoff_drop |-> pend_reg == 2'd2);
+  a_cut_pending: assert property (@(posedge clk) disable iff (rst) pend_reg != 2'd3);
+
   // FIFOS
   a_obs_fifo: assert property (@(posedge clk) disable iff (rst) obs_push |-> obs_in_ready);
   a_grp_fifo: assert property (@(posedge clk) disable iff (rst) grp_push |-> grp_in_ready);
@@ -113,6 +124,9 @@ bind pk_plan pk_plan_chk u_pk_plan_chk (
     .clk(clk),
     .rst(rst),
     .run_start(run_start),
+    .run_cutoff(run_cutoff),
+    .cutoff_drop(cutoff_drop),
+    .pend_reg(pend_reg),
     .state_reg(state_reg),
     .gnt_valid(gnt_valid),
     .gnt_first(gnt_first),

@@ -6,9 +6,11 @@ module pk_plan #(
 ) (
     input  wire                    clk,
     input  wire                    rst,
-    input  wire [ `PK_FRAME_W-1:0] tb_frame,
     input  wire                    tb_cutoff,
     input  wire                    tb_slip,
+    input  wire                    run_cutoff,
+    input  wire [ `PK_FRAME_W-1:0] run_frame,
+    input  wire                    cutoff_drop,
     input  wire                    run_start,
     input  wire [           255:0] cfg_profiles,
     input  wire [             9:0] cfg_ovh_max,
@@ -77,28 +79,53 @@ module pk_plan #(
   // FRAME AND SLIP
   reg [`PK_FRAME_W-1:0] cut_frame_reg;
   reg [`PK_FRAME_W-1:0] map_frame_reg;
-  reg slip_seen_reg;  // slip since the last cutoff
+  reg [1:0] pend_reg;  // cutoffs pk_rpt has neither started nor dropped
+  reg slip_new_reg;  // slip since the newest cutoff
+  reg slip_old_reg;  // slip since the cutoff before it
+  reg cut_slip_reg;  // slip since the cutoff of the next run
   reg run_slip_reg;  // slip since the cutoff of the run in progress
   reg discard_reg;
 
-  // A cutoff in the realign cycle belongs to the new time, so the slip of that
-  // cycle discards only a run started from an earlier cutoff.
+  // pk_rpt keeps at most one cutoff while a run drains or plans, and starts
+  // or drops it before the next, so the cutoffs still waiting are the newest
+  // one or two. The frame and the slip of a run are taken at its run_cutoff,
+  // which can come after a newer cutoff. A cutoff in the realign cycle belongs
+  // to the new time, so the slip of that cycle counts only for older cutoffs.
+  wire cut_pop = run_cutoff || cutoff_drop;
+  wire cut_older = (pend_reg == 2'd2);
+
   always @(posedge clk) begin
     if (rst) begin
       cut_frame_reg <= {`PK_FRAME_W{1'b0}};
-      slip_seen_reg <= 1'b0;
-      run_slip_reg  <= 1'b0;
+      pend_reg <= 2'd0;
+      slip_new_reg <= 1'b0;
+      slip_old_reg <= 1'b0;
+      cut_slip_reg <= 1'b0;
+      run_slip_reg <= 1'b0;
     end else begin
-      if (tb_cutoff) begin
-        cut_frame_reg <= tb_frame;
+      if (tb_cutoff && !cut_pop) begin
+        pend_reg <= pend_reg + 1'b1;
+      end else if (cut_pop && !tb_cutoff && pend_reg != 2'd0) begin
+        pend_reg <= pend_reg - 1'b1;
       end
+
       if (tb_cutoff) begin
-        slip_seen_reg <= 1'b0;
+        slip_new_reg <= 1'b0;
+        slip_old_reg <= slip_new_reg || tb_slip;
       end else if (tb_slip) begin
-        slip_seen_reg <= 1'b1;
+        slip_new_reg <= 1'b1;
+        slip_old_reg <= 1'b1;
       end
-      if (state_reg == S_IDLE) begin
-        run_slip_reg <= slip_seen_reg || tb_slip;
+
+      if (run_cutoff) begin
+        cut_frame_reg <= run_frame;
+        cut_slip_reg  <= (cut_older ? slip_old_reg : slip_new_reg) || tb_slip;
+      end else if (tb_slip) begin
+        cut_slip_reg <= 1'b1;
+      end
+
+      if (run_start) begin
+        run_slip_reg <= cut_slip_reg || tb_slip;
       end else if (tb_slip) begin
         run_slip_reg <= 1'b1;
       end

@@ -16,15 +16,20 @@ module tb_plan;
     SLIP_BEFORE_OBS,  // after run_start, with the window list held back
     SLIP_AT_OBS,  // in the cap_valid cycle
     SLIP_IN_EQD,
-    SLIP_IN_PLACE
+    SLIP_IN_PLACE,
+    SLIP_AT_LATER_CUT,  // a realign cutoff between run_cutoff and run_start
+    SLIP_NONE_LATER_CUT,  // a later cutoff alone in that time
+    SLIP_AT_DROPPED_CUT  // a realign cutoff there that a later one replaces
   } slip_e;
 
   // DUT SIGNALS
   logic         clk = 1'b0;
   logic         rst = 1'b1;
-  logic [ 31:0] tb_frame = '0;
   logic         tb_cutoff = 1'b0;
   logic         tb_slip = 1'b0;
+  logic         run_cutoff = 1'b0;
+  logic [ 31:0] run_frame = '0;
+  logic         cutoff_drop = 1'b0;
   logic         run_start = 1'b0;
   logic [255:0] cfg_profiles = '0;
   logic [  9:0] cfg_ovh_max = '0;
@@ -80,9 +85,11 @@ module tb_plan;
   pk_plan dut (
       .clk(clk),
       .rst(rst),
-      .tb_frame(tb_frame),
       .tb_cutoff(tb_cutoff),
       .tb_slip(slip_in),
+      .run_cutoff(run_cutoff),
+      .run_frame(run_frame),
+      .cutoff_drop(cutoff_drop),
       .run_start(run_start),
       .cfg_profiles(cfg_profiles),
       .cfg_ovh_max(cfg_ovh_max),
@@ -660,22 +667,17 @@ module tb_plan;
   // SLIP INJECTION
   // The slip of a run in progress may carry the cutoff of the next frame, as
   // a realign does with a CUTOFF of 0 or 1. The next run then starts from it.
-  task automatic pulse_slip(bit with_cut);
-    int next_frame;
-    tb_slip = 1'b1;
+  // A later cutoff can also come alone.
+  task automatic pulse_time(bit with_slip, bit with_cut);
+    tb_slip = with_slip;
     if (with_cut) begin
-      next_frame = $urandom();
       tb_cutoff = 1'b1;
-      tb_frame = 32'(next_frame);
       cut_pending = 1;
-      cut_pending_frame = next_frame;
+      cut_pending_frame = $urandom();
     end
     @(negedge clk);
-    tb_slip = 1'b0;
-    if (with_cut) begin
-      tb_cutoff = 1'b0;
-      tb_frame  = 32'(next_frame + 1);
-    end
+    tb_slip   = 1'b0;
+    tb_cutoff = 1'b0;
   endtask
 
   task automatic slip_late(int run, slip_e at);
@@ -689,7 +691,7 @@ module tb_plan;
       SLIP_BEFORE_OBS: begin
         repeat ($urandom_range(1, 10)) @(negedge clk);
         if (cap_seen) slip_late(run, at);
-        pulse_slip(with_cut);
+        pulse_time(1'b1, with_cut);
       end
       SLIP_AT_OBS: begin
         slip_on_cap = 1'b1;
@@ -704,7 +706,7 @@ module tb_plan;
             (at == SLIP_IN_EQD && got_desc.size() != 0)) begin
           slip_late(run, at);
         end
-        pulse_slip(with_cut);
+        pulse_time(1'b1, with_cut);
       end
       default: ;
     endcase
@@ -748,31 +750,49 @@ module tb_plan;
     cap_seen = 0;
     open_seen = 0;
     close_seen = 0;
-    discard = slip_at inside {SLIP_BEFORE_START, SLIP_BEFORE_OBS, SLIP_AT_OBS};
+    discard = slip_at inside {
+      SLIP_BEFORE_START, SLIP_BEFORE_OBS, SLIP_AT_OBS, SLIP_AT_LATER_CUT, SLIP_AT_DROPPED_CUT
+    };
     if (discard) exp_rec.delete();
     if (discard) exp_desc.delete();
     list_hold = (slip_at == SLIP_BEFORE_OBS) ? 20 : -1;
-    if (slip_at != SLIP_NONE) n_slip_runs++;
+    if (!(slip_at inside {SLIP_NONE, SLIP_NONE_LATER_CUT})) n_slip_runs++;
 
     @(negedge clk);
     if (from_slip) begin
       cut_frame = cut_pending_frame;
       cut_pending = 0;
     end else begin
-      tb_frame  = 32'(cut_frame);
       tb_cutoff = 1'b1;
       tb_slip   = (slip_at == SLIP_AT_CUTOFF);
       @(negedge clk);
       tb_cutoff = 1'b0;
       tb_slip   = 1'b0;
-      tb_frame  = 32'(cut_frame + 1);
     end
-    // pk_rpt raises run_start two cycles after the cutoff at the earliest.
-    repeat ((slip_at == SLIP_AT_CUTOFF) ? 1 : $urandom_range(1, 30)) @(negedge clk);
+
+    // pk_rpt gives run_cutoff in the cycle after the cutoff at the earliest,
+    // and run_start one cycle later still.
+    run_cutoff = 1'b1;
+    run_frame  = 32'(cut_frame);
+    @(negedge clk);
+    run_cutoff = 1'b0;
+    repeat ((slip_at == SLIP_AT_CUTOFF) ? 0 : $urandom_range(0, 29)) @(negedge clk);
     if (slip_at == SLIP_BEFORE_START) begin
       tb_slip = 1'b1;
       @(negedge clk);
       tb_slip = 1'b0;
+    end
+    // pk_rpt keeps the later cutoff while it drains, so the run still plans
+    // the frame of its own cutoff and the next run plans the later one.
+    if (slip_at inside {SLIP_AT_LATER_CUT, SLIP_NONE_LATER_CUT, SLIP_AT_DROPPED_CUT}) begin
+      pulse_time(slip_at != SLIP_NONE_LATER_CUT, 1'b1);
+      repeat ($urandom_range(0, 5)) @(negedge clk);
+    end
+    if (slip_at == SLIP_AT_DROPPED_CUT) begin
+      pulse_time(1'b0, 1'b1);
+      cutoff_drop = 1'b1;
+      @(negedge clk);
+      cutoff_drop = 1'b0;
     end
     run_start = 1'b1;
     fork
@@ -824,14 +844,17 @@ module tb_plan;
   endtask
 
   initial begin
-    slip_e corners[7] = '{
+    slip_e corners[10] = '{
         SLIP_AT_CUTOFF,
         SLIP_BEFORE_OBS,
         SLIP_AT_OBS,
         SLIP_IN_EQD,
         SLIP_IN_PLACE,
         SLIP_BEFORE_OBS,
-        SLIP_IN_PLACE
+        SLIP_IN_PLACE,
+        SLIP_AT_LATER_CUT,
+        SLIP_NONE_LATER_CUT,
+        SLIP_AT_DROPPED_CUT
     };
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -848,7 +871,7 @@ module tb_plan;
     // SLIP CORNERS
     // Each slip is followed by a run without one, which must plan normally.
     foreach (corners[c]) begin
-      do_run(RUNS + 2 * c, c % 3, corners[c], c >= 5);
+      do_run(RUNS + 2 * c, c % 3, corners[c], c inside {5, 6});
       do_run(RUNS + 2 * c + 1, (c + 1) % 4, SLIP_NONE, 0);
     end
 
