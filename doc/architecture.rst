@@ -454,20 +454,27 @@ keeps that cutoff (its frame, its frame modulo 3 and the number of reports
 then in the FIFO) and starts its drain at ``dba_done``. pk_dba latches the
 run's frame from ``run_frame`` and ``run_mod3`` of pk_rpt at ``run_cutoff``,
 which pulses when a drain starts, and not at ``tb_cutoff``, so a cutoff
-during a run does not change the frame that run plans. pk_plan latches
-the frame at ``tb_cutoff`` and takes it at ``run_start``, which comes after
-the run before has closed.
+during a run does not change the frame that run plans. pk_plan latches its
+frame from ``run_frame`` at ``run_cutoff`` too, and takes it at
+``run_start``, which comes after the run before has closed.
+
+A slip discards the run of every cutoff before it, and a slip in the cycle of
+a cutoff counts only for the cutoffs before that one. Because ``run_cutoff``
+can come after a newer cutoff, pk_plan keeps a slip flag for the newest
+cutoff and one for the cutoff before it, and counts the cutoffs that pk_rpt
+has neither started nor dropped (never more than two). At ``run_cutoff`` a
+count of two selects the older flag. The flag then collects the slips up to
+the end of the observation step, where a set flag discards the run.
 
 pk_rpt keeps one cutoff. A cutoff that comes while one is kept, and not in
 the cycle of ``dba_done``, takes its place with its own frame and report
 count, and pk_rpt pulses ``cutoff_drop`` in the next cycle so that pk_notice
 drops the pinned list of the replaced cutoff (Pinned grants). A cutoff in the
 cycle of ``dba_done`` starts the drain of the kept one and is kept itself,
-with no drop. The frame that pk_plan latches at ``tb_cutoff`` is already the
-newer one, and pk_range latches its grant-enable vector and quiet window list
-at each cutoff too, so the run of the newer cutoff gets nothing of the
-dropped frame. pk_dba latches only at ``run_cutoff``, which the dropped
-cutoff never gives. The window that pk_range placed for the dropped frame is
+with no drop. pk_range latches its grant-enable vector and quiet window list
+at each cutoff, so the run of the newer cutoff gets nothing of the dropped
+frame. pk_dba and pk_plan latch their frame only at ``run_cutoff``, which the
+dropped cutoff never gives. The window that pk_range placed for the dropped frame is
 cancelled by the slip before the newer cutoff, like any window of a
 discarded frame, unless that slip comes in the three cycles before pk_range
 places it (Known issues).

@@ -383,6 +383,27 @@ the reference model together.
        a run, a cutoff in the cycle of ``dba_done`` with one kept, two cutoffs
        in a long drain), realign_twice and realign_deadline (both builds,
        both failing on the map of the cut run, Known issues)
+   * - V19
+     - A realign cutoff that came while pk_rpt still drained for the cutoff
+       before it was kept, but pk_plan latched the newer frame at
+       ``tb_cutoff`` and took the slip of that cycle as belonging to the new
+       time. The run that started next, which pk_dba planned for the earlier
+       frame, was not discarded and went out as the map of the newer frame,
+       and the run of the kept cutoff sent a second map for that frame. A
+       later cutoff without a slip in the same place also gave the run the
+       newer frame.
+     - serious
+     - pk_plan latches its frame from ``run_frame`` at ``run_cutoff``, as
+       pk_dba does. It keeps a slip flag for the newest cutoff and one for
+       the cutoff before it, and counts the cutoffs that pk_rpt has neither
+       started nor dropped, so that at ``run_cutoff`` it takes the flag of
+       the run's own cutoff. That flag collects later slips until the
+       observation step ends. pk_rpt is unchanged.
+     - unit_plan (a realign cutoff with its slip between ``run_cutoff`` and
+       ``run_start``, a later cutoff alone there, and a realign cutoff that a
+       later one replaces with ``cutoff_drop``, each followed by the run of
+       the kept cutoff), and the checker's assertions on the count of waiting
+       cutoffs in every test that contains pk_plan
    * - V20
      - Two registers of the table window showed bits that the register map
        gives as reading 0. TBL_CMD read back the whole word of its last

@@ -341,13 +341,6 @@ Weaknesses
   runs and is not applied.
 - Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
   finds it by its line number alone, and a moved line will need a new draw.
-- A cutoff that a realign brings while pk_rpt still drains for the cutoff
-  before it (up to ``rpt_drained``) is kept, but pk_plan latches the newer
-  frame at ``tb_cutoff``, and a slip in the cycle of that cutoff is lost to
-  the run that starts next. That run, which pk_dba plans for the earlier
-  frame, is then sent as the map of the newer frame, and the run of the newer
-  cutoff sends a second map for the same frame. We found this by reading the
-  RTL while checking V18, and no test makes it.
 - The model cannot see when a run ends, so realign_twice tells it that a run
   lasts from 2,000 to 6,000 cycles, and places both realigned cutoffs within
   1,500 cycles of the cutoff whose run they cut. The lower bound rests on the

@@ -201,7 +201,11 @@ Unit tests
        grants. Slips come between the cutoff and ``run_start``, with the
        cutoff, before and in the cycle the observation step ends, in the EqD
        window and during placement. Two of them also carry the next cutoff,
-       and a run without a slip follows each
+       and a run without a slip follows each. Three runs see a later cutoff
+       that pk_rpt keeps between ``run_cutoff`` and ``run_start``: with the
+       slip of a realign, without a slip, and with a slip and then a cutoff
+       that replaces it (``cutoff_drop``). Each run must carry the frame of
+       its own ``run_cutoff``, and the next run plans the kept cutoff
    * - unit_map
      - CRC-32, frame order, deadline, abort at the abort point, slot states,
        slip, framer backpressure, descriptor and record reads of the ring
