@@ -340,6 +340,13 @@ Weaknesses
   runs and is not applied.
 - Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
   finds it by its line number alone, and a moved line will need a new draw.
+- pk_plan counts the cutoffs that pk_rpt has neither started nor dropped, to
+  tell which cutoff a run belongs to (V19). The count repeats pk_rpt's own
+  rule (at most one kept cutoff, never two cutoffs in consecutive cycles), so
+  a change of that rule must be made in both units. The assertions of the
+  pk_plan checker catch a mismatch in simulation only. The fault of V19 is
+  made only by unit_plan, because no top-level test puts a cutoff inside
+  pk_rpt's drain.
 - The model cannot see when a run ends, so realign_twice tells it that a run
   lasts from 2,000 to 6,000 cycles, and places both realigned cutoffs within
   1,500 cycles of the cutoff whose run they cut. The lower bound rests on the
