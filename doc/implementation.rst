@@ -24,8 +24,9 @@ Vn itself.
 - RTL of V16 adds V16 and none of the changes below.
 - After V16 came the moved-bit tiles (the register-file tiles of V14, with a
   write-mask option of the RAM wrapper that only pk_rpt uses), V20 (pk_ctx
-  and pk_csr_table), V17 (pk_brx and pk_brx_queue) and V18 (pk_notice,
-  pk_rpt and the wiring of pk_top). The current RTL has all of them.
+  and pk_csr_table), V17 (pk_brx and pk_brx_queue), V18 (pk_notice,
+  pk_rpt and the wiring of pk_top) and V19 (pk_plan and its wiring). The
+  current RTL has all of them.
 
 A unit run made on the RTL of V16 can instead be labelled by the next change
 that touches the unit, for example "RTL before V17" for the layout of pk_brx.
@@ -381,18 +382,18 @@ standard-cell count of the finished layout, without fillers.
      - 44 min
      - before the moved-bit tiles
    * - pk_notice
-     - 12,395
-     - 5
-     - 1,288 / 1,358
-     - 44%
-     - +501.3 ps
-     - +11.6 ps
-     - +821.6 ps
-     - +3.8 ps
+     - 14,785
+     - 8
+     - 1,590 / 1,532
+     - 43%
+     - +574.5 ps
+     - +8.2 ps
+     - +800.3 ps
+     - +12.5 ps
      - 0
      - 0
-     - 60 min
-     - before V18
+     - 30 min
+     - current
    * - pk_stat
      - 22,920
      - 28
@@ -418,7 +419,7 @@ standard-cell count of the finished layout, without fillers.
      - 0
      - 0
      - 20 min
-     - of V16
+     - before V19
    * - pk_brx
      - 21,624
      - 0
@@ -500,6 +501,7 @@ standard-cell count of the finished layout, without fillers.
 
 Notes on the rows:
 
+- pk_notice ran with 3 threads beside the layout of pk_rpt and a synthesis.
 - pk_ctx is current. Its hold slack at WC (+3.7 ps) and that of pk_dba
   (+8.8 ps) are under the 10 ps repair margin and still positive.
 - pk_mon's own files are unchanged since its run, and the RAM wrapper has

@@ -26,10 +26,10 @@ Targets and checks not yet run
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
   pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range and
-  pk_mon (Layout in the implementation notes). pk_ctx's layout is of the
-  RTL of V20 and current. pk_notice's is of the RTL before V18, pk_brx's of
-  the RTL before V17, and pk_rpt's has the moved bits in flops, not in their
-  two tiles. pk_map and the reduced pk_csr have no finished layout (next two
+  pk_mon (Layout in the implementation notes). The layouts of pk_ctx and
+  pk_notice are of the current RTL. pk_brx's is of the RTL before V17,
+  pk_plan's of the RTL before V19, and pk_rpt's has
+  the moved bits in flops, not in their two tiles. pk_map and the reduced pk_csr have no finished layout (next two
   items), so ``make pnr`` misses its target. The layouts ran beside other
   runs, so no run time comes from a quiet machine.
 - pk_map has no finished layout after three attempts. The first stopped in
@@ -52,14 +52,6 @@ Targets and checks not yet run
   place two leaf clock buffers (DPL-0036, 41,802 cells). At 50%, now the
   setting in ``syn/config.mk``, it failed the same way on one leaf buffer
   (41,231 cells).
-- The pinned lists of pk_notice are two FIFOs of 32 x 55 since V18, which
-  ``pk_fifo`` maps to four fakeregfile_32x46 in place of one 64 x 64 file,
-  and the drop logic adds flops and gates to the cell stage. The synthesis
-  step of the flow on pk_notice alone and ``syn/sta.tcl`` with
-  ``STA_TOP=pk_notice`` give 11,320 standard cells and 8 macros, +771.3 ps of
-  setup and +2.6 ps of hold at WC and +1.8 ps of hold at BC, before
-  placement (RTL of V18). pk_notice has not been laid out since, and its
-  layout is of the RTL before V18.
 - The reduced builds of pk_range and pk_mon are not simulated as whole
   units, and their layouts show area, timing and routability, not function.
   The 32 list entries of the reduced pk_mon are too few for the densest burst
