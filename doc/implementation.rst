@@ -369,18 +369,18 @@ standard-cell count of the finished layout, without fillers.
      - 20 min
      - of V20
    * - pk_rpt
-     - 35,109
-     - 4
-     - 4,480 / 1,124
+     - 21,211
+     - 6
+     - 2,674 / 1,328
      - 43%
-     - +485.4 ps
-     - +97.4 ps
-     - +808.1 ps
-     - +46.5 ps
+     - +520.2 ps
+     - +87.7 ps
+     - +812.3 ps
+     - +39.3 ps
      - 0
      - 0
-     - 44 min
-     - before the moved-bit tiles
+     - 42 min
+     - current
    * - pk_notice
      - 14,785
      - 8
@@ -501,7 +501,8 @@ standard-cell count of the finished layout, without fillers.
 
 Notes on the rows:
 
-- pk_notice ran with 3 threads beside the layout of pk_rpt and a synthesis.
+- pk_notice and pk_rpt ran with 3 threads each, side by side and beside a
+  synthesis and simulations.
 - pk_ctx is current. Its hold slack at WC (+3.7 ps) and that of pk_dba
   (+8.8 ps) are under the 10 ps repair margin and still positive.
 - pk_mon's own files are unchanged since its run, and the RAM wrapper has
@@ -509,8 +510,8 @@ Notes on the rows:
 - pk_stat ran with a macro halo of 4 and 25% utilization. A halo of 2 at 30%
   left cells between two register-file tiles in detailed placement
   (DPL-0036), and a halo of 6 found no macro tiling (MPL-0003).
-- pk_rpt's clock tree step found 950 endpoints under its 50 ps margin and
-  inserted 2,114 hold buffers.
+- pk_rpt's clock tree step found 780 endpoints under its 50 ps margin and
+  inserted 955 hold buffers.
 - pk_brx's worst setup path runs from the ``tb_realign`` port, with 500 ps of
   input delay, through the head control of the strobe queue into
   ``head_reg``.

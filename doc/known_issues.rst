@@ -26,11 +26,11 @@ Targets and checks not yet run
 - ``make pnr`` has a finished layout, with no negative setup or hold slack
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
   pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range and
-  pk_mon (Layout in the implementation notes). The layouts of pk_ctx and
-  pk_notice are of the current RTL. pk_brx's is of the RTL before V17,
-  pk_plan's of the RTL before V19, and pk_rpt's has
-  the moved bits in flops, not in their two tiles. pk_map and the reduced pk_csr have no finished layout (next two
-  items), so ``make pnr`` misses its target. The layouts ran beside other
+  pk_mon (Layout in the implementation notes). The layouts of pk_ctx,
+  pk_notice and pk_rpt are of the current RTL. pk_brx's is of the RTL before
+  V17 and pk_plan's of the RTL before V19. pk_map and the reduced pk_csr
+  have no finished layout (next two items), so ``make pnr`` misses its
+  target. The layouts ran beside other
   runs, so no run time comes from a quiet machine.
 - pk_map has no finished layout after three attempts. The first stopped in
   detailed placement, and the second (halo 2, 25% utilization) left global
