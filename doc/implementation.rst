@@ -37,7 +37,8 @@ Synthesis and timing
 ``make synth`` synthesizes the full build flat and runs ``syn/sta.tcl`` at
 both corners, before placement, with ideal clocks and no wires. The
 ``s_axil_aclk`` slack includes the bound of 1,875 ps on every path between
-the two clocks. The run took 11 minutes.
+the two clocks. The run on the current RTL took about 40 minutes on 4 cores
+beside the CI run, simulations and layouts.
 
 .. list-table::
    :header-rows: 1
@@ -46,28 +47,27 @@ the two clocks. The run took 11 minutes.
      - WC
      - BC
    * - Worst setup slack, ``clk``
-     - +149.1 ps
-     - +896.7 ps
+     - +103.4 ps
+     - +896.6 ps
    * - Worst hold slack, ``clk``
      - 0.0 ps
      - -2.3 ps
    * - Worst setup slack, ``s_axil_aclk``
-     - +1,624.7 ps
-     - +1,755.6 ps
+     - +1,622.5 ps
+     - +1,754.6 ps
    * - Worst hold slack, ``s_axil_aclk``
      - +100.2 ps
      - +48.9 ps
 
-All figures are of the RTL of V16. The block has 293,046 cells (46,938
-flops) and 167 macros, 93,784 um2 in all, of which 40,023 um2 are standard
-cells. The worst ``clk`` setup path ends in the CRC of pk_map. The hold
-violations at BC are write pins of register files driven straight from
-flops, 148 of them on the RTL before V15 (known issues), and are left to the
-hold repair of the layout.
+All figures are of the current RTL. The block has 283,164 cells (45,216
+flops) and 172 macros, 92,781.6 um2 in all, of which 38,755.2 um2 are
+standard cells. The hold violations at BC are write pins of register files
+driven straight from flops (the payload file of the monitor's list among
+them), and are left to the hold repair of the layout.
 
-The worst ``clk`` path into each of the six units with the least slack, from
-``make synth`` on the RTL before V15 at the slow corner, as printed by the
-unit sections of ``syn/sta.tcl``:
+The worst ``clk`` path into each of the six units with the least slack, at
+the slow corner, as printed by the unit sections of ``syn/sta.tcl`` in the
+same run:
 
 .. list-table::
    :header-rows: 1
@@ -75,24 +75,28 @@ unit sections of ``syn/sta.tcl``:
    * - Slack
      - From
      - To
-   * - +185.5 ps
+   * - +103.4 ps
      - ``u_range.walk_idx_reg[1]``
-     - ``u_range.pqueued_reg[102]``
-   * - +192.3 ps
-     - ``_484274_``, a renamed flop
-     - ``u_map.crc_reg[26]``
-   * - +311.9 ps
-     - ``g_notice.u_notice.x_tag_reg[3]``
-     - write data of the notice list RAM
-   * - +317.5 ps
-     - ``_484256_``, a renamed flop
-     - ``u_mon.u_list.open_count_reg[6]``
-   * - +325.3 ps
-     - ``_484252_``, a renamed flop
+     - ``u_range.pqueued_reg[86]``
+   * - +151.0 ps
+     - ``_473847_``, a renamed flop
+     - ``u_map.crc_reg[23]``
+   * - +269.2 ps
+     - ``g_notice.u_notice.x_addr[7]``
+     - the notice store RAM
+   * - +289.0 ps
+     - ``_473868_``, a renamed flop
      - ``u_plan.desc_last_reg[16]``
-   * - +346.9 ps
-     - ``u_dba.u_pass.r_weight_reg[1]``
-     - ``u_dba.u_pass.a_prev_lo_reg[36]``
+   * - +318.4 ps
+     - ``u_dba.u_pass.r_weight_reg[5]``
+     - ``u_dba.u_pass.a_prev_hi_reg[36]``
+   * - +353.7 ps
+     - ``u_brx.g_kind[0].u_queue.fifo_rd_ptr_reg[0]``
+     - ``u_brx.g_kind[0].u_queue.fire_profile[0]``
+
+On the RTL of V16 the same command gave +149.1 ps at WC with the worst path
+in the CRC of pk_map, and on the RTL before V15 +185.5 ps with the worst path
+in pk_range as now. pk_range has not changed between those runs.
 
 Three units were also timed alone, with the synthesis step of the layout
 flow on the unit (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk

@@ -67,12 +67,12 @@ Targets and checks not yet run
   indexes, the update queue counts and the value RAM addresses, and one for
   the unused upper address bits, while the flow's own elaboration of the same
   build reports none.
-- Hold before placement at the fast corner is -2.3 ps (``make synth``, RTL
-  of V16). On the RTL before V15 it fell on 148 endpoints, all write pins of
+- Hold before placement at the fast corner is -2.3 ps (``make synth``,
+  current RTL). Its hold report lists 80 endpoints, all write pins of
   register files driven straight from flops, with ideal clocks and no wires:
-  67 on the list RAM of pk_notice, 49 on the monitor's payload file and 32
-  on the discovery log of pk_range. It is left to the hold repair of the
-  layout. The fake macros have one liberty view, used at both corners.
+  48 on the monitor's payload file and 32 on the discovery log of pk_range.
+  It is left to the hold repair of the layout. The fake macros have one
+  liberty view, used at both corners.
 - The reduced pk_csr (``-D PK_UNIT_PINS=4``) drops every write to slots 4
   to 31, so its layout shows area, timing and routability, not function. It
   was linted with Verilator at 2, 4 and 8 slots and is not simulated, and
