@@ -90,8 +90,9 @@ software.
 Each figure names the make target that measured it and the RTL it ran on, by
 the rows of the design review (Findings from verification). "Before Vn" is
 the RTL without Vn and the changes after it, and "of V16" is the RTL of V16
-without any later change. The implementation notes (Revisions) list what each
-label holds. This revision is not a release.
+without any later change. "Current" is the RTL of this revision, with V17
+to V20. The implementation notes (Revisions) list what each label holds. This
+revision is not a release.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
