@@ -830,6 +830,9 @@ test.
    * - ``c_rpt_stall``
      - pk_rpt_chk
      - a report waits on ``s_rpt_tready`` after initialization
+   * - ``c_rpt_cutoff_drop``
+     - pk_rpt_chk
+     - a cutoff replaces a kept one, which is dropped
    * - ``c_rpt_drop_range``
      - pk_rpt_chk
      - a report is dropped for an allocation out of range
@@ -945,6 +948,16 @@ test.
    * - ``c_ntc_miss_truncated``
      - pk_notice_chk
      - a pinned grant is cut to the slot's SIZE
+   * - ``c_ntc_list_drop``
+     - pk_notice_chk
+     - the pinned list of a dropped cutoff is cleared and its grants expire
+   * - ``c_ntc_drop_behind``
+     - pk_notice_chk
+     - a list is dropped while the other bank still holds a list
+   * - ``c_ntc_cut_short``
+     - pk_notice_chk
+     - a cutoff ends a read-out early, and the new list starts in the cycle
+       of the old list's last beat
    * - ``c_stat_sweep``
      - pk_stat_chk
      - a clear-all sweep runs after initialization
