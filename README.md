@@ -96,21 +96,21 @@ revision is not a release.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | before V16 | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | before V16 | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst | before V16 | `make test TEST=saturate_64 SEED=7` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | current | `make test TEST=saturate_64 SEED=7` |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | current | `make test TEST=saturate_64 SEED=7` |
+| Surplus share against weight | within 2% | 0.01% at worst | current | `make test TEST=saturate_64 SEED=7` |
 | Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | before V16 | `make test TEST=share_1024 SEED=1` |
 | Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,659 | current | `make test TEST=map_deadline SEED=1` |
 | Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | current | `make test TEST=map_deadline SEED=1` |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | of V16 | `make test TEST=strobe_cross SEED=1` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | of V16 | `make test TEST=range_drift SEED=1` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
 | DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | before V11 | `make test TEST=unit_dba SEED=1` |
 | Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V16 | `make test TEST=mon_dense SEED=1` |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | current | `make test TEST=notice_load SEED=1` |
 | Long list, both builds | every run passes | 50 of 50 passed in 3,190 s | before V16 | `make test-long-both JOBS=2` |
-| Line and branch coverage, CI list of both builds | 90% | 99.7% of lines (3,753 of 3,766), 99.4% of branches (4,547 of 4,576), every file at 90% or more, 45 of 45 cover points | of V16 | `make coverage JOBS=8` |
+| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,867 of 3,872), 99.6% of branches (4,694 of 4,712), every file at 90% or more, 50 of 50 cover points | current | `make coverage JOBS=8` |
 | Mutants | 30 faults, at most two waived | 51 rows, 41 killed, 10 proved equivalent, none waived or open | of V16 | `make mutants JOBS=8` |
-| Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | of V16 | `make formal FORMAL_JOBS=2` |
+| Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | current | `make formal FORMAL_JOBS=2` |
 | Whole CI run | half an hour | 2,540 s (42 min), exit 0, beside three layouts, missed | of V16 | `bash .ci/run` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +103.4 ps / +896.6 ps | current | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps, missed at the fast corner (flops straight to register-file write pins, left to the hold repair of the layout) | current | `make synth` |
@@ -128,8 +128,7 @@ record with the reference model, 0 errors). report_return, in the long list,
 takes ONU 0 out of service for exactly 9, 17 and 100 frames and compares all
 15 estimates on its return with the model. The coverage figures are the lcov
 counts of `verilator_coverage --write-info` over one instrumented run of the
-CI list of both builds (46 passed and the listed failure unit_brx_passed,
-which passes since V17), after the exclusions of
+CI list of both builds (48 passed, 0 failed), after the exclusions of
 `dv/coverage_exclusions.txt`. The timing figures come from synthesis only,
 without placement or wires, and the `s_axil_aclk` slack includes the bound
 of 1,875 ps on every path between the two clocks.
