@@ -776,9 +776,13 @@ in CI.
      - of V16
      - pass, 20,000 ``clk`` cycles (29 s in the CI run)
 
-Neither gate-level check has run on a later netlist. Yosys now writes the
-cell models from the flow's liberty files, and neither ``make gate`` nor
-``make xcheck-gate`` has run with them yet.
+Neither gate-level check has finished on a later netlist. Yosys now writes
+the cell models from the flow's liberty files. ``make gate`` on the netlist
+of ``make synth`` of the current RTL (283,164 cells) with these models
+verilated the flat copy in about 8 minutes, with a peak of 6.1 GB in
+``verilator_bin`` and 598 MB of C++. We ended its C++ build because the
+machine ran out of memory beside the mutant run and a layout, so no
+simulation ran. ``make xcheck-gate`` has not run with the new models.
 
 CI time
 -------

@@ -98,6 +98,10 @@ Targets and checks not yet run
   file at -2.3 ps from the load flops, 6 on the op queue files from unit ports.
   The same run on the unit before the register files gave +427.6 ps and
   +12.1 ps. These endpoints are left to the hold repair of the layout.
+- ``make gate`` and ``make xcheck-gate`` have not run to the end with the
+  cell models that Yosys now writes from the liberty files. ``make gate`` on
+  the netlist of the current RTL verilated it, and its C++ build was ended
+  for lack of memory (Gate-level checks in the implementation notes).
 - ``make gate`` runs one test, strobe_short, of the full build, with
   two-state Verilator and zero-delay cells. Its first run on a netlist
   failed at cycle 0, because the framer sink took a beat while ``rst`` was
