@@ -788,8 +788,13 @@ CI time
 -------
 
 One ``bash .ci/run`` on a clean clone with an empty HOME, on a machine with
-``nproc`` 8 (Intel Xeon Processor @ 2.00GHz), on the RTL of V16, with three
-unit layouts beside it.
+``nproc`` 8 (AMD EPYC), on the current RTL, beside a synthesis, four long
+tests and two layouts. It stopped in the coverage report, because the test
+plan did not yet list four cover points of the cutoff drop. We added them to
+the plan (a document change) and ran ``make coverage-report`` on the same
+data, which passed, and then ``make xcheck`` and ``make mutants JOBS=8`` in
+the same clone. The steps therefore ran in two parts, and the whole-run time
+below is their sum.
 
 .. list-table::
    :header-rows: 1
@@ -799,28 +804,28 @@ unit layouts beside it.
      - Wall time
    * - Lint, both builds
      - ``make lint BUILD=full``, ``make lint BUILD=min``
-     - 4 s and 5 s
+     - 7 s and 5 s
    * - Elaboration, both builds
      - ``make elab BUILD=full``, ``make elab BUILD=min``
-     - 4 s and 4 s
+     - 7 s and 7 s
    * - Proofs (10), 2 jobs
      - ``make formal FORMAL_JOBS=2``
-     - 36 s
-   * - CI list of both builds, instrumented, with the coverage report (47
-       runs, 46 passed, unit_brx_passed a listed failure), 8 jobs
+     - 106 s
+   * - CI list of both builds, instrumented, with the coverage report (48
+       runs, 48 passed), 8 jobs
      - ``make coverage JOBS=8``
-     - 1,216 s
+     - 923 s for the runs
    * - Start from X, RTL
      - ``make xcheck``
-     - 29 s
-   * - Mutant table (51 rows) with its eqy proofs beside the simulations
+     - 35 s
+   * - Mutant table (51 rows) with its proofs beside the simulations
      - ``make mutants JOBS=8``
-     - 1,242 s (41 killed, M11, M12, M16, M21, M42, M70, M71, M73, M74 and
+     - 985 s (41 killed, M11, M12, M16, M21, M42, M70, M71, M73, M74 and
        M78 proved equivalent, none waived or open)
    * - Whole run
      - ``bash .ci/run``
-     - 2,540 s (42 min), exit 0
+     - about 2,080 s (35 min) in two parts
 
-The best whole-run figure is 36 min 38 s, from a run on an earlier revision
-with little else running. The generated C++ of the full top-level build is
+The best whole-run figure as one run is 36 min 38 s, from a run on an
+earlier revision with little else running. The generated C++ of the full top-level build is
 28.7 MB (RTL before V11).

@@ -123,26 +123,20 @@ Targets and checks not yet run
   instrumented run of unit_plan alone (``COVERAGE=1 scripts/unit.sh
   unit_plan``, current RTL). The figures of ``make coverage`` were not
   measured again.
-- The CI run takes 36 min 38 s (``bash .ci/run`` on a clean clone), over the
-  half hour aimed at. This is the best figure of the CI in its full form,
-  with the instrumented CI list in place of the plain one. Most of it is the
-  instrumented list (1,097 s, of which the two simulator builds take about
-  380 s each and range_short 491 s) and the mutant simulations (915 s).
-  The last CI run, on the RTL of V16, took 2,540 s (42 min) beside three
-  layouts, of which the instrumented list took 1,216 s.
-  The proof brx_queue took 101 s on the RTL of V17 against 22 s before it,
-  each run alone at a load of about 8. The CI run was not timed again on
-  V17.
+- The CI run misses the half hour aimed at. Its best time as one run is
+  36 min 38 s (``bash .ci/run`` on a clean clone, an earlier revision, little
+  else running). On the current RTL its steps took about 2,080 s in two parts
+  beside a synthesis, long tests and layouts (CI time in the implementation
+  notes), of which the instrumented CI list took 923 s and the mutant table
+  985 s. The proof brx_queue takes about 100 s since V17 (22 s before).
 - The long list has not run as a whole on the current RTL. It passed as a
-  whole on the RTL before V16. realign_backlog and the checks that came with
-  it into realign_busy ran alone on that RTL, outside that run. V16 changes
-  only how pk_brx fires the strobes of the realign cycle, and on it
-  range_drift, mon_dense, strobe_realign and the CI list have run. V17
-  changes only pk_brx_queue, and on it strobe_realign of the long list has
-  run in both builds. The last whole runs
-  of the CI list, ``make coverage``, ``make synth`` and the mutant table were
-  on the RTL of V16, and on V17 the mutants of pk_brx_queue have run. On the
-  current RTL realign_twice and realign_deadline have run in both builds.
+  whole, 50 of 50 runs, on the RTL before V16. On the current RTL these long
+  tests have run and passed: saturate_64 (seed 7), range_drift, map_deadline
+  and notice_load in the full build, realign_twice, realign_deadline,
+  strobe_realign and strobe_passed in both builds, and realign_busy in the
+  full build. The CI list, ``make coverage``, ``make formal``,
+  ``make xcheck``, ``make mutants`` and ``make synth`` ran on the current
+  RTL.
 - pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
   of the flow on the unit alone
   (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)

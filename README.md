@@ -109,9 +109,9 @@ revision is not a release.
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | current | `make test TEST=notice_load SEED=1` |
 | Long list, both builds | every run passes | 50 of 50 passed in 3,190 s | before V16 | `make test-long-both JOBS=2` |
 | Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,867 of 3,872), 99.6% of branches (4,694 of 4,712), every file at 90% or more, 50 of 50 cover points | current | `make coverage JOBS=8` |
-| Mutants | 30 faults, at most two waived | 51 rows, 41 killed, 10 proved equivalent, none waived or open | of V16 | `make mutants JOBS=8` |
+| Mutants | 30 faults, at most two waived | 51 rows, 41 killed, 10 proved equivalent, none waived or open | current | `make mutants JOBS=8` |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | current | `make formal FORMAL_JOBS=2` |
-| Whole CI run | half an hour | 2,540 s (42 min), exit 0, beside three layouts, missed | of V16 | `bash .ci/run` |
+| Whole CI run | half an hour | about 2,080 s (35 min) in two parts (the first stopped at four cover points missing from the test plan, since added), beside a synthesis, long tests and layouts, missed | current | `bash .ci/run` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +103.4 ps / +896.6 ps | current | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps, missed at the fast corner (flops straight to register-file write pins, left to the hold repair of the layout) | current | `make synth` |
 | Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,622.5 ps / +1,754.6 ps | current | `make synth` |
@@ -119,7 +119,7 @@ revision is not a release.
 | Standard cells and macros | | 283,164 cells (45,216 flops), 172 macros, 92,782 um2 (38,755 um2 of cells) | current | `make synth` |
 | Unit layouts routed, 0 DRC, no negative slack at WC and BC | every unit | 8 units at full size and the reduced pk_range and pk_mon pass, missed for pk_map and the reduced pk_csr, which have no finished layout | per unit, see the implementation notes | `make pnr UNIT=<unit>` |
 | Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words | before V11 | `make gate` |
-| Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | of V16 | `make xcheck` |
+| Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | current | `make xcheck` |
 | Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass | before V14 | `make xcheck-gate` |
 
 The saturate_64 figures come from a passing run with every unit connected
