@@ -131,12 +131,11 @@ Targets and checks not yet run
   985 s. The proof brx_queue takes about 100 s since V17 (22 s before).
 - The long list has not run as a whole on the current RTL. It passed as a
   whole, 50 of 50 runs, on the RTL before V16. On the current RTL these long
-  tests have run and passed: saturate_64 (seed 7), range_drift, map_deadline
-  and notice_load in the full build, realign_twice, realign_deadline,
-  strobe_realign and strobe_passed in both builds, and realign_busy in the
-  full build. The CI list, ``make coverage``, ``make formal``,
-  ``make xcheck``, ``make mutants`` and ``make synth`` ran on the current
-  RTL.
+  tests have run and passed: saturate_64 (seed 7), range_drift,
+  map_deadline, notice_load, strobe_realign, strobe_passed and realign_busy
+  in the full build, and realign_twice and realign_deadline in both builds.
+  The CI list, ``make coverage``, ``make formal``, ``make xcheck``,
+  ``make mutants`` and ``make synth`` ran on the current RTL.
 - pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
   of the flow on the unit alone
   (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)
