@@ -412,18 +412,18 @@ standard-cell count of the finished layout, without fillers.
      - 80 min
      - of V16
    * - pk_plan
-     - 17,777
+     - 17,373
      - 10
-     - 2,251 / 2,094
-     - 37%
-     - +239.4 ps
-     - +29.4 ps
-     - +898.3 ps
-     - +10.0 ps
+     - 2,224 / 2,094
+     - 36%
+     - +251.5 ps
+     - +24.9 ps
+     - +843.6 ps
+     - +15.6 ps
      - 0
      - 0
-     - 20 min
-     - before V19
+     - 60 min
+     - current
    * - pk_brx
      - 21,624
      - 0
@@ -506,7 +506,7 @@ standard-cell count of the finished layout, without fillers.
 Notes on the rows:
 
 - pk_notice and pk_rpt ran with 3 threads each, side by side and beside a
-  synthesis and simulations.
+  synthesis and simulations. pk_plan ran with 2 threads beside the CI run.
 - pk_ctx is current. Its hold slack at WC (+3.7 ps) and that of pk_dba
   (+8.8 ps) are under the 10 ps repair margin and still positive.
 - pk_mon's own files are unchanged since its run, and the RAM wrapper has

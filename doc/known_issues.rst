@@ -27,8 +27,8 @@ Targets and checks not yet run
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
   pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range and
   pk_mon (Layout in the implementation notes). The layouts of pk_ctx,
-  pk_notice and pk_rpt are of the current RTL. pk_brx's is of the RTL before
-  V17 and pk_plan's of the RTL before V19. pk_map and the reduced pk_csr
+  pk_notice, pk_rpt and pk_plan are of the current RTL. pk_brx's is of the
+  RTL before V17. pk_map and the reduced pk_csr
   have no finished layout (next two items), so ``make pnr`` misses its
   target. The layouts ran beside other
   runs, so no run time comes from a quiet machine.
