@@ -8,6 +8,15 @@ the faults they could show. A second review of the plan later added five cases
 about it and the test or run that covers it. A finding whose cover is not yet
 in place says so.
 
+A top-level test is named as in the test list, with the list it runs in when
+that is the long list only. A unit test is named with the case of its
+testbench or a short description in parentheses. We looked up every cover of
+both tables in the test lists, the unit testbenches, the bound checkers, the
+proofs of ``make formal`` and the implementation notes of this revision, and
+found each of them there. We also read the RTL for each fix. No test was run
+for this check, and which tests have passed on the current RTL is given in
+Known issues (Failing tests).
+
 Findings
 --------
 
@@ -27,7 +36,9 @@ Findings
      - serious
      - The admission sum also counts pinned slots with their overhead, one
        split reserve per obstacle, QW_ALLOW and the polling budget.
-     - unit_csr (ADMISSION refusal with pinned slots and QW_ALLOW), commit_traffic
+     - unit_csr (ADMISSION refusal at its bound, with a split reserve, QW_ALLOW
+       and the polling budget), commit_traffic (ADMISSION refusal with a
+       pinned slot and QW_ALLOW)
    * - R2
      - Grant records were never counted, so 1,024 assured allocations lost
        half their assured words for good and the rotation starved the rest.
@@ -35,27 +46,32 @@ Findings
      - The check bounds the record count to 512, the rotation restarts at the
        first ONU cut in any pass, and a cut leaves its whole words in the
        assured credit.
-     - unit_csr (RECORDS refusal), unit_dba (512-record case), rotation_512 (long list)
+     - unit_csr (RECORDS refusal at 513 records), unit_dba (rec512),
+       rotation_512 (long list)
    * - R3
      - Surplus that a capped allocation could not use passed to its neighbour,
        which got 65% over its weight every frame.
      - serious
      - No pass-on. Pass 2 classifies allocations as limited or open and the
        share divides what is left over the open weight.
-     - unit_dba (capped case), surplus_capped
+     - unit_dba (capped), surplus_capped
    * - R4
      - The pass-3 loop was three carry chains in series, about 3.3 ns against
        1.875 ns.
      - serious
      - The loop is precompute and select: one subtract whose sign picks the
        result.
-     - make synth: pk_dba worst path +216 ps at the slow corner before placement; not yet after placement
+     - ``make synth``: the worst ``clk`` path into pk_dba has +318.4 ps of
+       setup slack at WC before placement (current RTL).
+       ``make pnr UNIT=pk_dba``: routed with no DRC violation, setup slack
+       +259.4 ps at WC and +858.9 ps at BC, hold slack +8.8 ps and +12.6 ps
+       (RTL of V16, and pk_dba has not changed since)
    * - R5
      - A 6-bit share lost up to W/64 words, so 1,024 saturated allocations
        reached only 87.8% payload.
      - serious
      - The share has 18 fractional bits and the deficit 8.
-     - share_1024 (long list), saturate_64 (long list), unit_dba
+     - share_1024 (long list), saturate_64 (long list), unit_dba (sat64)
    * - R6
      - Notice cells without owner and tag sent demand to the wrong allocation
        after a commit, a cutoff or a slip.
@@ -76,13 +92,14 @@ Findings
      - serious
      - Pass 1 gives POLL_WORDS to an allocation without a grant for
        POLL_PERIOD frames, at most POLL_LIMIT per frame.
-     - poll_zero, unit_dba (zero-estimate case)
+     - poll_zero, unit_dba (zero_est_poll)
    * - R9
      - After an AXI-only reset a stale acknowledge completed a new access.
      - serious
      - The ``clk`` side exports a synchronized busy level, and the slave waits
        for it low after a full round trip.
-     - unit_common (handshake with resets of either side), reset_axi_inflight
+     - unit_common (hs, the handshake with resets of either side), the hs
+       proof of ``make formal``, reset_axi_inflight
    * - R10
      - Every unit treated a planned map as delivered, so a slip or long
        backpressure acted on maps the ONUs never got.
@@ -95,21 +112,25 @@ Findings
      - minor
      - The check bounds both, and the run latches frame and bank at the
        cutoff.
-     - unit_csr (TIMELINE refusal), unit_dba (frame latched at the cutoff)
+     - unit_csr (TIMELINE refusal), unit_dba (in every case ``tb_frame``
+       steps by one after the cutoff in about half of the runs, and every
+       context is compared with the model)
    * - R12
      - A report from a burst late in frame N, applied in N+1, subtracted only
        one frame of grants.
      - minor
      - Reports carry the frame of their burst, and the history holds three
        planned frames.
-     - unit_ctx (history rule of the report op), model self-test, saturate_64
+     - unit_ctx (history rule of the report op), model (self-test of the
+       reference model), saturate_64 (long list)
    * - R13
      - Pinned grants never reduced the estimate.
      - minor
      - Pinned grants are applied to the estimate before pass 1.
-     - unit_dba (random pinned grants against its model of the DBA, which
-       takes them off the estimate in pass 1 and keeps them in the history;
-       the allocations are drawn at random, so the case is reached by chance)
+     - unit_dba (random and pin_repeat: random pinned grants against its
+       model of the DBA, which takes them off the estimate in pass 1 and keeps
+       them in the history. The allocations are drawn at random, so the case
+       is reached by chance and not counted)
    * - R14
      - The ranging grant was chosen first, so a maximum-EqD window started in
        a frame whose map had left.
@@ -118,7 +139,7 @@ Findings
        later.
      - unit_range (EqD at exactly EQD_MAX, two-part windows, a grant moved
        past the frame end), unit_plan (window parts and records), range_max
-       at the top
+       (long list)
    * - S1
      - When the overhead of the ONUs waiting for surplus exceeds the capacity
        left after pass 2 (100 ONUs at 700 assured words and 156 surplus-only
@@ -129,7 +150,9 @@ Findings
        left, so the share is positive. Pass 3 then serves ONUs in sweep order
        until the capacity is gone, and the first ONU left out is cut and
        starts the next run.
-     - unit_dba (overhead case: every assured ONU keeps 700 words, some surplus-only ONU is served in every frame and all are served within 12 frames)
+     - unit_dba (ovh_exceed: every assured ONU keeps 700 words, some
+       surplus-only ONU is served in every frame and all are served within
+       12 frames)
    * - S2
      - With every allocation limited the open weight is zero, the divider
        result is undefined, and the first ONU can take all surplus for good.
@@ -138,31 +161,34 @@ Findings
        the next run. When the limited room plus overhead exceeds the capacity
        left, every classified allocation is open and the share divides by
        their total weight.
-     - unit_dba (all-limited case: a zero divisor occurs in the light phase and heavy-load grants then follow the weights)
+     - unit_dba (zero_div: a zero divisor occurs in the light phase and
+       heavy-load grants then follow the weights)
    * - S3
      - Ranging an ONU that still applies an old EqD gives an EqD near zero and
        its bursts land on other ONUs.
      - serious
      - A ranging grant is always answered with EqD 0, and the testbench's ONU
        model must do the same.
-     - unit_range, range_again (an ONU suspended for missing bursts, and
-       one after ``rst`` alone, ranged again to the same EqD) and range_rst
-       (three ONUs whose windows were cut short by ``rst`` alone, ranged
-       again to the same EqD)
+     - unit_range (window phase), range_again (long list: an ONU suspended
+       for missing bursts, and one after ``rst`` alone, ranged again to the
+       same EqD) and range_rst (long list: three ONUs whose windows were cut
+       short by ``rst`` alone, ranged again to the same EqD)
    * - S4
      - A later commit of an unrelated change re-sent a preset ONU's table EqD
        and undid drift corrections.
      - serious
      - A preset EqD is loaded, and the ONU re-enters service through it, only
        when a swap changes the ONU's MODE or PRESET.
-     - unit_range (an in-service preset ONU with a changed EqD keeps state and EqD across a later swap)
+     - unit_range (an in-service preset ONU with a changed EqD keeps state
+       and EqD across a later swap)
    * - S5
      - A map delivered after the ONUs could still obey it counted as sent,
        so healthy ONUs were counted missing and suspended.
      - serious
      - The abort point lies T_EQ + TX_LATENCY before the frame, and the
        commit check keeps it after the deadline.
-     - unit_map (abort at T_EQ + TX_LATENCY before the frame), unit_csr (TIMELINE refusal), map_backpressure
+     - unit_map (abort at T_EQ + TX_LATENCY before the frame), unit_csr
+       (TIMELINE refusal), map_backpressure
 
 Findings from verification
 --------------------------
@@ -189,29 +215,32 @@ the reference model together.
      - The list holds 64 bursts, and the commit check refuses a profile set
        whose lead spread or burst length would outgrow it (reason 12,
        MONITOR).
-     - mon_dense (64 one-word bursts per frame), unit_csr (both sides of
-       each MONITOR line)
+     - mon_dense (long list: 64 one-word bursts per frame), unit_csr (both
+       sides of each MONITOR line)
    * - V2
      - Energy of an honest ONU a few bits late fell into the guard after its
        burst and counted as rogue (546 words in range_drift).
      - medium
      - The rogue rule allows ceil(DRIFT_WINDOW / 32) words after every
        extent, also after the entry has retired.
-     - range_drift (no rogue word), drift_window (the injected rogue words
-       exactly), unit_mon
+     - range_drift (long list: no rogue word), drift_window (the injected
+       rogue words exactly), unit_mon
    * - V3
      - A full op, reset or suspension queue of the monitor dropped an entry
        with nothing to show it.
      - medium
      - The queues hold 64, 32 and 64 entries, sized by the bound that the
        specification derives from the shortest legal burst.
-     - mon_dense, with the queue-room assertions of the monitor checker
+     - mon_dense (long list), with the queue-room assertions of the monitor
+       checker (``a_op_room``, ``a_reset_room`` and ``a_susp_room``), bound
+       in every test that contains pk_mon
    * - V4
      - A two-part window whose second part was shorter than DELIM(0) + 8 -
        CLOSE_LAG(0) words closed the lock before the frame end.
      - medium
      - The MONITOR refusal requires CLOSE_LAG(0) of at least DELIM(0) + 8.
-     - range_split, unit_csr
+     - range_split (long list), unit_csr (MONITOR refusal of a window close
+       one word short)
    * - V5
      - With QW_ALLOW 0 (its reset value) no ranging window fits, and an ONU
        in MODE 1 waited for ever.
@@ -225,7 +254,7 @@ the reference model together.
        different tables in that frame.
      - serious
      - A swap frame takes its cutoff no earlier than frame cycle 2,048.
-     - commit_cutoff, unit_tbase
+     - commit_cutoff (long list), unit_tbase
    * - V7
      - REFUSE.INDEX was not exact for a table with several overlaps.
      - minor
@@ -240,22 +269,25 @@ the reference model together.
      - pk_rpt keeps the frame, history slot and grant-enable vector of the
        last six runs and marks the entries a report may use. pk_ctx
        subtracts only marked entries with the expected tag.
-     - report_return (ONU 0 out for exactly 9, 17 and 100 frames, every
-       estimate on its return against the model), unit_rpt, unit_ctx
+     - report_return (long list: ONU 0 out for exactly 9, 17 and 100 frames,
+       every estimate on its return against the model), unit_rpt, unit_ctx
    * - V9
      - ``s_ntc_tready`` followed a 17-bit compare of the frame cycle into
        the port.
      - minor
      - pk_tbase registers the cutoff of the next cycle, and the ready is an
        AND of flops.
-     - unit_tbase (``a_cutoff_soon_exact``), the notice tests
+     - unit_tbase (``a_cutoff_soon_exact`` of the pk_tbase checker),
+       unit_notice (the ready rule), notice_short and the notice tests of the
+       long list, whose scoreboard checks ``s_ntc_tready`` in every cycle
    * - V10
      - The read address of the map record RAM reached all 32 tiles from the
        map state in one cycle, the worst path of the block.
      - minor
      - The record RAM registers its requests at the tiles and drops its
        read-data register, so a read still takes two cycles.
-     - unit_common (registered-request harnesses), unit_map, the map tests
+     - unit_common (ram, the registered-request harnesses), unit_map,
+       map_backpressure and map_deadline (long list)
    * - V11
      - A swap frame holds its cutoff until frame cycle 2,048, but the commit
        check admitted CUTOFF 0 with DEADLINE 6,000. A complete map takes about
@@ -264,8 +296,8 @@ the reference model together.
      - medium
      - The TIMELINE rule measures the span from the later of CUTOFF and
        2,048 (DEADLINE - max(CUTOFF, 2,048) of at least 6,000).
-     - swap_deadline (8,047 refused, 8,048 with 512 records in two swap
-       frames, both builds), unit_csr
+     - swap_deadline (long list: 8,047 refused, 8,048 with 512 records in
+       two swap frames, both builds), unit_csr
    * - V12
      - pk_rpt judged which run wrote a history entry from the report's
        current ONU. After a commit that moved an allocation to another ONU,
@@ -304,7 +336,7 @@ the reference model together.
        moving another), unit_common (narrow writes of the RAM wrapper),
        unit_csr (moved bits and blocks of two commits),
        swap_keep and swap_move (every estimate against the model of this
-       rule, full build)
+       rule, full build in the CI list and both builds in the long list)
    * - V15
      - A realign whose cutoff came before ``dba_done`` of the run before got
        no run, because pk_rpt dropped that cutoff, and no map. pk_dba
@@ -316,11 +348,12 @@ the reference model together.
      - pk_rpt keeps a cutoff that comes during a run and starts its drain at
        ``dba_done``. It gives pk_dba the run's frame when a drain starts,
        and pulses ``rpt_drained`` only while pk_plan is idle.
-     - realign_busy (19 slips with CUTOFF 0 around the end of a backlogged
-       map and 8 with CUTOFF 1 after the estimates aged, every record and
-       strobe against the model, full build), realign_backlog (19 slips with
-       CUTOFF 1 against backlogged runs, full build), strobe_realign,
-       map_deadline, unit_rpt, unit_plan
+     - realign_busy (long list: 19 slips with CUTOFF 0 around the end of a
+       backlogged map and 8 with CUTOFF 1 after the estimates aged, every
+       record and strobe against the model, full build), realign_backlog
+       (long list: 19 slips with CUTOFF 1 against backlogged runs, full
+       build), strobe_realign (long list), map_deadline (long list),
+       unit_rpt, unit_plan
    * - V16
      - pk_brx decided the strobes of the realign cycle in the strobe cycle,
        from the flywheel, because it sees the frame strobe only through the
@@ -334,8 +367,8 @@ the reference model together.
        that passes it over takes it back into a second slot, and the entry
        behind it is compared from the FIFO.
      - unit_brx_edge (a first alignment with a strobe on the new word and the
-       next in lane 1 after it, and one due on the old count), brx_realign,
-       unit_tbase, strobe_realign, strobe_cross
+       next in lane 1 after it, and one due on the old count), unit_brx
+       (brx_realign), unit_tbase, strobe_realign (long list), strobe_cross
    * - V17
      - pk_brx decided the fire of the realign cycle from the one entry it
        compared in the strobe cycle, the head or the FIFO entry behind a head
@@ -356,8 +389,8 @@ the reference model together.
      - unit_brx_passed (1 to 11 passed strobes of each kind ahead of one on
        the realign word, in both lanes), strobe_passed (top level, first
        alignments with strobes queued behind entries the new time has passed,
-       every strobe against the model, both builds), brx_realign,
-       unit_brx_edge, strobe_realign
+       every strobe against the model, both builds), unit_brx (brx_realign),
+       unit_brx_edge, strobe_realign (long list)
    * - V18
      - Two realigns within one run gave two cutoffs during it. pk_rpt kept
        the second in place of the first, so the first frame got no run, but
@@ -385,7 +418,8 @@ the reference model together.
        that start during a drop, read-outs cut short and back to back, every
        list and count against the model), unit_rpt (rpt_drop: two cutoffs in
        a run, a cutoff in the cycle of ``dba_done`` with one kept, two cutoffs
-       in a long drain), realign_twice and realign_deadline (both builds)
+       in a long drain), realign_twice and realign_deadline (long list,
+       both builds)
    * - V19
      - A realign cutoff that came while pk_rpt still drained for the cutoff
        before it was kept, but pk_plan latched the newer frame at
@@ -405,8 +439,9 @@ the reference model together.
      - unit_plan (a realign cutoff with its slip between ``run_cutoff`` and
        ``run_start``, a later cutoff alone there, and a realign cutoff that a
        later one replaces with ``cutoff_drop``, each followed by the run of
-       the kept cutoff), and the checker's assertions on the count of waiting
-       cutoffs in every test that contains pk_plan
+       the kept cutoff), and the assertions of the pk_plan checker on the
+       count of waiting cutoffs (``a_cut_started``, ``a_cut_dropped`` and
+       ``a_cut_pending``) in every test that contains pk_plan
    * - V20
      - Two registers of the table window showed bits that the register map
        gives as reading 0. TBL_CMD read back the whole word of its last

@@ -68,21 +68,45 @@ scoreboard still compares every record and strobe with the model.
    * - Feature
      - CI tests
      - Long tests
+   * - DBA passes, polling, surplus and the record limit
+     - poll_zero, surplus_capped
+     - saturate_64, share_1024, rotation_512, map_deadline
+   * - Reports, their drops and the backlog estimate
+     - report_full, report_drop
+     - report_return
+   * - Map output, deadline and abort
+     - map_backpressure
+     - map_deadline
+   * - Receiver strobes
+     - strobe_cross
+     - strobe_short
+   * - Slips and realigns
+     - strobe_passed (first alignments after ``rst`` only)
+     - strobe_realign, strobe_passed, realign_busy, realign_backlog,
+       realign_twice, realign_deadline
+   * - Commits and the commit check
+     - commit_traffic, commit_range_fit, commit_index, commit_profile_index
+     - commit_flag_clear, commit_records
+   * - Resets of either domain
+     - reset_rst, reset_axi, reset_axi_inflight
+     - range_rst, notice_reset
    * - Discovery, ranging and drift correction
      - range_short
-     - range_drift, range_max, range_again, range_log, range_rst
+     - range_drift, range_max, range_again, range_log, range_rst,
+       range_split, range_frame_end
    * - Suspension, missing bursts, unmatched delimiters and rogue energy
      - drift_window, rogue_early
-     - drift_window
+     - drift_window, mon_dense
    * - Swaps with CUTOFF 0 and with moved allocations
      - swap_move, swap_keep
      - swap_deadline, swap_move, swap_keep, swap_all, commit_cutoff
    * - Notices and pinned grants
      - notice_short (both builds)
-     - notice_load, notice_late, notice_corner, notice_reset, notice_qw
+     - notice_load, notice_late, notice_corner, notice_reset, notice_qw,
+       notice_expired
    * - Statistics
      - stat_counts
-     - stat_counts
+     - stat_counts, stat_saturate
    * - Register periphery and flags
      - smoke, regs_reset (both builds)
      - regs_reset
@@ -192,9 +216,18 @@ Unit tests
        at each of 3,000 cutoffs and every window cancelled by a slip, at 256
        ONUs and at the 48 of the reduced layout (``-D PK_UNIT_ONUS=48``)
    * - unit_dba
-     - many consecutive runs against an independent model of the DBA
-       arithmetic, several pinned grants to one allocation (back to back and
-       apart), and the directed cases listed below
+     - runs against an independent model of the DBA arithmetic, every beat,
+       context, event, share and rotation compared after each run. The cases
+       are many consecutive runs of random tables, reports and capacities
+       (random), 64 saturated ONUs at 88% payload or more (sat64), the
+       overhead of the waiting ONUs above the capacity left (ovh_exceed),
+       zero open weight (zero_div), 1,024 backlogged allocations and the
+       512-record limit with a moving rotation (rec512), polling of zero
+       estimates (zero_est_poll), stale estimates set to 0 (stale), a capped
+       allocation whose neighbour gets no more than the others (capped), the
+       granted words and the cut event at seven capacities around the edges
+       of a cut (cap_edges), and several pinned grants to one allocation,
+       back to back and apart (pin_repeat)
    * - unit_plan
      - burst merging and placement against an independent placement model,
        with and without pinned bursts and quiet windows, and the kept pinned
@@ -258,6 +291,17 @@ Unit tests
        with energy inside the drift margin before and after an extent (both
        counted and required), a slip that drops bursts already fed, ranging ops sharing
        the context port, and the same run with ``ROGUE_EN = 0``
+   * - model
+     - the reference model against cases worked out from the specification
+       (test_model): the map CRC, fixed, assured and surplus grants, the
+       record limit, polling and stale estimates, zero open weight, reports
+       at the cutoff and the history tags, every rule of the commit check,
+       notices and pinned grants, a kept cutoff that a newer one replaces,
+       ranging with a grant at the frame end, the history over a swap and
+       the rogue margin. The scoreboard is run against a second model that
+       stands in for the block (sb_test), once clean and once each with a
+       flipped map bit and a strobe one cycle late, and must report an error
+       exactly when a fault is injected
    * - unit_stat
      - granted and received words against a model of the map stream and the
        frame ring, aborted maps, reads bounded during traffic and exact after
@@ -273,6 +317,119 @@ Unit tests
        silent and double answers with retries and the failure, a discovery log
        overflow, a window cancelled by an aborted map, a suspended ONU ranged
        again to the same EqD, a drift correction and its done notice
+
+Top-level tests of the main path
+--------------------------------
+
+These tests run the usual environment, so the scoreboard compares every map
+record and strobe with the model, and each adds the checks below. Unless its
+row says otherwise, a test runs in the CI list and in the full build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - smoke
+     - ID, VERSION, CAPABILITY, STATUS and the reset values of the timeline,
+       poll, EqD and profile 0 registers, an unmapped offset that reads 0 and
+       ignores writes, SLVERR for a write with a partial WSTRB, TIME_FRAME,
+       STATUS.LOCKED after seven frames of strobes in place, and only empty
+       maps after reset (both builds)
+   * - commit_traffic
+     - a commit in mid-traffic that changes profile 0 and the preset EqD of
+       one ONU. Shadow writes while it is pending get SLVERR, set SHADOW_WR
+       and change nothing. The ONU with the new preset is not granted before
+       the map with its EqD update is delivered, and is granted again within
+       four maps of it. An ALLOC_RANGE refusal and an ADMISSION refusal (a
+       pinned slot and QW_ALLOW) then leave the active tables and the traffic
+       as they were, with no MAP_ABORT (both builds)
+   * - commit_flag_clear
+     - a write that clears SWAPPED, aimed at ten offsets from 12 cycles
+       before to 24 cycles after word 0 of the swap frame, once the crossing
+       from the AXI port has been measured with TIME_FRAME reads. Allowing
+       for the spread of the crossing, a clear that lands before the swap
+       must leave SWAPPED set, and one that lands more than 8 cycles after it
+       must clear it (long list)
+   * - reset_rst
+     - ``rst`` alone in mid-traffic. A write taken just before ``rst`` rises
+       gets SLVERR, and a read waiting from the fall of ``rst`` is answered
+       OKAY, with STATUS.READY set. No ready, map valid or strobe output
+       rises more than 24 cycles before the AXI slave accepts again.
+       Registers, flags, counters and tables read their reset values, the
+       maps are empty, and bursts follow once the population is set up again
+       (both builds)
+   * - reset_axi
+     - ``s_axil_aresetn`` alone for 40 cycles in mid-traffic. A read of ID
+       waiting at the release gets its own answer, registers and tables keep
+       their values, STATUS shows LOCKED and READY, maps go on, and SLIP,
+       MISSING_STROBE, MAP_ABORT and DEADLINE_MISS stay 0
+   * - reset_axi_inflight
+     - an AXI reset at twelve points of the crossing, each first with a
+       write in flight, after which the register reads the old or the new
+       value and the same again, and then with a read in flight, after which
+       a read of another register gets OKAY and its own value
+   * - report_full
+     - 1,500 reports back to back from two cycles before the cutoff, while
+       the run is busy. TREADY must fall, and only once 512 reports wait.
+       Every report must be taken and counted in RPT_ACCEPTED, and RPT_DROP
+       stays clear
+   * - report_drop
+     - reports with each drop cause, in the order the causes are checked and
+       with several causes at once (reserved bits, allocation out of range,
+       disabled entry, ONU field, ONU not in service, frame tag), each
+       counter against its expected count, valid reports of the accepted
+       tags, and the RPT_DROP flag set by the drops and not by a valid
+       report after its clear
+   * - poll_zero
+     - seven allocations with a zero estimate, each polled exactly every
+       POLL_PERIOD (6) frames with POLL_WORDS (24) over 36 frames, and an
+       allocation with 100 words a frame served within 10% of its load
+   * - surplus_capped
+     - 64 saturated ONUs with equal weights, allocation 10 capped at 500
+       words a frame. The capped one gets no more than its cap, and every
+       other allocation stays within 2% of the mean of the others, its
+       neighbour included
+   * - saturate_64
+     - 64 saturated ONUs with 1,000 assured words each, four weights and 128
+       words of overhead, over frames 136 to 199. Payload at 88% or more,
+       no allocation more than one word a frame under its assured rate, and
+       each surplus share within 2% of its weight (long list, seed 7)
+   * - share_1024
+     - 1,024 saturated allocations on 256 ONUs with weights 249 and 250 and
+       32 words of overhead, over 64 frames. Payload at 88% or more and every
+       allocation within 2% of its weight (long list)
+   * - rotation_512
+     - 1,024 backlogged allocations with room for 512 grant records. Some map
+       carries exactly 512 records, every allocation is granted within 16
+       frames and waits at most 4 frames, and DBA_CUT counts (long list)
+   * - map_deadline
+     - 1,024 allocations on 256 ONUs, all but two saturated. Over 12 frames
+       the map for frame N + 2 is complete at the framer by cycle 60,000 of
+       frame N, some map carries 512 records, and DEADLINE_MISS stays 0.
+       For the other two, a report accepted in the last cycle before the
+       cutoff counts in the run, and one accepted in the cutoff cycle waits
+       a frame (long list)
+   * - map_backpressure
+     - the framer stops taking a map after two records and holds TREADY low
+       past the deadline and the abort point. The map closes with the abort
+       mark, the next map has none, the DEADLINE and ABORT flags are set and
+       DEADLINE_MISS and MAP_ABORT count once. Random and long stalls within
+       the deadline follow, with no further abort
+   * - strobe_cross
+     - 32 ONUs on four profiles whose reset and lock open leads exceed guard
+       plus preamble, so the first burst of every frame has strobes in the
+       frame before. Over 40 frames every strobe kind fires, every strobe is
+       on its word, and some reset strobe falls in the frame before
+   * - strobe_short
+     - the body of strobe_cross with eight ONUs and six frames, the default
+       test of ``make gate`` (long list)
+   * - strobe_realign
+     - slips whose strobe cycle holds a report, a cutoff or both, a realign
+       into a frame with CUTOFF 0, and lock regained after the second strobe
+       in place. Each report carries a tag that only the intended frame
+       accepts, no strobe fires for the frames planned before a slip, and no
+       deadline is missed after the last slip (long list, both builds)
 
 Top-level tests of ranging and the arrival monitor
 --------------------------------------------------
@@ -375,9 +532,9 @@ Directed cases of the second review
    * - Case
      - Test
    * - S1, overhead of the waiting ONUs above the capacity left
-     - unit_dba (overhead case: 100 assured ONUs and 156 surplus-only ONUs)
+     - unit_dba (ovh_exceed: 100 assured ONUs and 156 surplus-only ONUs)
    * - S2, zero open weight
-     - unit_dba (all-limited case)
+     - unit_dba (zero_div, the all-limited case)
    * - S3, ranging an ONU that holds an old EqD
      - range_again
    * - S4, a later commit must not restore a preset EqD
@@ -985,20 +1142,6 @@ register header ``sw/pk_regs.h`` is read by ``regs_reset`` at run time and its
 offsets, counter offsets, flag bits and refusal codes are compared with the
 tables of the specification.
 
-Notice tests
-------------
-
-The notice tests drive ``s_ntc`` through ``pk_ntc_src``, which can hold a beat
-at a given cycle until it is accepted or offer a new beat in every cycle. The
-scoreboard passes every accepted beat to the reference model, which keeps the
-notice store, reads it out at each cutoff and compares the pinned bursts and
-pinned grants of every map field for field. It also checks that
-``s_ntc_tready`` is low exactly in the 32 read-out cycles after each cutoff,
-and it allows READY low in the strobe cycle and the next cycle of a realign.
-Every test ends by reading NTC_ACCEPTED to NTC_QW_DROP and NOTICE_MISS over
-AXI and comparing them with the model's counts. The directed tests also check
-their counts and grants against values worked out from the specification.
-
 .. list-table::
    :header-rows: 1
 
@@ -1026,6 +1169,19 @@ their counts and grants against values worked out from the specification.
      - in the min build, notices taken and dropped, a statistics window of
        zeros, no rogue count and CAPABILITY bits 2:0 at 0; in the full build
        the same stimulus expects each unit present
+
+Commit, swap and realign tests
+------------------------------
+
+These tests drive the commit check at its bounds, swap tables under backlog
+and realign the time base, and compare the runs, maps and estimates around
+each swap or realign with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
    * - commit_records
      - a table with a record count of 513 refused with reason 9, the active
        bank and the maps unchanged, then the table at 512 swapped in
@@ -1175,6 +1331,26 @@ their counts and grants against values worked out from the specification.
        discarded by the slip counts in MAP_ABORT as well.
        The test fails when no kept cutoff's map was late (both builds, long
        list)
+
+Notice tests
+------------
+
+The notice tests drive ``s_ntc`` through ``pk_ntc_src``, which can hold a beat
+at a given cycle until it is accepted or offer a new beat in every cycle. The
+scoreboard passes every accepted beat to the reference model, which keeps the
+notice store, reads it out at each cutoff and compares the pinned bursts and
+pinned grants of every map field for field. It also checks that
+``s_ntc_tready`` is low exactly in the 32 read-out cycles after each cutoff,
+and it allows READY low in the strobe cycle and the next cycle of a realign.
+Every test ends by reading NTC_ACCEPTED to NTC_QW_DROP and NOTICE_MISS over
+AXI and comparing them with the model's counts. The directed tests also check
+their counts and grants against values worked out from the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around
