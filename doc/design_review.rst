@@ -65,7 +65,7 @@ Findings
        setup slack at WC before placement (current RTL).
        ``make pnr UNIT=pk_dba``: routed with no DRC violation, setup slack
        +259.4 ps at WC and +858.9 ps at BC, hold slack +8.8 ps and +12.6 ps
-       (RTL of V16, and pk_dba has not changed since)
+       (RTL of V16. The files of pk_dba have not changed since)
    * - R5
      - A 6-bit share lost up to W/64 words, so 1,024 saturated allocations
        reached only 87.8% payload.
