@@ -18,7 +18,8 @@ unit_brx, unit_brx_edge, unit_brx_slip and unit_brx_passed (seeds 1 to 8),
 unit_tbase, smoke (both builds), strobe_cross, strobe_realign (long list, both
 builds), the proof brx_queue, lint of both builds and the elaboration of the
 full build have run and passed. On the current RTL realign_twice and
-realign_deadline pass in both builds.
+realign_deadline pass in both builds, and unit_rpt passes seeds 1 to 12
+(``make test TEST=unit_rpt SEED=n``).
 
 Targets and checks not yet run
 ------------------------------
@@ -166,13 +167,6 @@ Targets and checks not yet run
 Verification gaps
 -----------------
 
-- unit_rpt's case rpt_keep depends on its seed. The random changes of the
-  next table that it draws before each swap can also change allocations 1
-  to 3 or the blocks of ONUs 5 to 7, whose outcome the case fixes. Of seeds 1
-  to 9 on the RTL with the moved bits in tiles, 2, 4 and 9 fail with no marks
-  for allocation 1 and 7 with no op for allocation 2. Seed 2 also fails on the
-  RTL before them. At seed 2 the block of ONU 5 had moved, and the moved bits
-  that pk_rpt read were right. The CI list runs seed 1, which passes.
 - The exact meeting of a commit's swap and a clearing write of SWAPPED cannot
   be aimed from the ports, because an AXI write takes 5 to 6 cycles to cross.
   commit_flag_clear sweeps the clearing write around the swap from the ports,

@@ -177,7 +177,12 @@ Unit tests
        happen. The case rpt_keep takes two swaps, the first keeping one
        allocation, moving another to a new ONU and moving a third one's block,
        the second moving the kept one and keeping the moved one, and requires
-       two marks for each kept allocation and none for the others
+       two marks for each kept allocation and none for the others. The random
+       table changes of its swaps leave allocations 1 to 3 and the blocks of
+       ONUs 5 to 9 alone, so a dropped history has only the cause the case
+       sets. rpt_keep fails at seeds 1, 2 and 7 on copies of pk_rpt that
+       ignore the moved bit, read the moved bits of the other bank, or let a
+       moved block of any ONU drop the history
    * - unit_range
      - preset-mode entry, delivery and abort of the EqD map, an unchanged
        preset ONU across a later swap, grant enables sampled at the cutoff

@@ -172,14 +172,17 @@ module tb_rpt;
   logic [`PK_ALLOC_W+1:0] moved_wq[$];  // bank, allocation, moved
   int unsigned move_pct = 12;  // chance an allocation changes at a swap
   int unsigned block_pct = 12;  // chance an ONU block moves at a swap
+  bit pinned[`PK_NUM_ALLOC];  // never changed at random
+  logic [`PK_NUM_ONU-1:0] pinned_block = '0;  // never moved at random
 
   // The next table in the shadow bank, from a copy of the active bank act: an
-  // allocation below 64 moves to another ONU or changes EN.
+  // allocation below 64 moves to another ONU or changes EN, and an ONU block
+  // moves. Pinned allocations and blocks draw nothing.
   function automatic void prepare_swap(logic act);
     foreach (sla[0][i]) sla[!act][i] = sla[act][i];
     for (int i = 0; i < `PK_NUM_ALLOC; i++) keep_next[i] = 1'b1;
     for (int i = 0; i < 64; i++) begin
-      if ($urandom_range(0, 99) < move_pct) begin
+      if (!pinned[i] && $urandom_range(0, 99) < move_pct) begin
         if ($urandom_range(0, 1) == 0) sla[!act][i][103:96] = 8'($urandom);
         else sla[!act][i][127] = !sla[act][i][127];
       end
@@ -187,7 +190,8 @@ module tb_rpt;
           (sla[act][i][103:96] == sla[!act][i][103:96]);
       moved_wq.push_back({!act, 10'(i), !keep_next[i]});
     end
-    for (int i = 0; i < `PK_NUM_ONU; i++) block_next[i] = ($urandom_range(0, 99) < block_pct);
+    for (int i = 0; i < `PK_NUM_ONU; i++)
+      block_next[i] = !pinned_block[i] && ($urandom_range(0, 99) < block_pct);
   endfunction
 
   assign sla_rd_gnt = sla_rd_en && gnt_allow;
@@ -704,6 +708,8 @@ module tb_rpt;
   // and moves the block of ONU 7, which holds allocation 3. The second moves allocation 1 to
   // ONU 8 and keeps allocation 2. Here the swap steps the frame once more, so a report in the
   // swap frame with the tag of two frames before finds two entries of runs before the swap.
+  // Only these changes may touch allocations 1 to 3 and the blocks of ONUs 5 to 9, so each
+  // dropped history has exactly one cause.
   task automatic keep_case();
     int from;
     logic [2:0] hist1, hist2, hist3;
@@ -713,6 +719,8 @@ module tb_rpt;
     ctx_pct = 100;
     onu_active <= '1;
     grant_en   <= '1;
+    for (int a = 1; a <= 3; a++) pinned[a] = 1'b1;
+    pinned_block[9:5] = '1;
     sla[bank][1][127] = 1'b1;
     sla[bank][1][103:96] = 8'd5;
     sla[bank][2][127] = 1'b1;
