@@ -173,117 +173,95 @@ Verification gaps
   for allocation 1 and 7 with no op for allocation 2. Seed 2 also fails on the
   RTL before them. At seed 2 the block of ONU 5 had moved, and the moved bits
   that pk_rpt read were right. The CI list runs seed 1, which passes.
-- The exact meeting of a commit's swap and a clearing write of SWAPPED cannot
-  be aimed from the ports, because an AXI write takes 5 to 6 cycles to cross.
-  commit_flag_clear sweeps the clearing write around the swap from the ports,
-  and unit_csr lines the two up in the same cycle.
-- The miter proof of M11 names the registers of pk_plan_obs one by one. A
-  register added to the module that the harness does not name starts free in
-  each copy, and the proof then fails until the harness names it too.
-- The proof of pk_csr_event checks the counter rule for three counters; the
-  SVA twin in the checker covers all 31. The handshake proof is safety only
-  and does not show that a request is eventually taken.
-- The population applies a change of drift only to maps delivered after it,
-  so drift_window moves an ONU out of its window from the next delivered map
-  on, not inside a map already sent.
-- The register-file form of the monitor's list and queues was compared cycle
-  by cycle with the flop form in one side-by-side run of unit_mon (seeds 1 to
-  3, with and without ROGUE_EN, 735,066 cycles each, no difference). That
-  harness is not kept in the repository, and no top-level test runs both
-  forms.
-- The monitor's queue bound is argued in the specification only. mon_dense
-  runs a delimiter every 11 words (the rule allows one every 10), without
-  ranging traffic or debug reads alongside.
-- The 2,048-cycle cutoff hold of a swap frame is checked at run time only (a
-  cutoff while pk_range still scans the ONUs of a swap fails every top-level
-  test).
-- swap_deadline ends at the refusal of DEADLINE 8,047 when the block admits
-  that table, because the block and the model then hold different tables. On
-  such an RTL the maps of its swap frames are not measured.
-- swap_move reads back the estimate of each allocation and not its history
-  words, because a swap leaves the grant and tag of every dropped entry in the
-  RAM.
+- The exact meeting of a commit's swap and a write clearing SWAPPED cannot
+  be aimed from the ports, because the crossing of an AXI write to ``clk``
+  varies by a cycle. commit_flag_clear sweeps the clearing write around the
+  swap from the ports, and only unit_csr lines the two up in the same cycle.
+- The proof of pk_csr_event checks the counter rule on three of the 31
+  counters. Its SVA twin in the checker covers all 31, in simulation only.
+  The handshake proof covers safety only and does not show that a request is
+  eventually taken.
+- The population applies a change of drift only to maps delivered after the
+  change. drift_window therefore moves an ONU out of its window from the next
+  delivered map on, and no test moves an arrival while the bursts of a map
+  already sent are still due.
+- The queue bound of the arrival monitor (Event queues in the specification)
+  is argued, not proved. mon_dense runs the densest spacing that the commit
+  check admits, a delimiter every 11 words, but without ops of pk_range on
+  the ONU-context port (the scan of a swap, ranging results, EqD updates) or
+  debug reads of table 5, which the bound also counts. The checker
+  assertions fail any push without room in every test.
+- The 2,048-cycle cutoff hold of a swap frame is shown long enough at run
+  time only. Every top-level RTL simulation fails on a cutoff while pk_range
+  still scans the ONUs of a swap, and swap_all changes all 256 ONUs in one
+  commit at CUTOFF 0. The bound is not proved, and the gate-level run does
+  not check it.
+- swap_move reads back the estimate of each allocation but not its history
+  words, because a swap leaves the grant and tag of every dropped entry in
+  the RAM (Backlog estimate in the specification).
 - rogue_early runs one DRIFT_WINDOW (200 bits, a margin of 7 words) on one
-  profile. At the largest DRIFT_WINDOW of 65,535 bits the margin is 2,048
-  words, and no top-level test has an ONU early by that much.
-- The REFUSE.INDEX rule of PROFILE in the specification was written from
-  what the block reports for ten profile sets (seven in commit_profile_index,
-  three in unit_csr), not from a sweep of profile values or a proof.
-- The cover point ``c_stat_sweep`` is weak.
-- The commit check has five mutant rows (M21, M74, M75, M76, M78). Two are
-  killed by unit_csr and three are proved equivalent, so only the PROFILE
-  spread and PIN_OVERLAP rules have a mutant that measures how well unit_csr
-  catches a fault. The other refusal rules, the start map and the pinned
-  order have none.
+  profile set. At the largest DRIFT_WINDOW of 65,535 bits the margin is
+  2,048 words, and no test has an ONU early by that much.
+- The REFUSE.INDEX rule of PROFILE in the specification was written from what
+  the block reports, so the model cannot disagree with the block there. It is
+  checked on eleven refused profile sets (seven in commit_profile_index, four
+  in unit_csr), not by a sweep of profile values or a proof.
+- The cover point ``c_stat_sweep`` is hit by any clear-all sweep after
+  initialization, also one without traffic, so it does not show that a sweep
+  held back granted or received words. stat_counts starts a clear-all sweep
+  in traffic, and unit_stat checks the held updates, but no cover point
+  records that meeting.
+- stat_counts aims a STAT_LO read at its clear-all sweep, but the read is
+  issued after the sweep has ended, and the test then only notes that the
+  meeting case was not reached (``make test TEST=stat_counts``, seed 1,
+  current RTL). A read during a sweep, which must wait for its end and
+  return 0, is checked in unit_stat only.
+- The commit check has five mutant rows (M21, M74, M75, M76, M78). unit_csr
+  kills M75 and M76, and the other three are proved equivalent, so only the
+  PROFILE spread and PIN_OVERLAP rules have a mutant that measures how well
+  unit_csr catches a fault. The other refusal rules, the start map and the
+  pinned order have none.
 - The proof of M78 holds because Yosys gives the read past the last profile
-  no effect. Verilog leaves that read undefined, so another synthesis tool
-  could make the mutated search differ.
-- Only 304 of the 1,024 saturated allocations of realign_busy and
-  realign_backlog are backlogged. Their ONUs fall silent a few frames after
-  they enter service, so only the allocations polled by then have reported
-  (the last report in frame 29). The 320 grants of every backlogged map match
-  those 304 and 16 polls. No run of either test meets the 512-record limit.
-- In realign_busy no report comes after the ONUs fall silent, so the run 65
-  frames after an allocation's last report sets its estimate to 0 (Backlog
-  estimate, with STALE_FRAMES at its reset value of 64). Every map after a
-  CUTOFF 1 slip therefore carries only the 16 polls of POLL_LIMIT, 8 words
-  each, and the run before each CUTOFF 1 realign is a short one, whose map
-  ends near frame cycle 3,620 instead of 4,050. The test asserts both kinds
-  of map and the STALE count. realign_backlog writes STALE_FRAMES 0 and
-  realigns at CUTOFF 1 against backlogged runs, whose maps end near frame
-  cycle 4,050. The figures come from ``make test-long BUILD=full
+  no effect. Verilog leaves that read undefined, so with another synthesis
+  tool the mutated search could differ.
+- realign_busy and realign_backlog start from 1,024 saturated allocations,
+  but their ONUs fall silent a few frames after they enter service, so only
+  the 304 allocations polled by then report (the last report in frame 29).
+  Every backlogged map carries 320 grants (those 304 and 16 polls), and
+  neither test meets the 512-record limit. In realign_busy every estimate
+  has aged to 0 by the CUTOFF 1 slips (STALE_FRAMES 64), so these slips meet
+  short runs of 16 polls, whose maps end near frame cycle 3,616 instead of
+  4,056. realign_backlog turns aging off and realigns at CUTOFF 1 against
+  backlogged runs. The figures come from ``make test-long BUILD=full
   TEST=realign_busy`` and ``TEST=realign_backlog`` on the current RTL.
-- The checker of the start map binds to pk_csr_check and reaches into
-  ``u_table`` by hierarchical names, so a rename in pk_csr_check_table breaks
-  the testbench build rather than the RTL lint.
 
 Weaknesses
 ----------
 
-- At a slip pk_brx grants a ring read in the cycle of the slip pulse and
-  issues it one cycle later, when pk_map has already marked the slot dead, so
-  pk_brx reads a dead slot once. The flush discards the data, and the pk_map
-  checker constrains only reads of delivered slots, so no check fails. The
-  ring model of the unit_brx testbench accepts a dead slot only in the cycle
-  after the slip pulse. This was seen in unit_brx_slip and not changed in
-  the RTL.
-- pk_tbase gives pk_brx the realign of the next cycle (``tb_realign_soon``,
-  ``tb_realign_lane_soon``, ``tb_align_tag_soon``, ``tb_slip_soon``) from
-  ``frame_strobe`` and ``frame_strobe_lane`` past their input register, so
-  that the strobes of the realign cycle come from flops and the entries that
-  a first alignment passes leave in the realign. In a synthesis of pk_brx
-  alone, run by hand with the flow setting ``UNIT=pk_brx`` of
-  ``syn/config.mk`` (only its ``synth`` step) and ``syn/sta.tcl`` with
-  ``STA_TOP=pk_brx``, because ``make synth`` has no unit top, the paths from
-  ``tb_realign_soon``, ``tb_realign_lane_soon`` and ``tb_slip_soon`` have
-  +999.7, +898.4 and +1,006.5 ps of slack at WC against 500 ps of input
-  delay. ``tb_align_tag_soon`` feeds the compares of the realign scan, and
-  its path into the FIFO count is the worst of the unit, +602.9 ps (+679.2 ps
-  into the fire flops). The worst clk setup slack of pk_brx at WC is
-  +602.9 ps (23,094 cells), against +609.8 ps (21,129 cells) on the RTL
-  before V17 and +803.0 ps (18,769 cells) on the RTL before V16. In pk_top
-  ``tb_align_tag_soon`` comes from registers of pk_tbase through its next
-  state, not from the frame strobe input. The path from the block port
-  through pk_tbase into pk_brx has not been timed, because ``make synth`` of
-  pk_top has not run on this RTL.
-- The realign scan of a first alignment sees only the entries queued in the
+- At a slip pk_brx can grant a ring read in the cycle of the slip pulse and
+  issue it one cycle later, when pk_map has already marked the slot dead, so
+  it reads a dead slot once. The flush discards the data. The pk_map checker
+  constrains only reads of delivered slots, and the ring model of the
+  unit_brx testbench accepts a dead slot only in the cycle after the slip
+  pulse (seen in unit_brx_slip).
+- The realign scan of a first alignment sees only the entries queued by the
   strobe cycle, the head and the 16 FIFO entries, fewer by the ring reads
-  still in flight. A strobe at or before the realign word that is still in
-  flight or unread then does not leave with the others: a passed one is
-  dropped later as a late head and holds up the entries behind it, and one
-  on the realign word does not fire and counts as late. The checker asserts
-  that no such entry is pushed from the strobe cycle on
-  (``a_realign_queued``). After the realign the queue holds only the entries
-  behind that word and refills at one ring read a cycle shared by the three
-  kinds, the first new entry some 8 cycles later, so the strobes due before
-  then must be among those that stayed. With bursts of at least 10 words
-  (M + 1 in the commit check) these are the next two, by reasoning, not
-  measured. unit_brx_passed meets both with up to 11 passed strobes of a
-  kind. Only the first alignment after reset realigns without a slip, and in
-  pk_top its queues can hold passed entries only when the first frame strobe
-  comes after the first map with bursts, at least eight frames after reset.
-- A queue drops a late entry at once and counts it for BRX_LATE later: pk_brx
-  grants one queue a cycle, in the fixed order reset, open, close, so
+  still in flight. A strobe at or before the realign word that is not yet
+  queued does not leave with the others: a passed one is dropped later as a
+  late head and holds up the entries behind it, and one on the realign word
+  does not fire and counts as late. The checker asserts that no such entry is
+  pushed from the strobe cycle on (``a_realign_queued``). After the realign
+  the queue holds only the entries behind that word and refills at one ring
+  read a cycle shared by the three kinds, the first new entry some 8 cycles
+  later, so the strobes due before then must be among those that stayed.
+  With bursts of at least 10 words (M + 1 in the commit check) these are the
+  next two. This is reasoned, not measured. unit_brx_passed meets it with up
+  to 11 passed strobes of a kind. Only the first alignment after reset
+  realigns without a slip, and in pk_top its queues can hold passed entries
+  only when the first frame strobe comes after the first map with bursts, at
+  least eight frames after reset.
+- A queue drops a late entry at once and counts it for BRX_LATE later.
+  pk_brx takes one count a cycle in the fixed order reset, open, close, so
   ``ev_late`` comes a cycle or more after the drop, and the close queue's
   count can wait while the other two have counts. The passed entries of a
   first alignment, up to 17 a queue, are counted over as many cycles. The
@@ -295,40 +273,40 @@ Weaknesses
   ``16 x (M + 1) - (RL_max - OL_min) - 32`` words before its reset word, so
   with a table close to the monitor rule and a large DRIFT_WINDOW an honest
   ONU that is early can still count rogue words. The commit check cannot
-  enforce the bound, because DRIFT_WINDOW is a live register.
+  enforce the bound, because DRIFT_WINDOW is a live register. This comes
+  from reading the RTL, and no test makes it.
 - While ``rx_valid`` is low, ``rx_onu``, ``rx_tag``, ``rx_slot``,
-  ``rx_first`` and ``rx_count`` come straight from the monitor's register file
-  and can change in any cycle, and they are undefined after a cycle in which
-  the picked entry was the one being written. pk_stat and the error stage use
-  them only with ``rx_valid``.
+  ``rx_first`` and ``rx_count`` of pk_mon come straight from its register
+  file and can change in any cycle, and they are undefined after a cycle in
+  which the picked entry was the one being written. pk_stat and the error
+  stage use them only with ``rx_valid``.
 - The MONITOR refusal also refuses profile sets with short overhead. With
-  OPEN_LEAD 8 and CLOSE_LAG 40 the shortest burst must be at least 11 words.
-- A TBL_CMD write of the SLA shadow table reads the active entry first, as an
-  ONU write does, to find the allocations a swap keeps. During a DBA run that
-  read waits for a cycle without a DBA read. The sweep reads one ONU's
-  allocations in a row and leaves the SLA port free in the ONU's end slot, and
-  it reads each ONU entry once per pass, so the wait is at most 16 cycles for
-  the SLA table and 256 for the ONU table. Both bounds rest on the COUNT limit
-  of the commit check, which holds for every ONU in service. unit_csr (``make
-  test TEST=unit_csr``, current RTL, seed 1, with the full and the min
-  parameters) keeps the DBA ports as busy as the sweep can. With bursts of 16
-  SLA reads running freely for 4,660 cycles, the worst wait of 11 SLA writes
-  and their 11 active reads was 16 cycles. With each burst started by the
-  command, the worst wait was 16 cycles for SLA commands and 256 for ONU
-  commands. A shadow write takes 6 cycles from the command to its end outside
-  a run, so an SLA write takes at most 22 cycles and an ONU write at most 262.
-- A read of an active table also waits for copy-back to end, and copy-back
-  reads only in cycles without a DBA read. With a CUTOFF below about 1,300
-  words copy-back can overlap the next run, so such a read can wait much
-  longer than the bounds above. This comes from reading the RTL and has not
-  been measured.
+  OPEN_LEAD 8 and CLOSE_LAG 40 the overhead must be at least 11 words, so
+  the shortest burst is 12 words, although PROFILE admits an overhead of 4.
+  unit_csr shows both sides of that limit.
+- A table command that reads an active table (a read, or a shadow write,
+  which reads the active entry first) waits during a DBA run for a cycle
+  without a DBA read of that table, at most 16 cycles on the SLA table and
+  256 on the ONU table. Both bounds rest on the COUNT limit of the commit
+  check. unit_csr asserts them with its own driver of the DBA read ports,
+  which keeps them as busy as the sweep can. No test measures the wait with
+  pk_dba.
+- A read of an active table also waits for copy-back, which follows every
+  swap, takes about 1,300 cycles and reads only in cycles without a DBA read.
+  Such a read can therefore wait far longer than the bounds above. The swap
+  frame holds its cutoff until frame cycle 2,048, so copy-back meets DBA
+  reads only from a run still in progress at the swap, for example that of a
+  kept cutoff after a realign. This comes from reading the RTL, and the wait
+  has not been measured.
 - The last grant frame is kept in 16 bits, so an allocation that gets no grant
   for 65,536 frames can wait up to POLL_PERIOD frames longer for its poll.
 - A request of the AXI crossing can be taken a second time after a reset of
   the ``clk`` side alone. The second take is answered SLVERR while the sweep
-  runs and is not applied.
+  runs and is not applied. The handshake proof allows one take for each
+  reset of the destination.
 - Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
-  finds it by its line number alone, and a moved line will need a new draw.
+  finds it by its line number alone. If that line moves, the row drops out
+  as gone and needs a new draw.
 - pk_plan counts the cutoffs that pk_rpt has neither started nor dropped, to
   tell which cutoff a run belongs to (V19). The count repeats pk_rpt's own
   rule (at most one kept cutoff, never two cutoffs in consecutive cycles), so
@@ -337,13 +315,15 @@ Weaknesses
   made only by unit_plan, because no top-level test puts a cutoff inside
   pk_rpt's drain.
 - The model cannot see when a run ends, so realign_twice tells it that a run
-  lasts from 2,000 to 6,000 cycles, and places both realigned cutoffs within
-  1,500 cycles of the cutoff whose run they cut. The lower bound rests on the
-  run length of about 4,000 cycles stated for 1,024 backlogged allocations,
-  not on a measurement at the ports. A cutoff between the two bounds is
-  reported as not modelled rather than judged.
+  lasts from 2,000 to 6,000 cycles and places both realigned cutoffs within
+  1,500 cycles of the cutoff whose run they cut. The lower bound rests on
+  the run length of about 4,660 cycles given in the specification for 1,024
+  backlogged allocations, not on a measurement at the ports. A cutoff
+  between the two bounds makes the model report it as not modelled, which
+  fails the test rather than judging the block.
 - realign_deadline accepts either count of DEADLINE_MISS for a map whose
-  trailer is taken in the DEADLINE cycle itself.
+  trailer is taken in the DEADLINE cycle itself, so that boundary is not
+  checked.
 - pk_range places the window of a cutoff three cycles after it. A slip in
   those cycles discards the frame but does not cancel a window placed after
   it, so the window waits for a burst that no map grants, and its ranging
@@ -352,18 +332,17 @@ Weaknesses
   ``verilator_coverage``. It marks the line of an ``if`` as hit when only the
   ``else`` arm runs, and it counts a line that two builds share as a branch,
   so its figures are more lenient than a count of Verilator's own branch
-  points. The same data gives 98.9% of branches that way (1,395 of 1,410)
-  against 99.6% in the trace.
+  points. The only comparison was made on an earlier revision, where the
+  data of ``make coverage`` gave 98.9% of Verilator's branch points (1,395
+  of 1,410) against 99.6% in the trace.
 - The filter of the coverage report merges points of one kind on one line,
   because the trace gives no column, so a point that one line holds twice is
-  counted once. In the data of ``make coverage`` on the RTL before V16 the
-  inner ``?:`` of ``hit_l0`` and ``hit_l1`` in ``rtl/units/pk_brx_queue.v``, which
-  picks lane 1 during a realignment, takes its lane 1 arm 27 times in
-  unit_brx (brx_realign) and never in a top-level test. The annotated
-  sources in ``build/cov/annotated`` show such counts.
-- The record RAM of pk_map now gives its read data straight from the row
+  counted once. ``hit_l0`` and ``hit_l1`` in ``rtl/units/pk_brx_queue.v``
+  are such lines, with a nested ``?:`` whose inner arm picks lane 1 during a
+  realignment. The annotated sources in ``build/cov/annotated`` show the
+  count of each point.
+- The record RAM of pk_map gives its read data straight from the row
   multiplexer, valid only in the data cycle, which pk_map and pk_stat_rx
-  respect. In the flat netlist of ``make synth`` (RTL before V14, before
-  placement) its worst path, found with ``report_checks -through`` the read
-  pins of the RAM, has +1,087.8 ps at the slow corner, into the record store
-  of pk_stat.
+  respect. Its read pins therefore start a path into the record store of
+  pk_stat within one cycle. ``make synth`` times it before placement only,
+  and pk_map has no finished layout.
