@@ -1014,6 +1014,8 @@ ONU entry (one per ONU, 64 bits):
      - FIRST, first allocation of the ONU
    * - 60:56
      - COUNT, number of allocations (0 to 16)
+   * - others
+     - reserved, written as given and read back
 
 Profile p (PROFp_A at 0x100 + 8p, PROFp_B at 0x104 + 8p), reset values in
 brackets:
@@ -1548,9 +1550,11 @@ Register access
 
 The AXI4-Lite slave serves one access at a time. A write needs both the address
 and the data beat. WSTRB must be 0xF, otherwise the write answers SLVERR and is
-not applied. An unmapped address reads as 0, and a write to it is ignored with
-OKAY. Every access crosses into ``clk`` through a four-phase handshake and is
-applied there.
+not applied. Registers are decoded by address bits 11:2 and bits 1:0 are
+ignored, so an access that is not word aligned reaches the register of its
+word. An unmapped address reads as 0, and a write to it or to a read-only
+register is ignored with OKAY. Every access crosses into ``clk`` through a
+four-phase handshake and is applied there.
 
 .. list-table::
    :header-rows: 1
@@ -1584,13 +1588,13 @@ applied there.
    * - 0x014
      - STATUS
      - RO
-     - 0
+     - 0x00000002
      - 0 LOCKED, 1 READY, 2 COMMIT pending, 3 active BANK, 4 DBA busy
    * - 0x018
      - REFUSE
      - RO
      - 0
-     - 3:0 REASON, 27:16 INDEX of the last refusal
+     - 3:0 REASON, 25:16 INDEX of the last refusal
    * - 0x020
      - FLAGS
      - W1C
@@ -1710,7 +1714,7 @@ applied there.
      - ROGUE_FRAME
      - RO
      - 0
-     - rogue words of the last complete frame, a write is ignored
+     - 16:0 rogue words of the last complete frame, a write is ignored
    * - 0x100 to 0x11C
      - PROFp_A, PROFp_B
      - shadow
@@ -1779,17 +1783,22 @@ applied there.
 
 Fields and bits not listed read 0 and ignore writes. Shadow registers read back
 the shadow value. The active copy is what the scheduler uses, and it changes
-only at a swap. RW registers of the ranging and monitor configuration
+only at a swap. RANGE_CMD and the RW registers of the monitor configuration
 (DRIFT_WINDOW, DRIFT_THRESH, MISS_LIMIT) take effect at once and are not
 refused while a commit is pending. A shadow write of DISC_PERIOD, DISC_SPREAD or
 RANGE_RETRY while a commit is pending is refused like every other shadow write.
+
+STATUS.READY is 0 only until the RAM sweep after ``rst`` has ended, and the
+slave accepts no access before then. The reset value of STATUS in the table is
+therefore the first value read, with READY set.
 
 A DISC_LOG read returns the oldest entry and removes it from the log. With the
 log empty it reads 0 and removes nothing. MON_ONU and RANGE_ONU hold
 the ONU of the last event of their kind, and are only overwritten by the next
 one.
 
-CAPABILITY bits 2:0 read the build parameters NOTICE_EN, STAT_EN and ROGUE_EN.
+CAPABILITY bits 2:0 read the build parameters NOTICE_EN, STAT_EN and ROGUE_EN,
+so it reads 0x0A080007 in the full build and 0x0A080000 in the min build.
 With STAT_EN = 0 the five statistics registers read 0 and ignore writes. With
 ROGUE_EN = 0, ROGUE_TOTAL and ROGUE_FRAME read 0 and the ROGUE flag never
 sets.
@@ -1802,7 +1811,9 @@ entries move whole through four staging registers. To write an entry, firmware
 writes TBL_DATA0 to 3 (bits 31:0 in DATA0), then TBL_CMD with WRITE = 1. To read
 one, it writes TBL_CMD with WRITE = 0 and then reads the staging registers. The
 TBL_CMD write answers once the command is complete. 64-bit entries use DATA0 and
-DATA1; a read clears DATA2 and DATA3.
+DATA1; a read clears DATA2 and DATA3. A read of TBL_CMD returns INDEX, TABLE and
+WRITE of the last command that ran. A command answered SLVERR leaves it
+unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -1853,7 +1864,8 @@ report frame, 55:40 last grant frame, then three history entries at 75:56, 95:76
 and 115:96, each with the grant in its bits 16:0 and the frame tag in 19:17.
 ONU context entry: 21:0 EqD in bits, 26:24 state (0 off, 1 unranged, 2 EqD
 pending, 3 in service, 4 suspended, 5 ranging failed), 31 drift hold, 47:32
-drift sum, 55:48 missing run, 63:56 drift sample count.
+drift sum, 55:48 missing run, 63:56 drift sample count. Bits not listed in
+either context entry read 0.
 
 Flags
 ~~~~~

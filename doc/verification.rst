@@ -983,7 +983,10 @@ drive the PHY measurement, energy and notice inputs themselves by forcing the
 ports, so they do not depend on the burst-receiver and notice models. The
 register header ``sw/pk_regs.h`` is read by ``regs_reset`` at run time and its
 offsets, counter offsets, flag bits and refusal codes are compared with the
-tables of the specification.
+tables of the specification. Its field masks and single-bit defines are
+compared with a table in the testbench taken from the specification, a define
+missing from either side fails, and every SHIFT define must be the lowest bit
+of its MASK.
 
 Notice tests
 ------------

@@ -341,6 +341,7 @@ package pk_ref_pkg;
     extern function void emit_burst(ref_map m, ref_burst_t b);
     extern function int ovh(int o);
     extern function bit [31:0] glob(int addr);
+    extern function bit [31:0] shadow_bits(bit [11:0] addr);
     extern function bit [7:0] prof_field(int p, int lsb);
     extern function bit [7:0] shadow_prof_field(int p, int lsb);
 
@@ -491,7 +492,24 @@ package pk_ref_pkg;
     ref_write_reg(12'h104 + 12'(8 * p), b);
   endfunction
 
+  // Bits that a shadow register keeps, by byte offset. Every other bit reads 0.
+  function bit [31:0] pk_ref_model::shadow_bits(bit [11:0] addr);
+    case (addr)
+      12'h080, 12'h084, 12'h090, 12'h094, 12'h0A8: return 32'h0001_FFFF;
+      12'h088: return 32'hFFFF_FFFF;
+      12'h08C: return 32'h0000_00FF;
+      12'h098, 12'h0A0, 12'h0A4: return 32'h0000_FFFF;
+      12'h09C: return 32'h003F_FFFF;
+      12'h0AC: return 32'h0000_000F;
+      default: ;
+    endcase
+    if (addr[11:8] == 4'h1) return addr[2] ? 32'h0000_FFFF : 32'hFFFF_FFFF;
+    return addr[2] ? 32'h3FF1_FFFF : 32'h8001_FFFF;
+  endfunction
+
   function void pk_ref_model::ref_write_reg(bit [11:0] addr, bit [31:0] data);
+    // The block decodes word addresses, so an unaligned access reaches the register of its word.
+    addr[1:0] = 2'b00;
     if (addr == 12'h010) begin
       if (data[0] && !commit_pending) begin
         int reason, index;
@@ -518,7 +536,7 @@ package pk_ref_pkg;
         errors++;
         return;
       end
-      reg_shadow[addr >> 2] = data;
+      reg_shadow[addr >> 2] = data & shadow_bits(addr);
     end else if (addr >= 12'h310 && addr <= 12'h31C) begin
       staging[addr[3:2]] = data;
     end else if (addr == 12'h300 && data[31]) begin

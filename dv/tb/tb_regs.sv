@@ -149,23 +149,33 @@
     return value;
   endfunction
 
-  function automatic int header_check(string path);
+  // The #define lines of the header, or none with a failure when it cannot be read.
+  function automatic void header_defines(string path, ref string lines[$]);
     int fd;
     string line;
+    lines.delete();
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open the register header %s", path));
+      return;
+    end
+    while ($fgets(line, fd) > 0)
+      if (line.len() >= 8 && line.substr(0, 7) == "#define ") lines.push_back(line);
+    $fclose(fd);
+  endfunction
+
+  function automatic int header_check(string path);
+    string lines[$];
     string word;
     string name;
     int checked = 0;
     bit seen[string];
 
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open the register header %s", path));
-      return 0;
-    end
-    while ($fgets(line, fd) > 0) begin
+    header_defines(path, lines);
+    foreach (lines[l]) begin
+      string line = lines[l];
       int open;
       int at;
-      if (line.len() < 8 || line.substr(0, 7) != "#define ") continue;
       void'($sscanf(line, "#define %s", word));
       open = text_find(word, "(");
       name = (open > 0) ? word.substr(0, open - 1) : word;
@@ -227,7 +237,6 @@
         seen[{"RSN_", short_name}] = 1'b1;
       end
     end
-    $fclose(fd);
 
     // every register, flag and reason of the specification has its define
     foreach (reg_map[i])
@@ -236,6 +245,146 @@
       if (!seen.exists({"FL_", flag_names[b]})) fail($sformatf("register header has no define for flag %s", flag_names[b]));
     for (int r = 1; r < 13; r++)
       if (!seen.exists({"RSN_", reason_names[r]})) fail($sformatf("register header has no define for refusal %s", reason_names[r]));
+    return checked;
+  endfunction
+
+  // REGISTER HEADER FIELDS
+  // Every field mask and single-bit define of the header, as the specification places it.
+  bit [31:0] header_fields[string];
+
+  function automatic void header_fields_build();
+    header_fields["PK_CAP_NOTICE"] = 32'h0000_0001;
+    header_fields["PK_CAP_STAT"] = 32'h0000_0002;
+    header_fields["PK_CAP_ROGUE"] = 32'h0000_0004;
+    header_fields["PK_CAP_LOG2_ONU_MASK"] = 32'h00FF_0000;
+    header_fields["PK_CAP_LOG2_ALLOC_MASK"] = 32'hFF00_0000;
+    header_fields["PK_CTRL_COMMIT"] = 32'h0000_0001;
+    header_fields["PK_STATUS_LOCKED"] = 32'h0000_0001;
+    header_fields["PK_STATUS_READY"] = 32'h0000_0002;
+    header_fields["PK_STATUS_COMMIT"] = 32'h0000_0004;
+    header_fields["PK_STATUS_BANK"] = 32'h0000_0008;
+    header_fields["PK_STATUS_DBA_BUSY"] = 32'h0000_0010;
+    header_fields["PK_REFUSE_REASON_MASK"] = 32'h0000_000F;
+    header_fields["PK_REFUSE_INDEX_MASK"] = 32'h03FF_0000;
+    header_fields["PK_WORD_MASK"] = 32'h0001_FFFF;
+    header_fields["PK_POLL_PERIOD_MASK"] = 32'h0000_00FF;
+    header_fields["PK_POLL_LIMIT_MASK"] = 32'h0000_FF00;
+    header_fields["PK_POLL_WORDS_MASK"] = 32'hFFFF_0000;
+    header_fields["PK_STALE_FRAMES_MASK"] = 32'h0000_00FF;
+    header_fields["PK_TX_LATENCY_MASK"] = 32'h0000_FFFF;
+    header_fields["PK_EQD_MAX_MASK"] = 32'h003F_FFFF;
+    header_fields["PK_RESP_TIME_MASK"] = 32'h0000_FFFF;
+    header_fields["PK_DISC_PERIOD_MASK"] = 32'h0000_FFFF;
+    header_fields["PK_DISC_SPREAD_MASK"] = 32'h0001_FFFF;
+    header_fields["PK_RANGE_RETRY_MASK"] = 32'h0000_000F;
+    header_fields["PK_RANGE_CMD_DISC_NOW"] = 32'h0000_0001;
+    header_fields["PK_DRIFT_WINDOW_MASK"] = 32'h0000_FFFF;
+    header_fields["PK_DRIFT_THRESH_MASK"] = 32'h0000_FFFF;
+    header_fields["PK_DRIFT_SHIFT_MASK"] = 32'h000F_0000;
+    header_fields["PK_MISS_LIMIT_MASK"] = 32'h0000_00FF;
+    header_fields["PK_DISC_LOG_VALID"] = 32'h8000_0000;
+    header_fields["PK_DISC_LOG_BIT_MASK"] = 32'h003E_0000;
+    header_fields["PK_DISC_LOG_WORD_MASK"] = 32'h0001_FFFF;
+    header_fields["PK_DISC_LOG_LEVEL_MASK"] = 32'h0000_003F;
+    header_fields["PK_MON_ONU_MASK"] = 32'h0000_00FF;
+    header_fields["PK_MON_CAUSE_MASK"] = 32'h0000_0300;
+    header_fields["PK_RANGE_ONU_MASK"] = 32'h0000_00FF;
+    header_fields["PK_STAT_INDEX_ALLOC_MASK"] = 32'h0000_03FF;
+    header_fields["PK_STAT_INDEX_RECEIVED"] = 32'h0001_0000;
+    header_fields["PK_STAT_HI_MASK"] = 32'h0000_FFFF;
+    header_fields["PK_STAT_CLEAR_ALLOC_MASK"] = 32'h0000_03FF;
+    header_fields["PK_STAT_CLEAR_ALL"] = 32'h8000_0000;
+    header_fields["PK_STAT_STATUS_SWEEP"] = 32'h0000_0001;
+    header_fields["PK_PROF_A_GUARD_MASK"] = 32'h0000_00FF;
+    header_fields["PK_PROF_A_PREAMBLE_MASK"] = 32'h0000_FF00;
+    header_fields["PK_PROF_A_DELIM_MASK"] = 32'h00FF_0000;
+    header_fields["PK_PROF_A_RESET_LEAD_MASK"] = 32'hFF00_0000;
+    header_fields["PK_PROF_B_OPEN_LEAD_MASK"] = 32'h0000_00FF;
+    header_fields["PK_PROF_B_CLOSE_LAG_MASK"] = 32'h0000_FF00;
+    header_fields["PK_PIN_A_OFFSET_MASK"] = 32'h0001_FFFF;
+    header_fields["PK_PIN_A_EN"] = 32'h8000_0000;
+    header_fields["PK_PIN_B_SIZE_MASK"] = 32'h0001_FFFF;
+    header_fields["PK_PIN_B_ALLOC_MASK"] = 32'h3FF0_0000;
+    header_fields["PK_TBL_CMD_INDEX_MASK"] = 32'h0000_03FF;
+    header_fields["PK_TBL_CMD_TABLE_MASK"] = 32'h0007_0000;
+    header_fields["PK_TBL_CMD_WRITE"] = 32'h8000_0000;
+    header_fields["PK_SLA_W0_FIXED_MASK"] = 32'h007F_FFFF;
+    header_fields["PK_SLA_W1_ASSURED_MASK"] = 32'h007F_FFFF;
+    header_fields["PK_SLA_W2_MAXR_MASK"] = 32'h0001_FFFF;
+    header_fields["PK_SLA_W2_WEIGHT_MASK"] = 32'hFF00_0000;
+    header_fields["PK_SLA_W3_ONU_MASK"] = 32'h0000_00FF;
+    header_fields["PK_SLA_W3_EN"] = 32'h8000_0000;
+    header_fields["PK_ONU_W0_PRESET_MASK"] = 32'h003F_FFFF;
+    header_fields["PK_ONU_W1_MODE_MASK"] = 32'h0000_0003;
+    header_fields["PK_ONU_W1_PROFILE_MASK"] = 32'h0000_0030;
+    header_fields["PK_ONU_W1_FIRST_MASK"] = 32'h0003_FF00;
+    header_fields["PK_ONU_W1_COUNT_MASK"] = 32'h1F00_0000;
+    header_fields["PK_ACX_W0_EST_MASK"] = 32'h00FF_FFFF;
+    header_fields["PK_ACX_HIST_GRANT_MASK"] = 32'h0001_FFFF;
+    header_fields["PK_ACX_HIST_TAG_MASK"] = 32'h000E_0000;
+    header_fields["PK_OCX_W0_EQD_MASK"] = 32'h003F_FFFF;
+    header_fields["PK_OCX_W0_STATE_MASK"] = 32'h0700_0000;
+    header_fields["PK_OCX_W0_HOLD"] = 32'h8000_0000;
+    header_fields["PK_OCX_W1_DRIFT_MASK"] = 32'h0000_FFFF;
+    header_fields["PK_OCX_W1_MISS_MASK"] = 32'h00FF_0000;
+    header_fields["PK_OCX_W1_SAMPLES_MASK"] = 32'hFF00_0000;
+  endfunction
+
+  // Value of a define written as a number or as (n << s), or -1.
+  function automatic longint header_number(string line, string value);
+    int shift_at = text_find(line, "<<", 8);
+    int from = (value.len() > 0 && value[0] == "(") ? 1 : 0;
+    bit hex = (value.len() > from + 1 && value.substr(from, from + 1) == "0x");
+    longint number;
+    if (value.len() <= from || value[from] < "0" || value[from] > "9") return -1;
+    number = text_number(value, hex ? from + 2 : from, hex);
+    if (shift_at < 0) return number;
+    while (shift_at + 2 < line.len() && line[shift_at + 2] == " ") shift_at++;
+    return number << text_number(line, shift_at + 2, 1'b0);
+  endfunction
+
+  function automatic bit text_ends(string s, string tail);
+    return s.len() >= tail.len() && s.substr(s.len() - tail.len(), s.len() - 1) == tail;
+  endfunction
+
+  // Compares the field masks and single bits of the header with the table above, and every
+  // SHIFT define with the lowest bit of its MASK.
+  function automatic int header_field_check(string path);
+    string lines[$];
+    string word;
+    string value;
+    int checked = 0;
+    longint found[string];
+    longint shifts[string];
+
+    header_fields_build();
+    header_defines(path, lines);
+    foreach (lines[l]) begin
+      string line = lines[l];
+      value = "";
+      void'($sscanf(line, "#define %s %s", word, value));
+      if (text_find(word, "(") > 0 || text_find(word, "PK_FL_") == 0) continue;
+      if (text_ends(word, "_SHIFT")) shifts[word.substr(0, word.len() - 7)] = header_number(line, value);
+      else if (text_ends(word, "_MASK") || text_find(line, "(1u <<", 8) > 0) found[word] = header_number(line, value);
+    end
+
+    foreach (found[name]) begin
+      checked++;
+      if (!header_fields.exists(name)) fail($sformatf("register header field %s is not in the testbench table", name));
+      else if (found[name] != header_fields[name])
+        fail($sformatf("register header gives %s as 0x%08h, the specification 0x%08h", name, found[name],
+                       header_fields[name]));
+    end
+    foreach (header_fields[name])
+      if (!found.exists(name)) fail($sformatf("register header has no define for field %s", name));
+    foreach (shifts[base]) begin
+      string mask_name = {base, "_MASK"};
+      checked++;
+      if (!found.exists(mask_name)) fail($sformatf("register header has %s_SHIFT without %s", base, mask_name));
+      else if (found[mask_name] <= 0 || ((found[mask_name] >> shifts[base]) & 1) == 0 ||
+               (shifts[base] > 0 && (found[mask_name] & ((64'd1 << shifts[base]) - 1)) != 0))
+        fail($sformatf("register header %s_SHIFT %0d is not the lowest bit of %s", base, shifts[base], mask_name));
+    end
     return checked;
   endfunction
 

@@ -85,6 +85,8 @@
     // REGISTER HEADER
     defines = header_check("sw/pk_regs.h");
     note($sformatf("%0d defines of the register header compared with the register map", defines));
+    defines = header_field_check("sw/pk_regs.h");
+    note($sformatf("%0d field defines of the register header compared with the specification", defines));
 
     // FLAGS AND COUNTERS
     timebase_start();
