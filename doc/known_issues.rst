@@ -9,9 +9,24 @@ reported without failing it.
 Failing tests
 -------------
 
-No test of the CI list or the long list is known to fail. On the current
-RTL this holds for the tests that have run on it. The long list has not run
-on it as a whole, and the last whole run of the CI list was on the RTL of V16
+- range_slip (long list) fails in both builds, seeds 1 and 2
+  (``make test-long TEST=range_slip``, current RTL). In each pass a commit
+  puts one ONU in MODE 1, so the cutoff of the swap frame F (frame cycle
+  50,000) decides its ranging window for frame F + 2, with RANGE_RETRY 1.
+  A frame strobe 0, 1 or 2 cycles after that cutoff realigns. The specification
+  cancels the window, so we expect a new window in map F + 3, the EqD update
+  in map F + 6, the ONU in service with its EqD in frame F + 5 and no
+  attempt counted. The block sends no map for frame F + 2, which is allowed,
+  but no window record either in maps F + 3 to F + 6. In frame F + 5 the
+  ONU's context reads state 5 (ranging failed) with EqD 0, RANGE_FAIL has
+  counted once and its flag is set, and the scoreboard reports the missing
+  window record and its three strobes in frame F + 3. A strobe 3 cycles
+  after the cutoff gives what the specification says. This is the weakness
+  of pk_range under Weaknesses.
+
+No other test of the CI list or the long list is known to fail. On the
+current RTL this holds for the tests that have run on it. The long list has
+not run on it as a whole, and the last whole run of the CI list was on the RTL of V16
 (below). The long list passed 50 of 50 runs of both builds in
 one ``make test-long-both`` run on the RTL before V16. On the RTL of V17
 unit_brx, unit_brx_edge, unit_brx_slip and unit_brx_passed (seeds 1 to 8),
@@ -347,7 +362,9 @@ Weaknesses
 - pk_range places the window of a cutoff three cycles after it. A slip in
   those cycles discards the frame but does not cancel a window placed after
   it, so the window waits for a burst that no map grants, and its ranging
-  fails or retries. We found this by reading the RTL, and no test makes it.
+  fails or retries. We found this by reading the RTL, and range_slip makes
+  it with strobes 0 to 2 cycles after the cutoff (Failing tests). It ran
+  only with RANGE_RETRY 1, so the retry at larger values is not measured.
 - The coverage report takes its counts from the lcov trace of
   ``verilator_coverage``. It marks the line of an ``if`` as hit when only the
   ``else`` arm runs, and it counts a line that two builds share as a branch,

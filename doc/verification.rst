@@ -70,7 +70,7 @@ scoreboard still compares every record and strobe with the model.
      - Long tests
    * - Discovery, ranging and drift correction
      - range_short
-     - range_drift, range_max, range_again, range_log, range_rst
+     - range_drift, range_max, range_again, range_log, range_rst, range_slip
    * - Suspension, missing bursts, unmatched delimiters and rogue energy
      - drift_window, rogue_early
      - drift_window
@@ -365,6 +365,21 @@ from what the block saw.
        next frame. A discovery window of the same shape follows, also with
        its grant at word 0. Every record and strobe is compared with the
        model, and the EqD, context and monitor counters after ranging
+   * - range_slip
+     - four ONUs, each put in MODE 1 by a commit of its own with RANGE_RETRY
+       1, so that the cutoff of the swap frame F decides its ranging window
+       for frame F + 2. A frame strobe 3, 0, 1 or 2 cycles after that cutoff
+       realigns. The offset is measured at the ports, from the frame strobes
+       and in the full build also from the fall of ``s_ntc_tready`` in the
+       cutoff cycle, and must be the one intended. The slip cancels the
+       window, so frame F + 2 may get no map or only a header and an aborted
+       trailer, the next cutoff decides a new window whose grant is the only
+       window record of maps F + 2 to F + 6 and lies in map F + 3, the EqD
+       update goes out in map F + 6, and early in frame F + 5 the ONU's
+       context must read in service with its required EqD, because map F + 6
+       is due by the DEADLINE of frame F + 4. RANGE_FAIL and its flag must
+       not change, RANGED and SLIP must be set, and every record and strobe
+       is compared with the model (both builds, long list)
 
 Directed cases of the second review
 -----------------------------------
