@@ -523,6 +523,55 @@ Notes on the rows:
   index to the update queue values, which are flops at 48 ONUs.
 - pk_map and pk_csr have had three layout attempts each (known issues).
 
+The layouts of pk_stat, pk_dba, the reduced pk_range and the reduced pk_mon
+were made before the moved-bit tiles. Since the RTL of V16 (revision
+a148485) the files of these four units have changed only in
+``pk_ram_1r1w.v``, which gained the write-mask option, in
+``pk_ram_tile_1r1w.v``, which now places the masked tile of
+``pk_ram_tile_1r1w_mask.v``, and in two unused defines of ``pk_defs.vh``.
+``scripts/equiv_rev.sh a148485 <unit> build/equiv`` elaborates a unit at
+both revisions as the synthesis step of the flow does, with the settings of
+``syn/config.mk`` for the reduced units. The register-file macros are black
+boxes, so both copies get the same read data and every macro input pin is
+compared. Yosys (``equiv_make``, ``equiv_struct``, ``equiv_simple``,
+``equiv_induct``) then proves that from equal register states the two copies
+give equal unit outputs and equal macro inputs in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Macros
+     - Result
+     - Run time
+   * - pk_stat
+     - 28
+     - outputs proved, 740 mask pins differ
+     - 7 s
+   * - pk_dba
+     - 8
+     - proved
+     - 68 s
+   * - pk_range, 48 ONUs
+     - 1
+     - outputs proved, 24 mask pins differ
+     - 8 min
+   * - pk_mon, DEPTH 32
+     - 5
+     - proved
+     - 34 s
+
+The mask pins that differ belong to padding bits, where the wrapper places a
+RAM on tiles wider than its word. In pk_stat these are ``u_rmw`` (96 bits on
+two 64-bit columns), ``u_gnt.u_records`` (27 bits) and ``u_rx.u_events`` (17
+bits), and in pk_range ``u_win.u_log`` (22 bits on a 46-bit tile). The
+earlier RTL tied the write mask of the padding bits high and the current RTL
+ties it low. Padding bits are never read. With these ties set high by hand in
+the elaborated current copy as well, both units were proved equivalent (4 s
+and 8 min). The four layouts
+therefore stand for the current RTL, except that the layouts of pk_stat and
+pk_range tie those 740 and 24 macro pins high.
+
 The peak memory of detailed routing grows with the die area and the net
 count, and detailed routing keeps a working grid per thread. The machine has
 23 GB.
