@@ -9,8 +9,38 @@ reported without failing it.
 Failing tests
 -------------
 
-No test of the CI list or the long list is known to fail. On the current
-RTL this holds for the tests that have run on it. The long list has not run
+cutoff_drain (long list) fails on the current RTL in both builds, with seeds
+1 and 2 in the full build and seed 1 in the min build (``make test-long
+TEST=cutoff_drain``). A realigned cutoff B with its slip in the same cycle,
+inside the drain of the reports that wait for a kept cutoff A, loses the
+start of its run. The case, in cycles from word 0 of frame g at CUTOFF 1 and
+with every allocation backlogged, is as follows.
+
+- Stimulus: 2,400 valid reports are offered in every cycle from cycle 2, and
+  512 of them wait behind the run of g. A strobe for frame g + 1 at cycle
+  1,000 keeps cutoff A. The port takes reports again from cycle 4,008, the
+  drain of A, and a strobe for frame g + 2 at cycle 4,012 brings B and its
+  slip in cycle 4,013, with most of the 512 reports still waiting.
+- Expected: the run of A is discarded and the run of B starts when it ends.
+  Map g + 4 comes in frame g + 2, its strobes fire in frame g + 4, and the
+  waiting reports are taken after the run of B.
+- Seen: the run of A is discarded (no map of g + 3), but after the drain of
+  B (5 reports) the port holds TREADY low until the cutoff of frame g + 3.
+  Map g + 4 then comes in frame cycle 3,982 of frame g + 3, a frame late,
+  with every record as the model's, and none of its receiver strobes fires.
+  Every later map also comes in the frame before its own instead of two
+  frames before, and hundreds of reports still wait at the port in frame
+  g + 4. DEADLINE_MISS and the DEADLINE flag stay 0 although map g + 4
+  missed its DEADLINE. A later slip ends the state.
+
+Every pass that put B inside the drain (offsets of 4 to 500 cycles, at
+CUTOFF 1 and 0) failed in this way, and every pass with B during the run of
+A (700 cycles) delivered map g + 4 in frame g + 2. The symptoms are not
+those of V19 (no frame gets a second map), and we have not read the RTL to
+find the cause.
+
+No other test of the CI list or the long list is known to fail. On the
+current RTL this holds for the tests that have run on it. The long list has not run
 on it as a whole, and the last whole run of the CI list was on the RTL of V16
 (below). The long list passed 50 of 50 runs of both builds in
 one ``make test-long-both`` run on the RTL before V16. On the RTL of V17
@@ -333,9 +363,14 @@ Weaknesses
   tell which cutoff a run belongs to (V19). The count repeats pk_rpt's own
   rule (at most one kept cutoff, never two cutoffs in consecutive cycles), so
   a change of that rule must be made in both units. The assertions of the
-  pk_plan checker catch a mismatch in simulation only. The fault of V19 is
-  made only by unit_plan, because no top-level test puts a cutoff inside
-  pk_rpt's drain.
+  pk_plan checker catch a mismatch in simulation only. cutoff_drain puts
+  a realigned cutoff with its slip inside pk_rpt's drain at the top level,
+  and it fails there (Failing tests).
+- The specification does not say whether a cutoff whose report drain has
+  begun still counts as kept, so that a newer cutoff would replace it.
+  cutoff_drain takes the reading of unit_rpt (rpt_drop): the draining cutoff
+  keeps its run and the newer one waits for it. The block's report port
+  agrees, with a pause for the run of A after its drain.
 - The model cannot see when a run ends, so realign_twice tells it that a run
   lasts from 2,000 to 6,000 cycles, and places both realigned cutoffs within
   1,500 cycles of the cutoff whose run they cut. The lower bound rests on the

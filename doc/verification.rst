@@ -1175,6 +1175,30 @@ their counts and grants against values worked out from the specification.
        discarded by the slip counts in MAP_ABORT as well.
        The test fails when no kept cutoff's map was late (both builds, long
        list)
+   * - cutoff_drain
+     - the population of realign_twice without notices, with CUTOFF 1 in four
+       passes and CUTOFF 0 in three. Each pass starts with a slip in
+       mid-frame, so that it does not inherit what a failing pass left. From
+       the cutoff of a frame g on, 2,400 reports are offered in every cycle.
+       They wait behind the run of g, and a slip 1,000 to 2,400 cycles into
+       frame g keeps the realigned cutoff A behind 512 of them. Their drain
+       starts when the run of g ends and took 511 cycles in every pass of
+       ``make test-long TEST=cutoff_drain``, so
+       the block applies one report a cycle and the FIFO fills only behind a
+       run. A second slip is placed 4 to 700 cycles after the first report
+       that the port takes again. The realigned cutoff B then comes in the
+       cycle of its slip, inside the drain of A or, for the 700-cycle passes,
+       during the run of A. A pass counts as inside the drain when the port
+       takes a report at least 8 cycles after B and before the pause of A's
+       run, and the test fails when no pass does. The maps of g + 2 and
+       g + 3 may come only as a header and an aborted trailer with no record.
+       No frame may get a second map header. Maps g + 4 to g + 6 must arrive
+       whole in the frame that plans them, g + 4 after the pause of A's run,
+       and every record and strobe is compared with the model. Every report
+       must be taken by frame g + 4, and SLIP, RPT_ACCEPTED and RPT_DROP_TAG
+       must match the slips made and the model. The model keeps both run
+       bounds at 0, because B does not replace A, so it runs A and B at their
+       cutoffs in the block's order (both builds, long list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around

@@ -1077,6 +1077,7 @@ module tb_top;
 `include "realign_busy.sv"
 `include "realign_twice.sv"
 `include "realign_deadline.sv"
+`include "cutoff_drain.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1094,7 +1095,7 @@ module tb_top;
                            "commit_range_fit", "commit_index", "commit_profile_index", "commit_cutoff",
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
                            "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
-                           "realign_deadline"};
+                           "realign_deadline", "cutoff_drain"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1160,6 +1161,7 @@ module tb_top;
   `PK_TEST(strobe_passed)
   `PK_TEST(realign_twice)
   `PK_TEST(realign_deadline)
+  `PK_TEST(cutoff_drain)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
