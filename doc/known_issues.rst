@@ -9,9 +9,11 @@ reported without failing it.
 Failing tests
 -------------
 
-cutoff_drain (long list) fails on the current RTL in both builds, with seeds
-1 and 2 in the full build and seed 1 in the min build (``make test-long
-TEST=cutoff_drain``). A realigned cutoff B with its slip in the same cycle,
+cutoff_drain (long list) fails on the current RTL in both builds (``make
+test-long TEST=cutoff_drain``). The test as committed ran with seed 1 in the
+full build. An earlier form with ten passes and no mid-frame slip ran with
+seeds 1 and 2 in the full build and seed 1 in the min build, and failed in
+the same way in each. A realigned cutoff B with its slip in the same cycle,
 inside the drain of the reports that wait for a kept cutoff A, loses the
 start of its run. The case, in cycles from word 0 of frame g at CUTOFF 1 and
 with every allocation backlogged, is as follows.
@@ -20,7 +22,8 @@ with every allocation backlogged, is as follows.
   512 of them wait behind the run of g. A strobe for frame g + 1 at cycle
   1,000 keeps cutoff A. The port takes reports again from cycle 4,008, the
   drain of A, and a strobe for frame g + 2 at cycle 4,012 brings B and its
-  slip in cycle 4,013, with most of the 512 reports still waiting.
+  slip in cycle 4,013, with most of the 512 reports still waiting. The
+  cycles are those of the full build, seed 1.
 - Expected: the run of A is discarded and the run of B starts when it ends.
   Map g + 4 comes in frame g + 2, its strobes fire in frame g + 4, and the
   waiting reports are taken after the run of B.
@@ -31,11 +34,14 @@ with every allocation backlogged, is as follows.
   Every later map also comes in the frame before its own instead of two
   frames before, and hundreds of reports still wait at the port in frame
   g + 4. DEADLINE_MISS and the DEADLINE flag stay 0 although map g + 4
-  missed its DEADLINE. A later slip ends the state.
+  missed its DEADLINE.
 
 Every pass that put B inside the drain (offsets of 4 to 500 cycles, at
 CUTOFF 1 and 0) failed in this way, and every pass with B during the run of
-A (700 cycles) delivered map g + 4 in frame g + 2. The symptoms are not
+A (700 cycles) delivered map g + 4 in frame g + 2. The mid-frame slip that
+starts each pass does not end the late state, so a pass after a failing one
+still sees late maps and missing strobes before its own slips. By its second
+slip the state had ended in every pass. The symptoms are not
 those of V19 (no frame gets a second map), and we have not read the RTL to
 find the cause.
 

@@ -1178,7 +1178,8 @@ their counts and grants against values worked out from the specification.
    * - cutoff_drain
      - the population of realign_twice without notices, with CUTOFF 1 in four
        passes and CUTOFF 0 in three. Each pass starts with a slip in
-       mid-frame, so that it does not inherit what a failing pass left. From
+       mid-frame, which does not clear the state that the failure under
+       Failing tests in the known issues leaves. From
        the cutoff of a frame g on, 2,400 reports are offered in every cycle.
        They wait behind the run of g, and a slip 1,000 to 2,400 cycles into
        frame g keeps the realigned cutoff A behind 512 of them. Their drain

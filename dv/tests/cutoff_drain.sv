@@ -105,7 +105,7 @@
     bit started_a;
     bit hit;
 
-    // A slip in mid-frame first, so that a pass does not start from what a failing one left.
+    // slip in mid-frame
     wait_frame_mod3(0);
     sink.discarded_through = tb_frame + 2;
     cut_slip(frame_start(tb_frame) + 30000, tb_frame + 2, started_p);
