@@ -10,10 +10,9 @@ Failing tests
 -------------
 
 cutoff_drain (long list) fails on the current RTL in both builds (``make
-test-long TEST=cutoff_drain``). The test as committed ran with seed 1 in the
-full build. An earlier form with ten passes and no mid-frame slip ran with
-seeds 1 and 2 in the full build and seed 1 in the min build, and failed in
-the same way in each. A realigned cutoff B with its slip in the same cycle,
+test-long TEST=cutoff_drain``). It ran with seeds 1 and 2 in the full build
+and seed 1 in the min build, and failed in the same way in each, as did an
+earlier form with ten passes and no mid-frame slip. A realigned cutoff B with its slip in the same cycle,
 inside the drain of the reports that wait for a kept cutoff A, loses the
 start of its run. The case, in cycles from word 0 of frame g at CUTOFF 1 and
 with every allocation backlogged, is as follows.
