@@ -476,8 +476,8 @@ at each cutoff, so the run of the newer cutoff gets nothing of the dropped
 frame. pk_dba and pk_plan latch their frame only at ``run_cutoff``, which the
 dropped cutoff never gives. The window that pk_range placed for the dropped frame is
 cancelled by the slip before the newer cutoff, like any window of a
-discarded frame, unless that slip comes in the three cycles before pk_range
-places it (Known issues).
+discarded frame, also when that slip comes before pk_range places it (Quiet
+windows).
 
 Capacity and grants
 ~~~~~~~~~~~~~~~~~~~
@@ -856,6 +856,14 @@ ranged ONU up, and from 0), two cycles after the cutoff. The EqD is formed from
 the measured offset into the window with one subtract and a shift, so no divide
 is needed. Ranging results have their own queue and output buffer, served ahead
 of the other updates.
+
+The decision of a cutoff is taken three cycles after it. A slip in those
+cycles, or in the decision cycle itself, has already discarded the frame, so
+pk_range_win keeps it in ``slip_seen_reg`` and drops the window as it is taken.
+The decision stands, so a discovery request is cleared and the next search
+starts after the ONU, but no window is outstanding, no attempt is counted and
+pk_plan gets the decision as an empty beat. A slip in the cycle of the cutoff belongs to
+the time before it and does not drop the window.
 
 Configuration buses
 ~~~~~~~~~~~~~~~~~~~

@@ -458,6 +458,21 @@ the reference model together.
        both builds), unit_ctx (a monitor op that closes a one-sample block,
        then a debug read of the ONU, and random monitor ops against the
        model)
+   * - V22
+     - pk_range takes the decision of a cutoff three cycles after it. A slip
+       in those cycles discarded the frame planned from that cutoff but did
+       not cancel the window decided for it, so the window waited for a
+       burst that no map granted. The ONU's ranging failed or retried, with
+       the attempt counted, and a discovery window was placed for nothing.
+     - serious
+     - pk_range_win records a slip that comes after a cutoff and up to its
+       decision. The window is then decided and dropped in the same cycle,
+       as a cancel, and pk_plan gets an empty beat for it. A slip in the
+       cycle of the cutoff still counts for the time before it.
+     - range_slip (long list, both builds, strobes 0 to 3 cycles after the
+       cutoff), unit_range (window phase: a slip 1, 2 and 3 cycles after a
+       cutoff on three ranging windows, each ranged at the next cutoff, and
+       one on a discovery window, which is not decided again)
 
 Budgets checked by the review
 -----------------------------

@@ -9,21 +9,6 @@ reported without failing it.
 Failing tests
 -------------
 
-- range_slip (long list) fails in both builds, seeds 1 and 2
-  (``make test-long TEST=range_slip``, current RTL). In each pass a commit
-  puts one ONU in MODE 1, so the cutoff of the swap frame F (frame cycle
-  50,000) decides its ranging window for frame F + 2, with RANGE_RETRY 1.
-  A frame strobe 0, 1 or 2 cycles after that cutoff realigns. The specification
-  cancels the window, so we expect a new window in map F + 3, the EqD update
-  in map F + 6, the ONU in service with its EqD in frame F + 5 and no
-  attempt counted. The block sends no map for frame F + 2, which is allowed,
-  but no window record either in maps F + 3 to F + 6. In frame F + 5 the
-  ONU's context reads state 5 (ranging failed) with EqD 0, RANGE_FAIL has
-  counted once and its flag is set, and the scoreboard reports the missing
-  window record and its three strobes in frame F + 3. A strobe 3 cycles
-  after the cutoff gives what the specification says. This is the weakness
-  of pk_range under Weaknesses.
-
 - cutoff_drain (long list) fails on the current RTL in both builds (``make
 test-long TEST=cutoff_drain``). It ran with seeds 1 and 2 in the full build
 and seed 1 in the min build, and failed in the same way in each, as did an
@@ -373,12 +358,6 @@ Weaknesses
 - realign_deadline accepts either count of DEADLINE_MISS for a map whose
   trailer is taken in the DEADLINE cycle itself, so that boundary is not
   checked.
-- pk_range places the window of a cutoff three cycles after it. A slip in
-  those cycles discards the frame but does not cancel a window placed after
-  it, so the window waits for a burst that no map grants, and its ranging
-  fails or retries. We found this by reading the RTL, and range_slip makes
-  it with strobes 0 to 2 cycles after the cutoff (Failing tests). It ran
-  only with RANGE_RETRY 1, so the retry at larger values is not measured.
 - The coverage report takes its counts from the lcov trace of
   ``verilator_coverage``. It marks the line of an ``if`` as hit when only the
   ``else`` arm runs, and it counts a line that two builds share as a branch,

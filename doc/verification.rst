@@ -320,8 +320,11 @@ Unit tests
        window rules, with a fast time base: the list per cutoff, placement in
        one or two parts, EqD at random, at exactly EQD_MAX and one bit beyond,
        silent and double answers with retries and the failure, a discovery log
-       overflow, a window cancelled by an aborted map, a suspended ONU ranged
-       again to the same EqD, a drift correction and its done notice
+       overflow, a window cancelled by an aborted map, windows cancelled by a
+       slip 1, 2 or 3 cycles after their cutoff (three ranging windows, ranged
+       at the next cutoff, and a discovery window, not decided again), a
+       suspended ONU ranged again to the same EqD, a drift correction and its
+       done notice
 
 Top-level tests of the main path
 --------------------------------

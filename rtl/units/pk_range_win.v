@@ -221,6 +221,11 @@ module pk_range_win (
   wire take_kind = !take_rng;
   wire take_one = !place_two[take_kind];
 
+  // A slip after a cutoff and before its decision is taken discards the frame
+  // planned from that cutoff. Its window is decided and then dropped at once.
+  reg slip_seen_reg;
+  wire take_drop = take && (slip_seen_reg || tb_slip);
+
   wire cancel_abort = done_valid && done_aborted &&
       ((done_tag == win_tag_reg) || (two_reg && (done_tag == win_tag_reg + 1'b1)));
   wire cancel_swap = cfg_swap && !kind_disc_reg && cfg_onu_changed[onu_reg];
@@ -253,7 +258,7 @@ module pk_range_win (
       end
       if (c2_reg && !list_p2_reg) begin
         list_reg <= 1'b1;
-        list_empty_reg <= !take;
+        list_empty_reg <= !take || take_drop;
       end
     end
   end
@@ -275,6 +280,18 @@ module pk_range_win (
     gword_reg,
     wblen_reg[9:0]
   };
+
+  // SLIPS BEFORE THE DECISION
+  // A slip that also follows a newer cutoff stays set for the decision of that one.
+  always @(posedge clk) begin
+    if (rst) begin
+      slip_seen_reg <= 1'b0;
+    end else if (tb_slip && (c0_reg || c1_reg)) begin
+      slip_seen_reg <= 1'b1;
+    end else if (c2_reg) begin
+      slip_seen_reg <= 1'b0;
+    end
+  end
 
   // WINDOW CONTROL
   always @(posedge clk) begin
@@ -351,7 +368,7 @@ module pk_range_win (
         out_reg <= 1'b0;
       end
 
-      if (cancel) begin
+      if (cancel || take_drop) begin
         out_reg     <= 1'b0;
         p2_pend_reg <= 1'b0;
       end

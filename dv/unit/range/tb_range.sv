@@ -457,6 +457,8 @@ module tb_range;
   int disc_answers = 40;
   int period_cnt = 0;
   bit slip_next = 0;
+  int slip_early = 0;  // cycles from the cutoff to a slip before the decision
+  int n_slip_early = 0;
   bit swap_next = 0;
   bit enter_m[NONU];  // enters service when its update is delivered
 
@@ -675,6 +677,20 @@ module tb_range;
     p2 = p2_next && win_out;
     p2_next = 0;
     if (!p2) model_decide(n);
+
+    // a slip before the decision is taken cancels the window of this cutoff
+    if (slip_early != 0 && !p2 && win_out && win.t == t) begin
+      repeat (slip_early - 1) @(posedge clk);
+      tb_slip <= 1'b1;
+      @(posedge clk);
+      tb_slip <= 1'b0;
+      slip_early = 0;
+      win_out = 0;
+      p2_next = 0;
+      n_cancel++;
+      n_slip_early++;
+    end
+
     t0 = cyc;
     while (!qw_valid) begin
       @(posedge clk);
@@ -1032,6 +1048,25 @@ module tb_range;
     slip_next = 1;
     run_frames(6);
 
+    // a slip 1 to 3 cycles after the cutoff cancels the window it decided,
+    // and the ONU is ranged at the next cutoff
+    for (int k = 1; k <= 3; k++) begin
+      swap_range(100 + k, $urandom_range(0, 1600000));
+      slip_early = k;
+      run_frames(6);
+    end
+
+    // the same for a discovery window, which is not decided again
+    @(posedge clk);
+    disc_now <= 1'b1;
+    @(posedge clk);
+    disc_now <= 1'b0;
+    disc_pend = 1;
+    slip_early = 3;
+    run_frames(3);
+    if (n_slip_early != 4 || slip_early != 0)
+      fail($sformatf("%0d windows cancelled by an early slip", n_slip_early));
+
     // a swap cancels the window of its ONU
     swap_range(96, $urandom_range(0, 1600000));
     swap_next = 1;
@@ -1077,7 +1112,7 @@ module tb_range;
     repeat (4000) @(posedge clk);
     check_state("at the end of the window phase");
     if (exp_done_onu.size() != 0) fail("update done not reported");
-    if (n_ok != 9 || n_failed != 1 || n_two < 2 || n_cancel != 3 || n_done < 9 || n_straddle == 0)
+    if (n_ok != 12 || n_failed != 1 || n_two < 2 || n_cancel != 7 || n_done < 9 || n_straddle == 0)
       fail($sformatf("window coverage: ranged %0d failed %0d two-part %0d cancelled %0d done %0d",
                      n_ok, n_failed, n_two, n_cancel, n_done));
     $display("range: windows %0d, ranged %0d, failed %0d, two-part %0d, cancelled %0d, log overflow %0d",
