@@ -56,6 +56,16 @@ full build have run and passed. On the current RTL realign_twice and
 realign_deadline pass in both builds, and unit_rpt passes seeds 1 to 12
 (``make test TEST=unit_rpt SEED=n``).
 
+The fix of V22 changed pk_range_win alone. On its RTL range_slip passed in
+both builds with seeds 1 and 2, and unit_range passed with seeds 1 and 2.
+range_max, range_log, range_rst, range_split, range_frame_end,
+strobe_realign and realign_twice passed in both builds, and range_drift,
+range_again and range_short in the full build, each with seed 1
+(``make test-long TEST=x``, and ``make test TEST=x`` for unit_range and
+range_short). Lint of both builds and the elaboration of the full build also
+passed. Every other result on this page that names the current RTL was
+measured on the RTL before V22.
+
 Targets and checks not yet run
 ------------------------------
 
@@ -263,6 +273,11 @@ Verification gaps
   4,056. realign_backlog turns aging off and realigns at CUTOFF 1 against
   backlogged runs. The figures come from ``make test-long BUILD=full
   TEST=realign_busy`` and ``TEST=realign_backlog`` on the current RTL.
+- A slip between a cutoff and its decision is tested on first ranging
+  windows (range_slip at RANGE_RETRY 1, unit_range at 3) and on a discovery
+  window. A retry window dropped this way, and a slip in the cycle of a
+  realigned cutoff, which must leave that cutoff's window in place, are not
+  tested, and their handling rests on reading the RTL.
 
 Weaknesses
 ----------
