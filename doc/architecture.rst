@@ -451,12 +451,13 @@ Reports after the mark stay in the FIFO until ``dba_done``.
 
 A realign can bring a cutoff while the run before is still going. pk_rpt
 keeps that cutoff (its frame, its frame modulo 3 and the number of reports
-then in the FIFO) and starts its drain at ``dba_done``. pk_dba latches the
-run's frame from ``run_frame`` and ``run_mod3`` of pk_rpt at ``run_cutoff``,
-which pulses when a drain starts, and not at ``tb_cutoff``, so a cutoff
-during a run does not change the frame that run plans. pk_plan latches its
-frame from ``run_frame`` at ``run_cutoff`` too, and takes it at
-``run_start``, which comes after the run before has closed.
+then in the FIFO) and starts its drain at ``dba_done``. A cutoff that comes
+during a drain is kept in the same way, and the draining cutoff still gets
+its run. pk_dba latches the run's frame from ``run_frame`` and ``run_mod3``
+of pk_rpt at ``run_cutoff``, which pulses when a drain starts, and not at
+``tb_cutoff``, so a cutoff during a run does not change the frame that run
+plans. pk_plan latches its frame from ``run_frame`` at ``run_cutoff`` too,
+and takes it at ``run_start``, which comes after the run before has closed.
 
 A slip discards the run of every cutoff before it, and a slip in the cycle of
 a cutoff counts only for the cutoffs before that one. Because ``run_cutoff``
@@ -843,10 +844,20 @@ pk_range offers pk_plan one window list per cutoff on ``qw_valid``,
 ``qw_start``, ``qw_words``, ``qw_last`` and ``qw_info`` (the ``PK_QWI_`` fields:
 kind, ONU, whether the part holds the window start, its end and the grant, the
 grant word and the answer length). An empty list is one beat of no words, and
-pk_plan waits for the list before it counts the obstacles. pk_plan writes the
-ranging or discovery record when the placement reaches a part that holds the
-grant, and one descriptor per part with the absent strobes set to
-``PK_BD_NONE``.
+pk_plan waits for the list before it counts the obstacles.
+
+pk_range holds a single list, and each cutoff replaces it, so the list on
+offer always belongs to the newest cutoff. A run that starts after a newer
+cutoff has come (pk_plan still counts a waiting cutoff, or a cutoff comes in
+the cycle of ``run_start``) must not take it, or the run of that cutoff waits
+for the list of the cutoff after it and every later map comes a frame late.
+pk_plan therefore gives such a run an empty list of its own and holds
+``qw_ready`` low for it. A newer cutoff can only come there after a slip, so
+that run is always discarded.
+
+pk_plan writes the ranging or discovery record when the placement reaches a
+part that holds the grant, and one descriptor per part with the absent
+strobes set to ``PK_BD_NONE``.
 
 The window geometry depends only on the active globals and profile 0, so
 pk_range recomputes it for both kinds in a free-running pipeline, one carry

@@ -62,7 +62,7 @@ Findings
      - The loop is precompute and select: one subtract whose sign picks the
        result.
      - ``make synth``: the worst ``clk`` path into pk_dba has +318.4 ps of
-       setup slack at WC before placement (current RTL).
+       setup slack at WC before placement (RTL before V21).
        ``make pnr UNIT=pk_dba``: routed with no DRC violation, setup slack
        +259.4 ps at WC and +858.9 ps at BC, hold slack +8.8 ps and +12.6 ps
        (RTL of V16. The files of pk_dba have not changed since)
@@ -458,6 +458,28 @@ the reference model together.
        both builds), unit_ctx (a monitor op that closes a one-sample block,
        then a debug read of the ONU, and random monitor ops against the
        model)
+   * - V21
+     - A realigned cutoff B that came while pk_rpt drained the reports of an
+       earlier cutoff A, before A's run started, left pk_plan a frame behind.
+       pk_range holds one quiet window list and replaced A's with B's at B,
+       so the discarded run of A took B's list, and the run of B waited in
+       the observation step for the list of the next cutoff. With 1,024
+       backlogged allocations at CUTOFF 1, map g + 4 came in frame cycle
+       3,982 of frame g + 3 instead of frame g + 2, none of its strobes fired,
+       the report port stayed closed until the cutoff of g + 3, and every
+       later map came a frame late until a later slip. DEADLINE_MISS stayed 0
+       because the map was not yet planned at its DEADLINE.
+     - serious
+     - A run that starts while pk_plan counts a waiting cutoff, or with a
+       cutoff in the cycle of ``run_start``, gets an empty window list from
+       pk_plan and leaves the one on offer for the newer cutoff's run. The
+       specification now says that a cutoff during a drain is kept and does
+       not replace the draining one (Frame timeline). pk_rpt is unchanged.
+     - cutoff_drain (long list, both builds, four passes at CUTOFF 1 and
+       three at CUTOFF 0 with B inside the drain of A or during its run),
+       unit_plan (the runs that see a later cutoff between ``run_cutoff``
+       and ``run_start`` take no window list, and the next run takes the
+       one on offer)
 
 Budgets checked by the review
 -----------------------------

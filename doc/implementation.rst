@@ -25,8 +25,10 @@ Vn itself.
 - After V16 came the moved-bit tiles (the register-file tiles of V14, with a
   write-mask option of the RAM wrapper that only pk_rpt uses), V20 (pk_ctx
   and pk_csr_table), V17 (pk_brx and pk_brx_queue), V18 (pk_notice,
-  pk_rpt and the wiring of pk_top) and V19 (pk_plan and its wiring). The
-  current RTL has all of them.
+  pk_rpt and the wiring of pk_top) and V19 (pk_plan and its wiring).
+- RTL of V21 adds V21, a flop and the gating of the window list inputs in
+  pk_plan. No figure of these notes was measured on it, so "current RTL"
+  below stands for the RTL before V21.
 
 A unit run made on the RTL of V16 can instead be labelled by the next change
 that touches the unit, for example "RTL before V17" for the layout of pk_brx.

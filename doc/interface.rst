@@ -338,6 +338,12 @@ SLIP flag and counter record it. A report counts in the run of a kept cutoff
 when it was accepted before that cutoff, also when an earlier kept cutoff was
 dropped.
 
+Once the reports accepted before a cutoff are being applied, that cutoff is
+no longer kept, and a cutoff that comes in that time does not replace it. The
+earlier cutoff keeps its run, and the new cutoff is kept until that run ends.
+The new cutoff always follows a realign, so the earlier run is discarded and
+its frame gets no map.
+
 The run of a kept cutoff starts up to one run length late, about 4,660 cycles
 with 1,024 backlogged allocations (``make test TEST=map_deadline``, README),
 and its map is late by as much. Such a map is treated like any late map. If it

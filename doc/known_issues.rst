@@ -10,7 +10,7 @@ Failing tests
 -------------
 
 - range_slip (long list) fails in both builds, seeds 1 and 2
-  (``make test-long TEST=range_slip``, current RTL). In each pass a commit
+  (``make test-long TEST=range_slip``, RTL before V21). In each pass a commit
   puts one ONU in MODE 1, so the cutoff of the swap frame F (frame cycle
   50,000) decides its ranging window for frame F + 2, with RANGE_RETRY 1.
   A frame strobe 0, 1 or 2 cycles after that cutoff realigns. The specification
@@ -24,52 +24,25 @@ Failing tests
   after the cutoff gives what the specification says. This is the weakness
   of pk_range under Weaknesses.
 
-- cutoff_drain (long list) fails on the current RTL in both builds (``make
-test-long TEST=cutoff_drain``). It ran with seeds 1 and 2 in the full build
-and seed 1 in the min build, and failed in the same way in each, as did an
-earlier form with ten passes and no mid-frame slip. A realigned cutoff B with its slip in the same cycle,
-inside the drain of the reports that wait for a kept cutoff A, loses the
-start of its run. The case, in cycles from word 0 of frame g at CUTOFF 1 and
-with every allocation backlogged, is as follows.
-
-- Stimulus: 2,400 valid reports are offered in every cycle from cycle 2, and
-  512 of them wait behind the run of g. A strobe for frame g + 1 at cycle
-  1,000 keeps cutoff A. The port takes reports again from cycle 4,008, the
-  drain of A, and a strobe for frame g + 2 at cycle 4,012 brings B and its
-  slip in cycle 4,013, with most of the 512 reports still waiting. The
-  cycles are those of the full build, seed 1.
-- Expected: the run of A is discarded and the run of B starts when it ends.
-  Map g + 4 comes in frame g + 2, its strobes fire in frame g + 4, and the
-  waiting reports are taken after the run of B.
-- Seen: the run of A is discarded (no map of g + 3), but after the drain of
-  B (5 reports) the port holds TREADY low until the cutoff of frame g + 3.
-  Map g + 4 then comes in frame cycle 3,982 of frame g + 3, a frame late,
-  with every record as the model's, and none of its receiver strobes fires.
-  Every later map also comes in the frame before its own instead of two
-  frames before, and hundreds of reports still wait at the port in frame
-  g + 4. DEADLINE_MISS and the DEADLINE flag stay 0 although map g + 4
-  missed its DEADLINE.
-
-Every pass that put B inside the drain (offsets of 4 to 500 cycles, at
-CUTOFF 1 and 0) failed in this way, and every pass with B during the run of
-A (700 cycles) delivered map g + 4 in frame g + 2. The mid-frame slip that
-starts each pass does not end the late state, so a pass after a failing one
-still sees late maps and missing strobes before its own slips. By its second
-slip the state had ended in every pass. The symptoms are not
-those of V19 (no frame gets a second map), and we have not read the RTL to
-find the cause.
-
 No other test of the CI list or the long list is known to fail. On the
-current RTL this holds for the tests that have run on it. The long list has not run
-on it as a whole, and the last whole run of the CI list was on the RTL of V16
-(below). The long list passed 50 of 50 runs of both builds in
-one ``make test-long-both`` run on the RTL before V16. On the RTL of V17
-unit_brx, unit_brx_edge, unit_brx_slip and unit_brx_passed (seeds 1 to 8),
-unit_tbase, smoke (both builds), strobe_cross, strobe_realign (long list, both
-builds), the proof brx_queue, lint of both builds and the elaboration of the
-full build have run and passed. On the current RTL realign_twice and
-realign_deadline pass in both builds, and unit_rpt passes seeds 1 to 12
-(``make test TEST=unit_rpt SEED=n``).
+current RTL (of V21) this holds for the tests that have run on it, listed
+below. The long list has not run on it as a whole, and the last whole run of
+the CI list was on the RTL of V16 (below). The long list passed 50 of 50 runs
+of both builds in one ``make test-long-both`` run on the RTL before V16. On
+the RTL of V17 unit_brx, unit_brx_edge, unit_brx_slip and unit_brx_passed
+(seeds 1 to 8), unit_tbase, smoke (both builds), strobe_cross, strobe_realign
+(long list, both builds), the proof brx_queue, lint of both builds and the
+elaboration of the full build have run and passed. On the RTL before V21
+realign_twice and realign_deadline passed in both builds, and unit_rpt passed
+seeds 1 to 12 (``make test TEST=unit_rpt SEED=n``).
+
+On the current RTL these have run and passed:
+
+- cutoff_drain at seeds 1 and 2 in the full build and seed 1 in the min
+  build (``make test-long TEST=cutoff_drain SEED=n``)
+- unit_plan at seeds 1 to 4 (``make test TEST=unit_plan SEED=n``)
+- realign_twice and strobe_realign in the full build (long list)
+- lint of both builds and the elaboration of the full build
 
 Targets and checks not yet run
 ------------------------------
@@ -78,9 +51,9 @@ Targets and checks not yet run
   at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
   pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range and
   pk_mon (Layout in the implementation notes). The layouts of pk_ctx,
-  pk_notice, pk_rpt and pk_plan are of the current RTL. pk_brx's is of the
-  RTL before V17. pk_map and the reduced pk_csr
-  have no finished layout (next two items), so ``make pnr`` misses its
+  pk_notice and pk_rpt are of the current RTL, pk_plan's is of the RTL
+  before V21 and pk_brx's of the RTL before V17. pk_map and the reduced
+  pk_csr have no finished layout (next two items), so ``make pnr`` misses its
   target. The layouts ran beside other
   runs, so no run time comes from a quiet machine.
 - pk_map has no finished layout after three attempts. The first stopped in
@@ -119,7 +92,7 @@ Targets and checks not yet run
   the unused upper address bits, while the flow's own elaboration of the same
   build reports none.
 - Hold before placement at the fast corner is -2.3 ps (``make synth``,
-  current RTL). Its hold report lists 80 endpoints, all write pins of
+  RTL before V21). Its hold report lists 80 endpoints, all write pins of
   register files driven straight from flops, with ideal clocks and no wires:
   48 on the monitor's payload file and 32 on the discovery log of pk_range.
   It is left to the hold repair of the layout. The fake macros have one
@@ -151,7 +124,7 @@ Targets and checks not yet run
   +12.1 ps. These endpoints are left to the hold repair of the layout.
 - ``make gate`` and ``make xcheck-gate`` have not run to the end with the
   cell models that Yosys now writes from the liberty files. ``make gate`` on
-  the netlist of the current RTL verilated it, and its C++ build was ended
+  the netlist of the RTL before V21 verilated it, and its C++ build was ended
   for lack of memory (Gate-level checks in the implementation notes).
 - ``make gate`` runs one test, strobe_short, of the full build, with
   two-state Verilator and zero-delay cells. Its first run on a netlist
@@ -172,21 +145,23 @@ Targets and checks not yet run
   pk_map. The slip during a plan run in pk_plan, missing from the last
   ``make coverage``, is now taken six times by unit_plan. We saw this in an
   instrumented run of unit_plan alone (``COVERAGE=1 scripts/unit.sh
-  unit_plan``, current RTL). The figures of ``make coverage`` were not
+  unit_plan``, RTL before V21). The figures of ``make coverage`` were not
   measured again.
 - The CI run misses the half hour aimed at. Its best time as one run is
   36 min 38 s (``bash .ci/run`` on a clean clone, an earlier revision, little
-  else running). On the current RTL its steps took about 2,080 s in two parts
+  else running). On the RTL before V21 its steps took about 2,080 s in two parts
   beside a synthesis, long tests and layouts (CI time in the implementation
   notes), of which the instrumented CI list took 923 s and the mutant table
   985 s. The proof brx_queue takes about 100 s since V17 (22 s before).
 - The long list has not run as a whole on the current RTL. It passed as a
-  whole, 50 of 50 runs, on the RTL before V16. On the current RTL these long
-  tests have run and passed: saturate_64 (seed 7), range_drift,
+  whole, 50 of 50 runs, on the RTL before V16. On the RTL before V21 these
+  long tests ran and passed: saturate_64 (seed 7), range_drift,
   map_deadline, notice_load, strobe_realign, strobe_passed and realign_busy
   in the full build, and realign_twice and realign_deadline in both builds.
   The CI list, ``make coverage``, ``make formal``, ``make xcheck``,
-  ``make mutants`` and ``make synth`` ran on the current RTL.
+  ``make mutants`` and ``make synth`` ran on the RTL before V21 and have not
+  run on the current RTL. The tests that have run on it are listed under
+  Failing tests.
 - pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
   of the flow on the unit alone
   (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)
@@ -258,7 +233,7 @@ Verification gaps
 - stat_counts aims a STAT_LO read at its clear-all sweep, but the read is
   issued after the sweep has ended, and the test then only notes that the
   meeting case was not reached (``make test TEST=stat_counts``, seed 1,
-  current RTL). A read during a sweep, which must wait for its end and
+  RTL before V21). A read during a sweep, which must wait for its end and
   return 0, is checked in unit_stat only.
 - The commit check has five mutant rows (M21, M74, M75, M76, M78). unit_csr
   kills M75 and M76, and the other three are proved equivalent, so only the
@@ -277,7 +252,7 @@ Verification gaps
   short runs of 16 polls, whose maps end near frame cycle 3,616 instead of
   4,056. realign_backlog turns aging off and realigns at CUTOFF 1 against
   backlogged runs. The figures come from ``make test-long BUILD=full
-  TEST=realign_busy`` and ``TEST=realign_backlog`` on the current RTL.
+  TEST=realign_busy`` and ``TEST=realign_backlog`` on the RTL before V21.
 
 Weaknesses
 ----------
@@ -355,14 +330,23 @@ Weaknesses
   tell which cutoff a run belongs to (V19). The count repeats pk_rpt's own
   rule (at most one kept cutoff, never two cutoffs in consecutive cycles), so
   a change of that rule must be made in both units. The assertions of the
-  pk_plan checker catch a mismatch in simulation only. cutoff_drain puts
-  a realigned cutoff with its slip inside pk_rpt's drain at the top level,
-  and it fails there (Failing tests).
-- The specification does not say whether a cutoff whose report drain has
-  begun still counts as kept, so that a newer cutoff would replace it.
-  cutoff_drain takes the reading of unit_rpt (rpt_drop): the draining cutoff
-  keeps its run and the newer one waits for it. The block's report port
-  agrees, with a pause for the run of A after its drain.
+  pk_plan checker catch a mismatch in simulation only. pk_plan also uses the
+  count to tell when the window list of pk_range already belongs to a newer
+  cutoff (V21), which rests on the argument that a cutoff can come between
+  ``run_cutoff`` and ``run_start`` only after a slip. No assertion checks
+  that argument, because unit_plan also drives a later cutoff there without
+  a slip.
+- pk_map counts a DEADLINE miss only for a map that pk_plan has opened by
+  DEADLINE, so a map that is opened after its DEADLINE and delivered later
+  is not counted. Before V21 map g + 4 of cutoff_drain was such a map. Now
+  the run of a cutoff inside a drain opens its map once that drain, the
+  discarded run and its own drain have ended. DEADLINE lies at least 6,000
+  cycles after the cutoff, and a run alone can take up to 6,000 cycles, so
+  a long drain ahead of a long run could open the map after DEADLINE. This
+  is reasoned, no test makes that case, and pk_map is unchanged.
+- Before V21 none of the receiver strobes of a map that came in the frame
+  before its own fired. With the fix no map comes that late in any test
+  that has run, and we have not found out why those strobes were lost.
 - The model cannot see when a run ends, so realign_twice tells it that a run
   lasts from 2,000 to 6,000 cycles and places both realigned cutoffs within
   1,500 cycles of the cutoff whose run they cut. The lower bound rests on

@@ -243,7 +243,11 @@ Unit tests
        that pk_rpt keeps between ``run_cutoff`` and ``run_start``: with the
        slip of a realign, without a slip, and with a slip and then a cutoff
        that replaces it (``cutoff_drop``). Each run must carry the frame of
-       its own ``run_cutoff``, and the next run plans the kept cutoff
+       its own ``run_cutoff``, and the next run plans the kept cutoff. In
+       these three runs a window list of the newer cutoff is on offer, and
+       they must not take it, so they plan without quiet windows, while the
+       next run must take its own list. Every other run must take each beat
+       of its list once
    * - unit_map
      - CRC-32, frame order, deadline, abort at the abort point, slot states,
        slip, framer backpressure, descriptor and record reads of the ring
@@ -1377,8 +1381,7 @@ their counts and grants against values worked out from the specification.
    * - cutoff_drain
      - the population of realign_twice without notices, with CUTOFF 1 in four
        passes and CUTOFF 0 in three. Each pass starts with a slip in
-       mid-frame, which does not clear the state that the failure under
-       Failing tests in the known issues leaves. From
+       mid-frame. From
        the cutoff of a frame g on, 2,400 reports are offered in every cycle.
        They wait behind the run of g, and a slip 1,000 to 2,400 cycles into
        frame g keeps the realigned cutoff A behind 512 of them. Their drain

@@ -162,6 +162,20 @@ module pk_plan #(
     end
   endgenerate
 
+  // QUIET WINDOW LIST
+  // A run that starts after a newer cutoff gets an empty list, because
+  // pk_range keeps one list and has already replaced this run's with the
+  // newer one. Such a run always follows a slip and is discarded.
+  reg  list_skip_reg;
+  wire obs_qw_ready;
+
+  always @(posedge clk) begin
+    if (rst) list_skip_reg <= 1'b0;
+    else if (run_start) list_skip_reg <= (pend_reg != 2'd0) || tb_cutoff;
+  end
+
+  assign qw_ready = obs_qw_ready && !list_skip_reg;
+
   // OBSTACLES
   wire obs_push;
   wire [74:0] obs_push_data;
@@ -186,11 +200,11 @@ module pk_plan #(
       .pin_onu(pin_onu),
       .pin_prof(pin_prof),
       .pin_last(pin_last),
-      .qw_valid(qw_valid),
-      .qw_ready(qw_ready),
+      .qw_valid(qw_valid || list_skip_reg),
+      .qw_ready(obs_qw_ready),
       .qw_start(qw_start),
-      .qw_words(qw_words),
-      .qw_last(qw_last),
+      .qw_words(list_skip_reg ? {`PK_GRANT_W{1'b0}} : qw_words),
+      .qw_last(qw_last || list_skip_reg),
       .qw_info(qw_info),
       .obs_push(obs_push),
       .obs_data(obs_push_data),

@@ -193,6 +193,8 @@ module tb_plan;
   int cycles;
   bit discard;
   int list_hold = -1;
+  bit list_newer;  // the waiting window list belongs to a newer cutoff
+  int got_lists;
   int eqd_open_cycles;
   bit cut_pending;
   int cut_pending_frame;
@@ -499,9 +501,19 @@ module tb_plan;
   // The window list always comes, an empty one as one beat of no words, and
   // sometimes late.
   task automatic drive_lists();
-    repeat ((list_hold >= 0) ? list_hold : $urandom_range(0, 1) * $urandom_range(0, 12))
-      @(negedge clk);
-    if (qws.size() == 0) begin
+    // pk_range has replaced the list of this run with the newer cutoff's,
+    // which stays on offer for the run after it. pk_plan ends the list step
+    // at once, so the pinned grants come without a delay.
+    if (!list_newer)
+      repeat ((list_hold >= 0) ? list_hold : $urandom_range(0, 1) * $urandom_range(0, 12))
+        @(negedge clk);
+    if (list_newer) begin
+      qw_valid = 1'b1;
+      qw_start = '0;
+      qw_words = '0;
+      qw_last  = 1'b1;
+      qw_info  = '0;
+    end else if (qws.size() == 0) begin
       qw_valid = 1'b1;
       qw_start = 17'($urandom());
       qw_words = '0;
@@ -542,6 +554,10 @@ module tb_plan;
       @(negedge clk);
       pin_valid = 1'b0;
       repeat ($urandom_range(0, 3)) @(negedge clk);
+    end
+    if (list_newer) begin
+      while (!cap_seen) @(negedge clk);
+      qw_valid = 1'b0;
     end
   endtask
 
@@ -609,6 +625,7 @@ module tb_plan;
       if (eqd_ready) eqd_open_cycles++;
       if (map_open) open_seen = 1;
       if (map_close) close_seen = 1;
+      if (qw_valid && qw_ready) got_lists++;
       if (cap_valid) begin
         cap_seen = 1;
         if (cap_free_words != 17'(exp_free) || cap_obstacles != 6'(exp_k) ||
@@ -726,6 +743,10 @@ module tb_plan;
     string how;
     gen_profiles(run % 7 == 3);
     gen_obstacles(mode);
+    // pk_rpt keeps the later cutoff while it drains, so the run still plans
+    // the frame of its own cutoff and the next run plans the later one.
+    list_newer = slip_at inside {SLIP_AT_LATER_CUT, SLIP_NONE_LATER_CUT, SLIP_AT_DROPPED_CUT};
+    if (list_newer) qws.delete();
     model_obstacles();
     eqds.delete();
     n_eqd = $urandom_range(0, 10);
@@ -746,6 +767,7 @@ module tb_plan;
     got_desc.delete();
     got_kept.delete();
     got_drops = 0;
+    got_lists = 0;
     eqd_open_cycles = 0;
     cap_seen = 0;
     open_seen = 0;
@@ -782,9 +804,7 @@ module tb_plan;
       @(negedge clk);
       tb_slip = 1'b0;
     end
-    // pk_rpt keeps the later cutoff while it drains, so the run still plans
-    // the frame of its own cutoff and the next run plans the later one.
-    if (slip_at inside {SLIP_AT_LATER_CUT, SLIP_NONE_LATER_CUT, SLIP_AT_DROPPED_CUT}) begin
+    if (list_newer) begin
       pulse_time(slip_at != SLIP_NONE_LATER_CUT, 1'b1);
       repeat ($urandom_range(0, 5)) @(negedge clk);
     end
@@ -816,6 +836,11 @@ module tb_plan;
     repeat (2) @(posedge clk);
     if (!cap_seen) begin
       $display("ERROR run %0d: no cap_valid", run);
+      errors++;
+    end
+    if (got_lists != (list_newer ? 0 : qws.size() + (qws.size() == 0))) begin
+      $display("ERROR run %0d: %0d window list beats taken with slip %s", run, got_lists,
+               slip_at.name());
       errors++;
     end
     if (open_seen == discard || close_seen == discard) begin
