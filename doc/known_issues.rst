@@ -38,10 +38,13 @@ seeds 1 to 12 (``make test TEST=unit_rpt SEED=n``).
 
 On the current RTL these have run and passed:
 
-- cutoff_drain at seeds 1 and 2 in the full build and seed 1 in the min
-  build (``make test-long TEST=cutoff_drain SEED=n``)
-- unit_plan at seeds 1 to 4 (``make test TEST=unit_plan SEED=n``)
-- realign_twice and strobe_realign in the full build (long list)
+- cutoff_drain at seeds 1 and 2 in both builds (``make test-long
+  TEST=cutoff_drain SEED=n``)
+- unit_plan at seeds 1 to 4 (``make test TEST=unit_plan SEED=n``), and
+  unit_rpt, strobe_passed and report_full of the CI list at seed 1
+- realign_twice, realign_deadline, strobe_realign, strobe_passed,
+  commit_cutoff and swap_deadline of the long list in both builds, and
+  realign_busy, realign_backlog and map_deadline in the full build, at seed 1
 - lint of both builds and the elaboration of the full build
 
 Targets and checks not yet run
