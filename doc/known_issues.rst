@@ -1,188 +1,112 @@
 Known issues
 ============
 
-Each line is a feature not built yet, a target not met, a test that fails or a
+Each line is a target not met, a check not run, a test that fails or a
 weakness found by reasoning or by a probe, with its reason. Failing tests in
 this list also stand in ``dv/known_failures.list``, so they run in CI and are
-reported without failing it.
+reported without failing it. "This revision" is the RTL with V21 and V22 of
+the design review. "RTL before V21" is the same RTL without those two fixes
+(V21 changes pk_plan, V22 pk_range_win).
+
+This revision is not a release. The layouts of pk_map and the reduced pk_csr
+are missing, and synthesis, the gate-level checks and three layouts ran on
+the RTL before V21 (below).
 
 Failing tests
 -------------
 
+No test of the CI list or the long list is known to fail. The long list of both builds passed 57 of 57
+runs in one ``make test-long-both JOBS=3`` on the RTL before V21 (5,003 s on a
+loaded machine). On this revision the CI list passed 48 of 48 in
+``make coverage`` of the CI run, and a ``make test-long-both JOBS=4`` of all
+61 runs, which adds cutoff_drain and range_slip in both builds, was still
+going when this was written, with 32 passed and none failed. Its remaining
+runs are not reported here. The fixes of V21 and V22 were also run with the
+tests their rows in the design review name.
 
-No other test of the CI list or the long list is known to fail. On the
-current RTL (of V21) this holds for the tests that have run on it, listed
-below. The long list has not run on it as a whole, and the last whole run of
-the CI list was on the RTL of V16 (below). The long list passed 50 of 50 runs
-of both builds in one ``make test-long-both`` run on the RTL before V16. On
-the RTL of V17 unit_brx, unit_brx_edge, unit_brx_slip and unit_brx_passed
-(seeds 1 to 8), unit_tbase, smoke (both builds), strobe_cross, strobe_realign
-(long list, both builds), the proof brx_queue, lint of both builds and the
-elaboration of the full build have run and passed. On the RTL before V21
-realign_twice and realign_deadline passed in both builds, and unit_rpt passed
-seeds 1 to 12 (``make test TEST=unit_rpt SEED=n``).
+Missed targets and checks not run
+---------------------------------
 
-On the current RTL these have run and passed:
-
-- cutoff_drain at seeds 1 and 2 in both builds (``make test-long
-  TEST=cutoff_drain SEED=n``)
-- unit_plan at seeds 1 to 4 (``make test TEST=unit_plan SEED=n``), and
-  unit_rpt, strobe_passed and report_full of the CI list at seed 1
-- realign_twice, realign_deadline, strobe_realign, strobe_passed,
-  commit_cutoff and swap_deadline of the long list in both builds, and
-  realign_busy, realign_backlog and map_deadline in the full build, at seed 1
-- lint of both builds and the elaboration of the full build
-
-The fix of V22 changed pk_range_win alone. On its RTL range_slip passed in
-both builds with seeds 1 and 2, and unit_range passed with seeds 1 and 2.
-range_max, range_log, range_rst, range_split, range_frame_end,
-strobe_realign and realign_twice passed in both builds, and range_drift,
-range_again and range_short in the full build, each with seed 1
-(``make test-long TEST=x``, and ``make test TEST=x`` for unit_range and
-range_short). Lint of both builds and the elaboration of the full build also
-passed. Every other result on this page that names the current RTL was
-measured on the RTL before V22.
-
-Targets and checks not yet run
-------------------------------
-
-- ``make pnr`` has a finished layout, with no negative setup or hold slack
-  at either corner and no DRC errors, for pk_tbase, pk_ctx, pk_rpt,
-  pk_notice, pk_stat, pk_plan, pk_brx, pk_dba and the reduced pk_range and
-  pk_mon (Layout in the implementation notes). The layouts of pk_ctx,
-  pk_notice and pk_rpt are of the current RTL, pk_plan's is of the RTL
-  before V21 and pk_brx's of the RTL before V17. pk_map and the reduced
-  pk_csr have no finished layout (next two items), so ``make pnr`` misses its
-  target. The layouts ran beside other
-  runs, so no run time comes from a quiet machine.
 - pk_map has no finished layout after three attempts. The first stopped in
   detailed placement, and the second (halo 2, 25% utilization) left global
-  routing with overflow after 22 of its 30 extra iterations and was ended
-  for lack of time. The third, with the setting now in ``syn/config.mk``
-  (halo 4, 20% utilization, routing layer adjustment 0.20), finished global
-  routing with no overflow, using 14.1% of the routing resources and
-  1,091,975 um of wire, on a die of 314.3 x 314.3 um with its 64
-  register-file macros. Detailed routing reached 10.9 GB within 2 minutes
-  and 18.3 GB at its peak, and a memory guard ended it at about 10% of the
-  first pass, because the machine has 23 GB. We plan fewer, wider macros,
-  for example eight one-port 256 x 256 macros for the two rings, which
-  shrinks the die and with it the memory of the router.
+  routing with overflow after 22 of its 30 extra iterations. The third, with
+  the setting now in ``syn/config.mk`` (halo 4, 20% utilization, routing
+  layer adjustment 0.20), finished global routing with no overflow on a die
+  of 314.3 x 314.3 um with its 64 register-file macros, and its detailed
+  routing was ended by a memory guard at 18.3 GB, at about 10% of the first
+  pass, because the machine has 23 GB. Fewer, wider macros (for example eight
+  one-port 256 x 256 macros for the two rings) would shrink the die and with
+  it the memory of the router. They are not built.
 - The reduced pk_csr (4 slots) has no finished layout after three attempts.
-  The first (40% utilization, 4 threads, RTL before V15) was ended by the
-  kernel for lack of memory in detailed routing at 21.3 GB, with 4,832
-  violations at 70% of the first pass, the furthest it got. At 55% and 2
+  At 40% utilization with 4 threads detailed routing ran out of memory at
+  21.3 GB, with 4,832 violations at 70% of the first pass, the furthest it
+  got. At 55% and at 50% (the setting now in ``syn/config.mk``) with 2
   threads the clock tree step failed, because detailed placement could not
-  place two leaf clock buffers (DPL-0036, 41,802 cells). At 50%, now the
-  setting in ``syn/config.mk``, it failed the same way on one leaf buffer
-  (41,231 cells).
-- The reduced builds of pk_range and pk_mon are not simulated as whole
-  units, and their layouts show area, timing and routability, not function.
-  The 32 list entries of the reduced pk_mon are too few for the densest burst
-  pattern (53 entries at the peak of mon_dense). The window search of
-  pk_range forms the ONU number as the first ONU of the group plus the index
-  in it, which is right for any multiple of 16 ONUs, and unit_range runs the
-  search alone at 48 ONUs as well as at 256. At 256 ONUs the group size is
-  16, so the sum is the concatenation of group and index that the full build
-  had before.
+  place two and then one leaf clock buffer (DPL-0036).
+- ``make synth`` (flat and ``SYNTH_HIERARCHICAL=1``), ``make gate`` and
+  ``make xcheck-gate`` ran on the RTL before V21 and were not run again on
+  this revision. V21 adds one flop and the gating of the window list
+  handshake in pk_plan, and V22 one flop and the drop of a window in
+  pk_range_win.
+- Layouts not made on this revision: pk_plan's is of the RTL before V21.
+  pk_dba's and the reduced pk_mon's are of an earlier RTL that Yosys proved
+  equivalent to this one (Layout in the implementation notes). The reduced
+  pk_range's is of that earlier RTL and before V22, and ties 24 write-mask
+  pins of padding bits high where this RTL ties them low. pk_stat's is of the
+  same earlier RTL, equivalent except for 740 such pins. A layout of pk_stat
+  on this RTL was ended in detailed routing to free the machine for the CI
+  run.
+- Layout run times come from a machine running simulations, synthesis and
+  other layouts at the same time, not from a quiet one. pk_tbase took 31 min
+  with 2 threads beside them, against about 5 min on an idle machine.
+- The reduced builds of pk_range, pk_mon and pk_csr are not simulated as
+  whole units, so their layouts show area, timing and routability, not
+  function. The 32 list entries of the reduced pk_mon are too few for the
+  densest burst pattern (53 at the peak of mon_dense), and the reduced pk_csr
+  drops every write to slots 4 to 31. unit_range runs the window search of
+  pk_range alone at 48 ONUs as well as at 256.
 - An ONU number of 48 or more on an input of the reduced pk_range indexes
-  past its per-ONU vectors. ``verilator --lint-only -Wall
-  -DPK_UNIT_ONUS=48 --top-module pk_range`` gives 52 width warnings for these
-  indexes, the update queue counts and the value RAM addresses, and one for
-  the unused upper address bits, while the flow's own elaboration of the same
-  build reports none.
-- Hold before placement at the fast corner is -2.3 ps (``make synth``,
-  RTL before V21). Its hold report lists 80 endpoints, all write pins of
-  register files driven straight from flops, with ideal clocks and no wires:
-  48 on the monitor's payload file and 32 on the discovery log of pk_range.
-  It is left to the hold repair of the layout. The fake macros have one
-  liberty view, used at both corners.
-- The reduced pk_csr (``-D PK_UNIT_PINS=4``) drops every write to slots 4
-  to 31, so its layout shows area, timing and routability, not function. It
-  was linted with Verilator at 2, 4 and 8 slots and is not simulated, and
-  its slot count is not checked against the power-of-two rule.
+  past its per-ONU vectors. ``verilator --lint-only -Wall -DPK_UNIT_ONUS=48
+  --top-module pk_range`` gives 52 width warnings for these indexes, the
+  update queue counts and the value RAM addresses, and one for the unused
+  upper address bits, while the flow's own elaboration reports none.
 - Without ``PK_UNIT_PINS`` pk_csr is meant to be the same design as before
-  the option was added. Yosys (``equiv_make``, ``equiv_simple``,
-  ``equiv_induct``) proved pk_csr, pk_csr_check and pk_csr_check_pin each
-  equivalent to its earlier RTL, with the other modules as black boxes.
-  The same proof of pk_csr_config, which holds the slot registers, did not
-  finish in the time given (over 16 min in ``equiv_simple``, 7 min in
-  ``equiv_induct``), so that module rests on the tests (unit_csr,
-  commit_traffic, commit_index, commit_range_fit, regs_reset, commit_cutoff,
-  commit_records, commit_flag_clear and swap_move passed in the full build).
-  The harness is not kept in the repository. The synthesis step of the flow
-  on the full unit gave 60,807 cells before the option and 60,674 after,
-  both with 9,225 flops and 18 macros, so its cell count is not exact enough
-  to show that the two are the same. An earlier run of that step gave
-  60,468 cells, and the row of 128 ONUs in the implementation notes was
-  not measured again.
-- pk_mon timed alone (``syn/sta.tcl`` with ``STA_TOP=pk_mon`` on the netlist of
-  the unit synthesis given below) has WC setup +497.1 ps and BC hold -10.4 ps
-  on 60 endpoints, all write pins of its register files: 54 on the payload
-  file at -2.3 ps from the load flops, 6 on the op queue files from unit ports.
-  The same run on the unit before the register files gave +427.6 ps and
-  +12.1 ps. These endpoints are left to the hold repair of the layout.
-- ``make gate`` and ``make xcheck-gate`` have not run to the end with the
-  cell models that Yosys now writes from the liberty files. ``make gate`` on
-  the netlist of the RTL before V21 verilated it, and its C++ build was ended
-  for lack of memory (Gate-level checks in the implementation notes).
+  the option was added. Yosys proved pk_csr, pk_csr_check and
+  pk_csr_check_pin each equivalent to their RTL before the option, with the
+  other modules as black boxes. The same proof of pk_csr_config, which holds
+  the slot registers, did not finish (over 16 min in ``equiv_simple``), so
+  that module rests on the tests. The harness is not kept.
+- pk_csr (64,279 cells), pk_mon (53,018) and pk_range (50,768) are over the
+  40,000 cells of a unit layout at full size (``make synth
+  SYNTH_HIERARCHICAL=1``, RTL before V21). Most of pk_mon is the reset, open,
+  close and extent times of its 64 entries and their compares, which a head
+  window cannot replace (Arrival monitor in the specification).
+- Hold before placement at the fast corner is -2.3 ps in ``make synth`` (80
+  endpoints) and in ``make synth SYNTH_HIERARCHICAL=1`` (85), all write pins
+  of register files driven straight from flops, with ideal clocks and no
+  wires. It is left to the hold repair of the layout, and every finished
+  unit layout has positive hold slack at both corners. The fake macros have
+  one liberty view, used at both corners.
 - ``make gate`` runs one test, strobe_short, of the full build, with
-  two-state Verilator and zero-delay cells. Its first run on a netlist
-  failed at cycle 0, because the framer sink took a beat while ``rst`` was
-  high and the valid flop still held its random start value; the sink now
-  takes no beat in a reset cycle. Cell delays from the layout and the min
-  build were not simulated at gate level.
+  two-state Verilator and zero-delay cells. Cell delays from the layout and
+  the min build were not simulated at gate level.
 - ``make xcheck-gate`` covers 4,000 cycles after reset, so no grant, receiver
   strobe or map record, and not the min build. ``make xcheck`` covers 20,000
   cycles of the RTL, also without grants. Icarus takes the else branch of an
   ``if`` on X, so the RTL run is optimistic, and the Verilator gate run is
   two-state.
-- ``make coverage`` runs the CI list instrumented, and the instrumented
-  simulations take about 1.45 times the CPU time of plain ones. Branches no
-  test of the CI list takes: the saturating arm of ``mod_sat`` (pk_stat),
-  the reset arm of ``frame_tag_reg`` (pk_brx_queue), a read answered with
-  SLVERR (pk_csr_axil), and unreachable ``default`` items in pk_csr_axil and
-  pk_map. The slip during a plan run in pk_plan, missing from the last
-  ``make coverage``, is now taken six times by unit_plan. We saw this in an
-  instrumented run of unit_plan alone (``COVERAGE=1 scripts/unit.sh
-  unit_plan``, RTL before V21). The figures of ``make coverage`` were not
-  measured again.
+- Branches no test of the CI list takes: the saturating arm of ``mod_sat``
+  (pk_stat), the reset arm of ``frame_tag_reg`` (pk_brx_queue), a read
+  answered with SLVERR (pk_csr_axil), and unreachable ``default`` items in
+  pk_csr_axil and pk_map.
 - The CI run misses the half hour aimed at. Its best time as one run is
-  36 min 38 s (``bash .ci/run`` on a clean clone, an earlier revision, little
-  else running). On the RTL before V21 its steps took about 2,080 s in two parts
-  beside a synthesis, long tests and layouts (CI time in the implementation
-  notes), of which the instrumented CI list took 923 s and the mutant table
-  985 s. The proof brx_queue takes about 100 s since V17 (22 s before).
-- The long list has not run as a whole on the current RTL. It passed as a
-  whole, 50 of 50 runs, on the RTL before V16. On the RTL before V21 these
-  long tests ran and passed: saturate_64 (seed 7), range_drift,
-  map_deadline, notice_load, strobe_realign, strobe_passed and realign_busy
-  in the full build, and realign_twice and realign_deadline in both builds.
-  The CI list, ``make coverage``, ``make formal``, ``make xcheck``,
-  ``make mutants`` and ``make synth`` ran on the RTL before V21 and have not
-  run on the current RTL. The tests that have run on it are listed under
-  Failing tests.
-- pk_mon is still over the 40,000 cells of a unit layout. The synthesis step
-  of the flow on the unit alone
-  (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_mon synth``)
-  gives 51,944 cells and 7,493 flops with five register files, against
-  88,117 cells and 13,574 flops with the list payload, the decision times and
-  the op and suspension queues in flops. Most of the rest is the reset, open,
-  close and extent times of the 64 entries and their compares, which a head
-  window cannot replace (Arrival monitor in the specification).
-  The reduced layout run uses an expected-burst list of 32 entries
-  (29,852 cells from the same step with ``VERILOG_TOP_PARAMS="DEPTH 32"``).
-  ``make synth SYNTH_HIERARCHICAL=1`` on the RTL before V15 gives pk_mon 53,127
-  cells and 7,498 flops (91,210 and 13,899 before the register files).
-  pk_csr (64,604) and pk_range (50,079) are also over the limit at full size.
-  pk_rpt grew from 6,368 to 17,018 cells with its record of six runs, and the
-  moved bits took it from 17,280 to 31,217 cells and from 2,905 to 4,961
-  flops while their banks were flops. With one register-file tile per bank,
-  the synthesis step of the flow on pk_rpt alone gives 18,469 standard cells,
-  3,052 flops and 6 macros, against 31,491, 5,040 and 4 with the banks in
-  flops.
+  36 min 38 s on an earlier revision with little else running. On this
+  revision, beside the long list, the instrumented CI list alone took
+  1,819 s, and the mutant step had not finished when this was written, so
+  this revision has no mutant result and no whole-run time.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
-  minimum, not budgets derived from the block, so a port-to-port path in a
-  unit keeps 875 ps.
+  minimum, not budgets derived from the block, so a path between two units
+  has not been timed through a layout.
 - The crossing bound (``set_max_delay -ignore_clock_latency`` between the
   two clocks) is set between clocks rather than on named flops, because
   synthesis renames the payload flops. STA will therefore not flag a new

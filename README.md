@@ -6,6 +6,8 @@ each 125 us frame of 100,000 upstream words, and fires the burst-receiver
 strobes on their words. Verilog-2005 RTL for a 533.33 MHz scheduler clock on
 ASAP7, with a 200 MHz AXI4-Lite control port.
 
+Version 1.0. This revision is not a release: the layouts of pk_map and the reduced pk_csr are missing, and synthesis, the gate-level checks and three unit layouts ran on the RTL before the last two fixes (V21, V22). `doc/known_issues.rst` lists every miss.
+
 ```text
                   +--------------------------------------------------------------+
  AXI4-Lite ------>| pk_csr  registers, flags, counters, shadow/active tables,    |--> irq
@@ -75,65 +77,49 @@ make xcheck-gate                # start from X in Icarus, netlist of make synth
 make pnr UNIT=pk_rpt            # layout of one unit (PNR_UNITS lists them all)
 ```
 
-`bash .ci/run` runs lint and elab of both builds, the proofs (`make formal`),
-the CI test list for both builds instrumented for coverage (`make coverage`,
-whose run decides the tests), the start-from-X check of the RTL (`make
-xcheck`) and the mutants (`make mutants`). Synthesis, the gate-level checks
-and the layout run outside CI. The specification is `doc/interface.rst`, the
-design as built is `doc/architecture.rst`, the test plan is
-`doc/verification.rst`, synthesis, layout and the reduced unit sizes are in
-`doc/implementation.rst`, and `sw/pk_regs.h` is the register header for
-software.
+`bash .ci/run` runs lint and elab of both builds, the proofs, the CI test
+list of both builds instrumented for coverage (whose run decides the tests),
+the start-from-X check of the RTL and the mutants. Synthesis, the gate-level
+checks and the layouts run outside CI. The specification is
+`doc/interface.rst`, the design as built `doc/architecture.rst`, the test
+plan `doc/verification.rst`, and synthesis, layout and the reduced unit
+sizes are in `doc/implementation.rst`. `sw/pk_regs.h` is the register header
+for software.
 
 ## Measured results
 
-Each figure names the make target that measured it and the RTL it ran on, by
-the rows of the design review (Findings from verification). "Before Vn" is
-the RTL without Vn and the changes after it, and "of V16" is the RTL of V16
-without any later change. "Current" is the RTL of this revision, with V17
-to V20. The implementation notes (Revisions) list what each label holds. This
-revision is not a release.
+Each figure names the make target that measured it. "This revision" is the
+RTL of this commit, and "before V21" the same RTL without the fixes V21
+(pk_plan) and V22 (pk_range_win) of the design review.
 
 | Figure | Target | Measured | RTL | Make target |
 |---|---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | current | `make test TEST=saturate_64 SEED=7` |
-| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | current | `make test TEST=saturate_64 SEED=7` |
-| Surplus share against weight | within 2% | 0.01% at worst | current | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | before V16 | `make test TEST=share_1024 SEED=1` |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,659 | current | `make test TEST=map_deadline SEED=1` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | current | `make test TEST=map_deadline SEED=1` |
-| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 checked by the scoreboard, 92 of them in a neighbouring frame) | of V16 | `make test TEST=strobe_cross SEED=1` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112, 0 rogue words | current | `make test TEST=range_drift SEED=1` |
-| DBA run length, 1,024 backlogged allocations | | 3,924 to 3,970 cycles | before V11 | `make test TEST=unit_dba SEED=1` |
-| Densest legal burst pattern, 64 one-word bursts per frame on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V16 | `make test TEST=mon_dense SEED=1` |
-| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (other misses, all as the model predicts: late 8,007, beyond the horizon 7,888, no slot 15,879) | current | `make test TEST=notice_load SEED=1` |
-| Long list, both builds | every run passes | 50 of 50 passed in 3,190 s | before V16 | `make test-long-both JOBS=2` |
-| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,867 of 3,872), 99.6% of branches (4,694 of 4,712), every file at 90% or more, 50 of 50 cover points | current | `make coverage JOBS=8` |
-| Mutants | 30 faults, at most two waived | 51 rows, 41 killed, 10 proved equivalent, none waived or open | current | `make mutants JOBS=8` |
-| Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | current | `make formal FORMAL_JOBS=2` |
-| Whole CI run | half an hour | about 2,080 s (35 min) in two parts (the first stopped at four cover points missing from the test plan, since added), beside a synthesis, long tests and layouts, missed | current | `bash .ci/run` |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +103.4 ps / +896.6 ps | current | `make synth` |
-| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps, missed at the fast corner (flops straight to register-file write pins, left to the hold repair of the layout) | current | `make synth` |
-| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,622.5 ps / +1,754.6 ps | current | `make synth` |
-| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | current | `make synth` |
-| Standard cells and macros | | 283,164 cells (45,216 flops), 172 macros, 92,782 um2 (38,755 um2 of cells) | current | `make synth` |
-| Unit layouts routed, 0 DRC, no negative slack at WC and BC | every unit | 8 units at full size and the reduced pk_range and pk_mon pass, missed for pk_map and the reduced pk_csr, which have no finished layout | per unit, see the implementation notes | `make pnr UNIT=<unit>` |
-| Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words | before V11 | `make gate` |
-| Start from X, RTL in Icarus, every control output known after reset | | 20,000 clk cycles, pass | current | `make xcheck` |
-| Start from X, netlist in Icarus | | 4,000 clk and 1,499 `s_axil_aclk` cycles, pass | before V14 | `make xcheck-gate` |
-
-The saturate_64 figures come from a passing run with every unit connected
-(200 frames, 35,040 strobes all on their words, 197 maps compared record by
-record with the reference model, 0 errors). report_return, in the long list,
-takes ONU 0 out of service for exactly 9, 17 and 100 frames and compares all
-15 estimates on its return with the model. The coverage figures are the lcov
-counts of `verilator_coverage --write-info` over one instrumented run of the
-CI list of both builds (48 passed, 0 failed), after the exclusions of
-`dv/coverage_exclusions.txt`. The timing figures come from synthesis only,
-without placement or wires, and the `s_axil_aclk` slack includes the bound
-of 1,875 ps on every path between the two clocks.
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | this revision | `make test-long-both JOBS=4` (saturate_64, seed 7) |
+| Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | this revision | `make test-long-both JOBS=4` (saturate_64, seed 7) |
+| Surplus share against weight | within 2% | 0.01% at worst | this revision | `make test-long-both JOBS=4` (saturate_64, seed 7) |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | this revision | `make test-long-both JOBS=4` (share_1024) |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,659 | this revision | `make test-long-both JOBS=4` (map_deadline) |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | before V21 | `make test-long-both JOBS=3` (map_deadline) |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps), all 32 ONUs ranged by frame 112 | this revision | `make test-long-both JOBS=4` (range_drift) |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 compared by the scoreboard, 92 in a neighbouring frame) | this revision | `bash .ci/run` (strobe_cross in `make coverage`) |
+| Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V21 | `make test-long-both JOBS=3` (mon_dense) |
+| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 | before V21 | `make test-long-both JOBS=3` (notice_load) |
+| Long list, both builds | every run passes | 57 of 57 passed in 5,003 s on the RTL before V21 (3 jobs, loaded machine). On this revision a run of all 61 was still going when this was written, with 32 passed and none failed, cutoff_drain and range_slip among them | this revision | `make test-long-both JOBS=4` |
+| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,877 of 3,882), 99.6% of branches (4,706 of 4,724), 50 of 50 cover points, CI list 48 passed, 0 failed | this revision | `bash .ci/run` (`make coverage`) |
+| Mutants | 30 faults, at most two waived | not finished when this was written (the last whole run, RTL before V21: 51 rows, 41 killed, 10 proved equivalent, none waived or open) | this revision | `bash .ci/run` (`make mutants`) |
+| Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | this revision | `bash .ci/run` (`make formal FORMAL_JOBS=2`) |
+| Whole CI run | half an hour | not finished when this was written: lint 9 + 8 s, elab 10 + 9 s, formal 225 s, coverage 1,819 s, xcheck 93 s, beside the long list. Missed | this revision | `bash .ci/run` |
+| Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | this revision | `bash .ci/run` (`make xcheck`) |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +103.4 ps / +896.6 ps | before V21 | `make synth` |
+| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps, missed at the fast corner on 80 register-file write pins, which the layouts repair | before V21 | `make synth` |
+| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,622.5 ps / +1,754.6 ps | before V21 | `make synth` |
+| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | before V21 | `make synth` |
+| Standard cells and macros | | 283,164 cells (45,216 flops), 172 macros, 92,782 um2 (38,755 um2 of cells) | before V21 | `make synth` |
+| Unit layouts routed, 0 DRC, no negative slack at WC and BC | every unit | 10 of 12 pass (pk_range, pk_mon at reduced size), missed for pk_map and the reduced pk_csr, which have no finished layout. five ran on the RTL of this revision and two on an earlier RTL proved equivalent to it | per unit, see the implementation notes | `make pnr UNIT=<unit>` |
+| Netlist under strobe_short in Verilator, every record and strobe against the model | 0 errors | pass: 18 maps, 242 records, 194 strobes compared, 0 errors, 144 receiver strobes all on their words | before V21 | `make gate` (netlist of `make synth SYNTH_HIERARCHICAL=1`) |
+| Start from X, netlist in Icarus | | 4,000 `clk` and 1,499 `s_axil_aclk` cycles, pass | before V21 | `make xcheck-gate` (same netlist) |
 
 ## Known issues
 
-Targets missed, checks not yet run, verification gaps and weaknesses are
-listed in `doc/known_issues.rst`.
+Missed targets, checks not run, failing tests, verification gaps and
+weaknesses are listed in `doc/known_issues.rst`.
