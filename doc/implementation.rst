@@ -517,8 +517,7 @@ CI time
 
 One ``bash .ci/run`` on a clean clone of this revision with an empty HOME,
 on a machine with ``nproc`` 8, beside a ``make test-long-both JOBS=4`` of the
-same revision. The mutant step had not finished when these notes were
-written, so the whole run has no time here.
+same revision. It passed.
 
 .. list-table::
    :header-rows: 1
@@ -544,7 +543,11 @@ written, so the whole run has no time here.
      - 93 s
    * - Mutant table with its proofs
      - ``make mutants JOBS=8``
-     - not finished when written
+     - 2,001 s (51 rows, 41 killed, M11, M12, M16, M21, M42, M70, M71, M73,
+       M74 and M78 proved equivalent, none waived or open)
+   * - Whole run
+     - ``bash .ci/run``
+     - 4,186 s (70 min)
 
 The best whole-run figure as one run is 36 min 38 s, from a run on an
 earlier revision with little else running, so the half hour is missed.

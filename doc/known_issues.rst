@@ -20,7 +20,7 @@ runs in one ``make test-long-both JOBS=3`` on the RTL before V21 (5,003 s on a
 loaded machine). On this revision the CI list passed 48 of 48 in
 ``make coverage`` of the CI run, and a ``make test-long-both JOBS=4`` of all
 61 runs, which adds cutoff_drain and range_slip in both builds, was still
-going when this was written, with 32 passed and none failed. Its remaining
+going when this was written, with 48 passed and none failed. Its remaining
 runs are not reported here. The fixes of V21 and V22 were also run with the
 tests their rows in the design review name.
 
@@ -102,8 +102,7 @@ Missed targets and checks not run
 - The CI run misses the half hour aimed at. Its best time as one run is
   36 min 38 s on an earlier revision with little else running. On this
   revision, beside the long list, the instrumented CI list alone took
-  1,819 s, and the mutant step had not finished when this was written, so
-  this revision has no mutant result and no whole-run time.
+  1,819 s, the mutant table 2,001 s and the whole run 4,186 s.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a path between two units
   has not been timed through a layout.

@@ -104,11 +104,11 @@ RTL of this commit, and "before V21" the same RTL without the fixes V21
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 compared by the scoreboard, 92 in a neighbouring frame) | this revision | `bash .ci/run` (strobe_cross in `make coverage`) |
 | Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 4 frames, 256 delimiters, 0 unmatched, 0 rogue words, list peak 53 of 64 entries, 855 strobes on their words | before V21 | `make test-long-both JOBS=3` (mon_dense) |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 | before V21 | `make test-long-both JOBS=3` (notice_load) |
-| Long list, both builds | every run passes | 57 of 57 passed in 5,003 s on the RTL before V21 (3 jobs, loaded machine). On this revision a run of all 61 was still going when this was written, with 32 passed and none failed, cutoff_drain and range_slip among them | this revision | `make test-long-both JOBS=4` |
+| Long list, both builds | every run passes | 57 of 57 passed in 5,003 s on the RTL before V21 (3 jobs, loaded machine). On this revision a run of all 61 was still going when this was written, with 48 passed and none failed, cutoff_drain and range_slip among them | this revision | `make test-long-both JOBS=4` |
 | Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,877 of 3,882), 99.6% of branches (4,706 of 4,724), 50 of 50 cover points, CI list 48 passed, 0 failed | this revision | `bash .ci/run` (`make coverage`) |
-| Mutants | 30 faults, at most two waived | not finished when this was written (the last whole run, RTL before V21: 51 rows, 41 killed, 10 proved equivalent, none waived or open) | this revision | `bash .ci/run` (`make mutants`) |
+| Mutants | 30 faults, at most two waived | 51 rows, 41 killed, 10 proved equivalent, none waived or open | this revision | `bash .ci/run` (`make mutants`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | this revision | `bash .ci/run` (`make formal FORMAL_JOBS=2`) |
-| Whole CI run | half an hour | not finished when this was written: lint 9 + 8 s, elab 10 + 9 s, formal 225 s, coverage 1,819 s, xcheck 93 s, beside the long list. Missed | this revision | `bash .ci/run` |
+| Whole CI run | half an hour | 4,186 s (70 min) beside the long list of the same revision, passed. Missed | this revision | `bash .ci/run` |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | this revision | `bash .ci/run` (`make xcheck`) |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +103.4 ps / +896.6 ps | before V21 | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps, missed at the fast corner on 80 register-file write pins, which the layouts repair | before V21 | `make synth` |
