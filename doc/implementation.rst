@@ -17,7 +17,7 @@ both corners, before placement, with ideal clocks and no wires. The
 ``s_axil_aclk`` slack includes the bound of 1,875 ps on every path between
 the two clocks. ``make synth SYNTH_HIERARCHICAL=1`` keeps the units apart, so
 they are not optimized across their boundaries, and prints the cells of each
-unit. Both runs are of the RTL before V21, on 4 cores beside other runs.
+unit. Both runs are of this revision, on 4 cores each, run side by side.
 
 .. list-table::
    :header-rows: 1
@@ -26,37 +26,37 @@ unit. Both runs are of the RTL before V21, on 4 cores beside other runs.
      - ``make synth``
      - ``make synth SYNTH_HIERARCHICAL=1``
    * - Standard cells (flops)
-     - 283,164 (45,216)
-     - 294,872 (45,858)
+     - 282,735 (45,218)
+     - 294,175 (45,860)
    * - Macros
      - 172
      - 172
    * - Area, standard cells and macros
-     - 38,755 + 54,026 um2
-     - 40,377 + 54,026 um2
+     - 38,746 + 54,026 um2
+     - 40,320 + 54,026 um2
    * - Worst setup slack, ``clk``, WC / BC
-     - +103.4 / +896.6 ps
-     - +280.3 / +1,028.9 ps
+     - +215.6 / +896.6 ps
+     - +280.3 / +998.6 ps
    * - Worst hold slack, ``clk``, WC / BC
-     - 0.0 / -2.3 ps (80 endpoints at BC)
+     - 0.0 / -2.3 ps (82 endpoints at BC)
      - 0.0 / -2.3 ps (85 endpoints at BC)
    * - Worst setup slack, ``s_axil_aclk``, WC / BC
-     - +1,622.5 / +1,754.6 ps
-     - +1,763.8 / +1,883.2 ps
+     - +1,624.7 / +1,755.6 ps
+     - +1,599.5 / +1,744.0 ps
    * - Worst hold slack, ``s_axil_aclk``, WC / BC
      - +100.2 / +48.9 ps
      - +100.2 / +48.9 ps
    * - Wall time
-     - about 40 min
-     - 49 min
+     - 21 min
+     - 19 min
 
 The hold endpoints at BC are write pins of register files driven straight
 from flops (the monitor's payload file and the discovery log of pk_range).
 With ideal clocks and no wires they are a few picoseconds short, and the hold
 repair of the layout fixes them. The fake macros have one liberty view, used
-at both corners. The worst ``clk`` path of the flat run runs from
-``u_range.walk_idx_reg`` into the update queue of pk_range, and the
-hierarchical run has its worst path in the same place.
+at both corners. The worst ``clk`` path of the flat run lies inside the read-modify-write
+stage of pk_stat, and that of the hierarchical run runs from
+``u_range.walk_idx_reg`` into the update queue of pk_range.
 
 The cells of each unit from the hierarchical run:
 
@@ -70,34 +70,34 @@ The cells of each unit from the hierarchical run:
      - Cell area (um2)
      - Macro area (um2)
    * - u_csr
-     - 64,279
+     - 64,217
      - 9,748
      - 18
-     - 8,668
+     - 8,674
      - 14,617
    * - u_map
-     - 12,348
+     - 12,458
      - 998
      - 64
-     - 1,437
+     - 1,446
      - 17,612
    * - u_stat
-     - 9,092
+     - 9,056
      - 1,354
      - 28
-     - 1,195
+     - 1,200
      - 7,705
    * - u_range
-     - 50,768
-     - 7,604
+     - 50,789
+     - 7,605
      - 7
-     - 6,856
+     - 6,859
      - 1,734
    * - u_mon
-     - 53,018
+     - 52,248
      - 7,498
      - 5
-     - 7,298
+     - 7,215
      - 559
    * - u_dba
      - 26,104
@@ -112,10 +112,10 @@ The cells of each unit from the hierarchical run:
      - 1,305
      - 4,953
    * - u_plan
-     - 15,404
-     - 2,358
+     - 15,444
+     - 2,359
      - 10
-     - 2,129
+     - 2,131
      - 1,981
    * - u_rpt
      - 18,582
@@ -148,10 +148,10 @@ The cells of each unit from the hierarchical run:
      - 36
      - 0
    * - total
-     - 294,872
-     - 45,858
+     - 294,175
+     - 45,860
      - 172
-     - 40,372
+     - 40,315
      - 54,059
 
 pk_csr, pk_mon and pk_range are over the 40,000 cells that one unit layout
@@ -260,17 +260,17 @@ the finished layout without fillers. Every row has every net routed.
      - 130 min, 4 threads
      - this revision
    * - pk_plan
-     - 17,373
+     - 17,705
      - 10
-     - 2,224 / 2,094
-     - 36%
-     - +251.5 ps
-     - +24.9 ps
-     - +843.6 ps
-     - +15.6 ps
+     - 2,263 / 2,094
+     - 37%
+     - +325.2 ps
+     - +25.5 ps
+     - +885.7 ps
+     - +8.8 ps
      - 0
-     - 60 min, 2 threads
-     - before V21
+     - 84 min, 2 threads
+     - this revision
    * - pk_stat
      - 22,920
      - 28
@@ -346,8 +346,9 @@ the finished layout without fillers. Every row has every net routed.
 
 Notes on the rows:
 
-- pk_tbase and pk_brx were laid out on this revision, beside the long list,
-  a synthesis, the gate-level builds and another layout. pk_tbase gives the
+- pk_plan, pk_tbase and pk_brx were laid out on this revision. pk_plan ran
+  beside two synthesis runs and the long list, and pk_tbase and pk_brx beside
+  the long list, a synthesis, the gate-level builds and another layout. pk_tbase gives the
   figures of its earlier layout, because the synthesis step of the flow
   gives the same netlist for it on both RTLs. pk_ctx, pk_rpt and pk_notice
   ran on the RTL before V21, which is the RTL of this revision for these

@@ -9,20 +9,16 @@ the design review. "RTL before V21" is the same RTL without those two fixes
 (V21 changes pk_plan, V22 pk_range_win).
 
 This revision is not a release. The layouts of pk_map and the reduced pk_csr
-are missing, and synthesis, the gate-level checks and three layouts ran on
-the RTL before V21 (below).
+are missing, and the gate-level checks and the layouts of pk_range and
+pk_stat ran on earlier RTL (below).
 
 Failing tests
 -------------
 
-No test of the CI list or the long list is known to fail. The long list of both builds passed 57 of 57
-runs in one ``make test-long-both JOBS=3`` on the RTL before V21 (5,003 s on a
-loaded machine). On this revision the CI list passed 48 of 48 in
-``make coverage`` of the CI run, and a ``make test-long-both JOBS=4`` of all
-61 runs, which adds cutoff_drain and range_slip in both builds, was still
-going when this was written, with 48 passed and none failed. Its remaining
-runs are not reported here. The fixes of V21 and V22 were also run with the
-tests their rows in the design review name.
+No test of the CI list or the long list is known to fail. On this revision
+the long list of both builds passed 61 of 61 runs in one ``make
+test-long-both JOBS=2`` (5,507 s), and the CI list passed 48 of 48 in
+``make coverage`` of the CI run.
 
 Missed targets and checks not run
 ---------------------------------
@@ -43,19 +39,18 @@ Missed targets and checks not run
   got. At 55% and at 50% (the setting now in ``syn/config.mk``) with 2
   threads the clock tree step failed, because detailed placement could not
   place two and then one leaf clock buffer (DPL-0036).
-- ``make synth`` (flat and ``SYNTH_HIERARCHICAL=1``), ``make gate`` and
-  ``make xcheck-gate`` ran on the RTL before V21 and were not run again on
-  this revision. V21 adds one flop and the gating of the window list
+- ``make gate`` and ``make xcheck-gate`` ran on the netlist of the RTL
+  before V21 and were not run again on this revision, for lack of time after
+  its synthesis. V21 adds one flop and the gating of the window list
   handshake in pk_plan, and V22 one flop and the drop of a window in
   pk_range_win.
-- Layouts not made on this revision: pk_plan's is of the RTL before V21.
-  pk_dba's and the reduced pk_mon's are of an earlier RTL that Yosys proved
-  equivalent to this one (Layout in the implementation notes). The reduced
+- Layouts not made on this revision: pk_dba's and the reduced pk_mon's are
+  of an earlier RTL that Yosys proved equivalent to this one (Layout in the implementation notes). The reduced
   pk_range's is of that earlier RTL and before V22, and ties 24 write-mask
   pins of padding bits high where this RTL ties them low. pk_stat's is of the
   same earlier RTL, equivalent except for 740 such pins. A layout of pk_stat
   on this RTL was ended in detailed routing to free the machine for the CI
-  run.
+  run, and neither unit was laid out again on this RTL for lack of time.
 - Layout run times come from a machine running simulations, synthesis and
   other layouts at the same time, not from a quiet one. pk_tbase took 31 min
   with 2 threads beside them, against about 5 min on an idle machine.
@@ -76,12 +71,12 @@ Missed targets and checks not run
   other modules as black boxes. The same proof of pk_csr_config, which holds
   the slot registers, did not finish (over 16 min in ``equiv_simple``), so
   that module rests on the tests. The harness is not kept.
-- pk_csr (64,279 cells), pk_mon (53,018) and pk_range (50,768) are over the
+- pk_csr (64,217 cells), pk_mon (52,248) and pk_range (50,789) are over the
   40,000 cells of a unit layout at full size (``make synth
-  SYNTH_HIERARCHICAL=1``, RTL before V21). Most of pk_mon is the reset, open,
+  SYNTH_HIERARCHICAL=1``). Most of pk_mon is the reset, open,
   close and extent times of its 64 entries and their compares, which a head
   window cannot replace (Arrival monitor in the specification).
-- Hold before placement at the fast corner is -2.3 ps in ``make synth`` (80
+- Hold before placement at the fast corner is -2.3 ps in ``make synth`` (82
   endpoints) and in ``make synth SYNTH_HIERARCHICAL=1`` (85), all write pins
   of register files driven straight from flops, with ideal clocks and no
   wires. It is left to the hold repair of the layout, and every finished
