@@ -550,5 +550,7 @@ same revision. It passed.
      - ``bash .ci/run``
      - 4,186 s (70 min)
 
-The best whole-run figure as one run is 36 min 38 s, from a run on an
+A later ``bash .ci/run`` of this RTL on a clean clone with an empty HOME
+passed in 3,504 s, with no figures per step kept. The best whole-run figure
+as one run is 36 min 38 s, from a run on an
 earlier revision with little else running, so the half hour is missed.

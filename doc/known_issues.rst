@@ -97,7 +97,9 @@ Missed targets and checks not run
 - The CI run misses the half hour aimed at. Its best time as one run is
   36 min 38 s on an earlier revision with little else running. On this
   revision, beside the long list, the instrumented CI list alone took
-  1,819 s, the mutant table 2,001 s and the whole run 4,186 s.
+  1,819 s, the mutant table 2,001 s and the whole run 4,186 s. A later run
+  of ``bash .ci/run`` of this RTL on a clean clone with an empty HOME passed
+  in 3,504 s, with no figures per step kept.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a path between two units
   has not been timed through a layout.

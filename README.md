@@ -107,7 +107,7 @@ measured it.
 | Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,877 of 3,882), 99.6% of branches (4,706 of 4,724), 50 of 50 cover points, CI list 48 passed, 0 failed | `bash .ci/run` (`make coverage`) |
 | Mutants | 30 faults, at most two waived | 51 rows, 41 killed, 10 proved equivalent, none waived or open | `bash .ci/run` (`make mutants`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `bash .ci/run` (`make formal FORMAL_JOBS=2`) |
-| Whole CI run | half an hour | 4,186 s beside the long list, passed. Missed | `bash .ci/run` |
+| Whole CI run | half an hour | 3,504 s on a clean clone with an empty HOME, passed. Missed | `bash .ci/run` |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `bash .ci/run` (`make xcheck`) |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +215.6 ps / +896.6 ps | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps, missed at the fast corner on 82 register-file write pins, which the layouts repair | `make synth` |
