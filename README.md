@@ -93,7 +93,7 @@ measured it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=7` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% on the RTL before V21. The run of this RTL passed its 88% check, and its kept log does not hold the figure | `make test TEST=saturate_64 SEED=7` |
 | Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
 | Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
 | Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test-long-both JOBS=2` (share_1024) |
