@@ -31,12 +31,11 @@ endif
 # pk_csr is laid out with 4 pinned slots instead of 32, the largest power of
 # two under 40,000 cells. Each slot costs about 840 cells in the slot
 # registers, the commit check and the register reads, and 8 slots give 40,503.
-# Its 18 RAM macros are three quarters of its area, so at 40% utilization the
-# die was 227 um wide and detailed routing with 4 threads passed 21 GB. The
-# core is raised to shorten the port and RAM bus wires, and the run uses 2
-# threads, because detailed routing holds its working memory per thread. At 55%
-# the clock tree step could not place two leaf buffers (DPL-0036), so the core
-# is at 50%.
+# Its 18 RAM macros are three quarters of its area. At 40% utilization the
+# core placed and built its clock tree, and only detailed routing with 4
+# threads ran out of memory (21.3 GB), so it runs at 40% with 2 threads,
+# because detailed routing holds its working memory per thread. At 55% and
+# 50% the clock tree step could not place its leaf buffers (DPL-0036).
 # The override is needed because scripts/pnr.sh sets NUM_CORES on the command
 # line.
 ifeq ($(UNIT),pk_csr)
@@ -94,7 +93,7 @@ UTILIZATION_pk_map = 20
 UTILIZATION_pk_plan = 35
 UTILIZATION_pk_brx = 40
 UTILIZATION_pk_dba = 40
-UTILIZATION_pk_csr = 50
+UTILIZATION_pk_csr = 40
 
 DENSITY_pk_top = 0.60
 DENSITY_pk_tbase = 0.60
