@@ -10,12 +10,14 @@ in place says so.
 
 A top-level test is named as in the test list, with the list it runs in when
 that is the long list only. A unit test is named with the case of its
-testbench or a short description in parentheses. We looked up every cover of
-both tables in the test lists, the unit testbenches, the bound checkers, the
-proofs of ``make formal`` and the implementation notes of this revision, and
-found each of them there. We also read the RTL for each fix. No test was run
-for this check, and which tests have passed on the current RTL is given in
-Known issues (Failing tests).
+testbench or a short description in parentheses. For this table we looked up
+every cover in ``dv/tests.list``, ``dv/ci.list`` and ``dv/unit/units.list``, in
+the cases and stimulus of the unit testbenches, in the bound checkers, in the
+proofs of ``make formal`` and in the implementation notes, and we read the RTL
+of each fix far enough to tell that its cover checks what the row says. A
+cover that was missing, misnamed or checked less than its row claimed has been
+corrected. No test was run for this check. Which tests have passed on the
+current RTL is given in Known issues (Failing tests).
 
 Findings
 --------
@@ -46,8 +48,9 @@ Findings
      - The check bounds the record count to 512, the rotation restarts at the
        first ONU cut in any pass, and a cut leaves its whole words in the
        assured credit.
-     - unit_csr (RECORDS refusal at 513 records), unit_dba (rec512),
-       rotation_512 (long list)
+     - unit_csr (RECORDS refusal at 513 records), commit_records (long list:
+       513 records refused, 512 swapped in), unit_dba (rec512), rotation_512
+       (long list)
    * - R3
      - Surplus that a capped allocation could not use passed to its neighbour,
        which got 65% over its weight every frame.
@@ -61,11 +64,13 @@ Findings
      - serious
      - The loop is precompute and select: one subtract whose sign picks the
        result.
-     - ``make synth``: the worst ``clk`` path into pk_dba has +318.4 ps of
-       setup slack at WC before placement (RTL before V21).
+     - ``make synth`` on this RTL: the worst ``clk`` setup slack of the whole
+       block is +215.6 ps at WC before placement, on a path inside pk_stat,
+       so every path of the pass-3 loop has at least that.
        ``make pnr UNIT=pk_dba``: routed with no DRC violation, setup slack
-       +259.4 ps at WC and +858.9 ps at BC, hold slack +8.8 ps and +12.6 ps
-       (RTL of V16. The files of pk_dba have not changed since)
+       +259.4 ps at WC and +858.9 ps at BC, hold slack +8.8 ps and +12.6 ps,
+       on an earlier RTL that Yosys proved equivalent to this one (Layout in
+       the implementation notes)
    * - R5
      - A 6-bit share lost up to W/64 words, so 1,024 saturated allocations
        reached only 87.8% payload.
@@ -171,8 +176,9 @@ Findings
        model must do the same.
      - unit_range (window phase), range_again (long list: an ONU suspended
        for missing bursts, and one after ``rst`` alone, ranged again to the
-       same EqD) and range_rst (long list: three ONUs whose windows were cut
-       short by ``rst`` alone, ranged again to the same EqD)
+       same EqD) and range_rst (long list: three ONUs that hold a stale EqD
+       and whose windows were cut short by ``rst`` alone, each then ranged to
+       its own required EqD, as a first ranging gives it)
    * - S4
      - A later commit of an unrelated change re-sent a preset ONU's table EqD
        and undid drift corrections.
@@ -187,15 +193,16 @@ Findings
      - serious
      - The abort point lies T_EQ + TX_LATENCY before the frame, and the
        commit check keeps it after the deadline.
-     - unit_map (abort at T_EQ + TX_LATENCY before the frame), unit_csr
-       (TIMELINE refusal), map_backpressure
+     - unit_map (abort at the lead it is given before the frame, one lead
+       placing the abort point in the planning frame), unit_csr (TIMELINE refusals of an abort lead too low and too
+       high, and the abort lead of T_EQ + TX_LATENCY at its bound),
+       map_backpressure
 
 Findings from verification
 --------------------------
 
-Later work found the cases below in the design as built. Each was run as a
-failing case first and then given the fix in the RTL, the specification and
-the reference model together.
+Later work found the cases below in the design as built. Every fix below is
+in the RTL of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -367,8 +374,10 @@ the reference model together.
        that passes it over takes it back into a second slot, and the entry
        behind it is compared from the FIFO.
      - unit_brx_edge (a first alignment with a strobe on the new word and the
-       next in lane 1 after it, and one due on the old count), unit_brx
-       (brx_realign), unit_tbase, strobe_realign (long list), strobe_cross
+       next in lane 1 after it, and one due on the old count), unit_brx_slip
+       (a slip strobe in either lane with a strobe due on the old count or one
+       on the word of the realign cycle), unit_brx (brx_realign), unit_tbase,
+       strobe_realign (long list), strobe_cross
    * - V17
      - pk_brx decided the fire of the realign cycle from the one entry it
        compared in the strobe cycle, the head or the FIFO entry behind a head
