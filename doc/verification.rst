@@ -83,7 +83,7 @@ scoreboard still compares every record and strobe with the model.
    * - Slips and realigns
      - strobe_passed (first alignments after ``rst`` only)
      - strobe_realign, strobe_passed, realign_busy, realign_backlog,
-       realign_twice, realign_deadline
+       realign_twice, realign_deadline, cutoff_drain
    * - Commits and the commit check
      - commit_traffic, commit_range_fit, commit_index, commit_profile_index
      - commit_flag_clear, commit_records
@@ -335,7 +335,8 @@ Top-level tests of the main path
 
 These tests run the usual environment, so the scoreboard compares every map
 record and strobe with the model, and each adds the checks below. Unless its
-row says otherwise, a test runs in the CI list and in the full build.
+row says otherwise, a top-level test of this table and of the tables below
+runs in the CI list and in the full build only (``dv/ci.list``).
 
 .. list-table::
    :header-rows: 1
@@ -472,16 +473,17 @@ from what the block saw.
    * - range_max
      - two-part windows at EQD_MAX = 1,600,000 bits: EqD exactly EQD_MAX is
        ranged, one bit more fails on both attempts with RANGE_FAIL and
-       RANGE_ONU, EqD 0 is ranged
+       RANGE_ONU, EqD 0 is ranged (both builds, long list)
    * - range_again
      - an ONU suspended for missing bursts and then an ONU after a reset of the
        ``clk`` domain alone are ranged again while holding their old EqD, and
-       get the same EqD
+       get the same EqD (long list)
    * - drift_window
      - an arrival 600 bits late while bursts are planned (suspension, strobes
        of the planned bursts, no overlap), three missing bursts, an unmatched
        delimiter, rogue energy (exactly the 10 injected words in their frame),
-       and a new preset that brings the ONU back
+       and a new preset that brings the ONU back (full build in the CI list,
+       both builds in the long list)
    * - rogue_early
      - four ONUs on a profile with RESET_LEAD equal to PREAMBLE and a
        DRIFT_WINDOW of 200 bits, ONU 0 arriving 200 bits early and ONU 1
@@ -498,13 +500,14 @@ from what the block saw.
        report of each of the four accepted tags, and after each the whole
        allocation context read back and compared with the model. The model
        keeps the whole frame of every history entry, and the maps that follow
-       are compared record by record
+       are compared record by record (both builds, long list)
    * - range_log
      - a discovery window answered by 40 ONUs fills the log of 32 entries,
        and the 8 answers beyond it count in DISC_OVF and set the DISC_OVF flag
        and ``irq``. Firmware reads all 32 entries (word and bit against the
        model) and the level falls to 0. The flag and the counter stay until
-       cleared, and a second window of 12 answers fits in the log
+       cleared, and a second window of 12 answers fits in the log (both
+       builds, long list)
    * - range_rst
      - ``rst`` alone in a ranging window at three points: after the cutoff
        that decided it but before its grant was delivered, after the ONU's
@@ -513,18 +516,20 @@ from what the block saw.
        and flags read their reset values, ``irq`` is low, no strobe, window
        record or EqD update follows before the next commit, and the
        interrupted ONU is then ranged to the same EqD as a first ranging
+       (both builds, long list)
    * - mon_dense
      - 64 ONUs with one word each on profile (2, 6, 2, 8, 2, 10), the shortest
        burst the monitor rule takes, back to back over four frames: every
        delimiter matched, no missing burst, no rogue word, every strobe exact
        and no checker assertion; prints the peak list occupancy. Two tables
        just past the rule (M of 6, and CLOSE_LAG(0) one word short) are
-       refused first with the model's reason
+       refused first with the model's reason (both builds, long list)
    * - range_split
      - two ranging windows of two parts whose second part is one word long,
        with CLOSE_LAG(0) at DELIM(0) + 8, answered at EqD 0 and EQD_MAX: both
        ranged, no unmatched delimiter and no rogue word. The same table with
-       CLOSE_LAG(0) two words shorter is refused first
+       CLOSE_LAG(0) two words shorter is refused first (both builds, long
+       list)
    * - range_frame_end
      - ranging at EQD_MAX 3,200 bits with RESP_TIME 24, so that the grant of
        a two-part window would cross the frame end and the window moves to
@@ -533,7 +538,8 @@ from what the block saw.
        ONUs (EqD 0 and EQD_MAX) are ranged with their grants at word 0 of the
        next frame. A discovery window of the same shape follows, also with
        its grant at word 0. Every record and strobe is compared with the
-       model, and the EqD, context and monitor counters after ranging
+       model, and the EqD, context and monitor counters after ranging (both
+       builds, long list)
    * - range_slip
      - four ONUs, each put in MODE 1 by a commit of its own with RANGE_RETRY
        1, so that the cutoff of the swap frame F decides its ranging window
@@ -569,8 +575,9 @@ Directed cases of the second review
    * - S3 at unit level
      - unit_range (window phase: ONU 5 suspended, ranged again, same EqD)
    * - S5, maps too late for the ONUs
-     - unit_map (abort at T_EQ + TX_LATENCY before the frame) and unit_csr
-       (TIMELINE refusal of an abort lead before the deadline)
+     - unit_map (abort at the lead it is given before the frame) and unit_csr
+       (TIMELINE refusals of an abort lead too low and too high, and the
+       abort lead of T_EQ + TX_LATENCY at its bound)
 
 Proofs
 ------
@@ -579,9 +586,9 @@ Proofs
 ``.sby`` file under ``dv/formal`` (the ``eqy`` folder aside) with
 ``FORMAL_JOBS`` proofs at a time and prints ``PASS`` or ``FAIL`` for each. A
 proof passes only when sby ends with PASS, so a failed, undecided, timed-out
-(``FORMAL_TIMEOUT``, 30 minutes) or broken proof fails the target. Every proof
-is unbounded (abc pdr, or k-induction where the harness states the
-invariants) at a small size. The harness in each folder drives the block with
+(``FORMAL_TIMEOUT``, 30 minutes) or broken proof fails the target. Every proof except the cover task
+``ram_cover`` (a bounded search of 24 steps) is unbounded (abc pdr, or
+k-induction where the harness states the invariants) at a small size. The harness in each folder drives the block with
 free inputs after a first reset and writes its properties as immediate
 assertions, and the bound checker of the block holds the same rule as
 concurrent SVA for the simulations.
@@ -660,8 +667,11 @@ and the table is committed before any run. A fault that does not build, or
 whose line is gone, leaves the table. A line that moved or was rewritten is
 not gone while the same logic is in the design, and the row then keeps its id
 and fault on the line that now does the job. A survivor gets a new test or a
-written waiver in ``dv/mutants_waived.list``. The table holds 51 rows. 41 are
-killed and ten survivors are proved equivalent. None is waived or open.
+written waiver in ``dv/mutants_waived.list``. The table holds 51 rows. In
+the CI run of this revision ``make mutants JOBS=8`` killed 41 of them and
+proved the ten survivors equivalent (M11, M12, M16, M21, M42, M70, M71, M73,
+M74 and M78), and none is waived or open. The run times of single rows below
+come from earlier runs of ``scripts/mutant_run.sh``, on the RTL each names.
 
 A mutant is killed when its unit test fails in simulation, by a check, an
 assertion or the cycle watchdog. A build error or a wall-clock time-out is no
@@ -723,8 +733,8 @@ once with PIN_WAIT at 0 and once at 1. A register missing from the harness
 starts free in each copy, which can only make the proof fail. With yices the
 PIN_WAIT = 1 task took 30 s, and abc pdr had not finished after 2 minutes.
 
-``scripts/mutant_run.sh`` with the id M11 alone took 49 s on the current RTL at
-a load of 17, of which the proof took 5 s, and M11 survived unit_plan. The
+``scripts/mutant_run.sh`` with the id M11 alone took 49 s on the RTL of V16
+at a load of 17, of which the proof took 5 s, and M11 survived unit_plan. The
 proof script was also run with each of these faults as the M11 row of a
 scratch copy of the table, and failed on every one:
 
@@ -764,7 +774,7 @@ The sat strategy runs first with a 5 s limit per solver call. The partitions
 that read the FIFO, and those of the 256-bit state vectors, pass on to abc pdr,
 because the SAT solver spent minutes on the index decode of those vectors,
 while abc pdr proves each of them in a few seconds. In two runs of
-``scripts/mutant_run.sh`` with the id M70 on the current RTL, on a machine
+``scripts/mutant_run.sh`` with the id M70 on the RTL before V16, on a machine
 loaded by other builds, the proof took 82 s and 80 s and M70 survived
 unit_range. The script was also run on a copy of the tree with the EqD field of
 the ``res_ok`` WRITE entry forced to ones instead, and failed there on
@@ -787,7 +797,7 @@ unit_csr passes under Verilator. The three survivors are proved by
 ``dv/formal/eqy/combinational.sh``, which compares the module as it stands with
 every register matched by name. The same script fails on M75 and M76.
 
-On the current RTL, ``scripts/mutant_run.sh`` with the ids of these rows took
+On the RTL before V16, ``scripts/mutant_run.sh`` with the ids of these rows took
 995 to 1,493 s a row (``JOBS=2`` for M74 to M77, with M77 ending at 1,734 s on
 its lint failure, and 1,158 s for M78 alone), on a machine loaded by other
 builds. Nearly all of it is building unit_csr, so each row adds about one
@@ -811,8 +821,8 @@ without a run. They are back with their first ids, classes and faults:
 
 pk_stat also instantiates pk_rmw, but M01 to M03 run against unit_ctx only, so
 they say nothing about unit_stat. ``scripts/mutant_run.sh`` with ``JOBS=2`` and
-these five ids killed all five on the current RTL, with the objects that the
-faults leave unchanged taken from ccache. On the same RTL unit_ctx and
+these five ids killed all five on the RTL before V16, with the objects that
+the faults leave unchanged taken from ccache. On the same RTL unit_ctx and
 unit_notice pass without a fault (``make test TEST=unit_ctx SEED=1`` and
 ``make test TEST=unit_notice SEED=1``).
 
@@ -845,7 +855,7 @@ unit_notice pass without a fault (``make test TEST=unit_ctx SEED=1`` and
      - a debug read of an ONU entry returned zero after a write
      - 7 s
    * - M40
-     - ``rtl/units/pk_notice.v`` 88
+     - ``rtl/units/pk_notice.v`` 88 (93 in this revision, found by its text)
      - unit_notice
      - ``a_ready_high_otherwise`` of the notice checker
      - 8 s
@@ -1182,23 +1192,26 @@ of its MASK.
        reading 0 and a sample ignoring writes, the writable bits of every
        register, the register header, and the clearing write of every flag
        and counter that the testbench can provoke (LOCK, RPT_DROP, UNMATCHED,
-       ROGUE, REFUSED, SHADOW_WR, SWAPPED, DEADLINE, ABORT, MISSING)
+       ROGUE, REFUSED, SHADOW_WR, SWAPPED, DEADLINE, ABORT, MISSING) (both
+       builds, in the CI list and the long list)
    * - stat_counts
      - granted words against the grant records of delivered maps and received
        words against the measured bursts, with one ONU silent, a clear of one
        allocation in mid-traffic, and a clear-all sweep during which a map is
-       delivered, an allocation is cleared and a counter is read
+       delivered, an allocation is cleared and a counter is read (full
+       build, in the CI list and the long list)
    * - stat_saturate
      - granted and received counters of four allocations preloaded to
        2^48 - 1 - 10,000 through the testbench's access to the RAM cells:
        below saturation before traffic, then saturated and holding there for
        four more frames, every read a saturating sum of the events that the
        model allows, and a clear of one allocation counting again from 0
-       while the others stay saturated (full build only)
+       while the others stay saturated (long list)
    * - min_options
      - in the min build, notices taken and dropped, a statistics window of
-       zeros, no rogue count and CAPABILITY bits 2:0 at 0; in the full build
-       the same stimulus expects each unit present
+       zeros, no rogue count and CAPABILITY bits 2:0 at 0 (min build, in the
+       CI list and the long list). In the full build the same stimulus
+       expects each unit present, but neither list runs it there
 
 Commit, swap and realign tests
 ------------------------------
@@ -1214,17 +1227,19 @@ each swap or realign with the model.
      - What it checks
    * - commit_records
      - a table with a record count of 513 refused with reason 9, the active
-       bank and the maps unchanged, then the table at 512 swapped in
+       bank and the maps unchanged, then the table at 512 swapped in (long
+       list)
    * - commit_range_fit
      - ONUs in MODE 1 with QW_ALLOW 0, with a two-part window whose grant
        would cross the frame end, and with a window over twice QW_ALLOW, each
        refused with reason 11 and the index the model gives, then a window of
-       one part swapped in with the ranging windows in the maps
+       one part swapped in with the ranging windows in the maps (both
+       builds)
    * - commit_index
      - REFUSE.INDEX against the model for ALLOC_RANGE with two overlapping
        pairs, with nested blocks at one FIRST and with a block past the end,
        and for PIN_OVERLAP with two bursts inside a long one and two at one
-       OFFSET
+       OFFSET (both builds)
    * - commit_profile_index
      - REFUSE.REASON and REFUSE.INDEX against the model for PROFILE with a
        lead spread fault on profile 1 and an overhead of 3 on profile 2, the
@@ -1240,7 +1255,7 @@ each swap or realign with the model.
        come at full load and reports flow; every record of every map against
        the model, the notice counters, no abort and no deadline miss. It also
        fails if a cutoff of any test comes while pk_range still scans the ONUs
-       of a swap
+       of a swap (both builds, long list)
    * - swap_deadline
      - with 1,024 saturated allocations on 256 ONUs and 512 grant records a
        map, CUTOFF 0 with DEADLINE 8,047 refused with reason 7 as in the
@@ -1361,6 +1376,31 @@ each swap or realign with the model.
        discarded by the slip counts in MAP_ABORT as well.
        The test fails when no kept cutoff's map was late (both builds, long
        list)
+   * - cutoff_drain
+     - the population of realign_twice without notices, with CUTOFF 1 in four
+       passes and CUTOFF 0 in three. Each pass starts with a slip in
+       mid-frame. From
+       the cutoff of a frame g on, 2,400 reports are offered in every cycle.
+       They wait behind the run of g, and a slip 1,000 to 2,400 cycles into
+       frame g keeps the realigned cutoff A behind 512 of them. Their drain
+       starts when the run of g ends and took 511 cycles in every pass of
+       ``make test-long TEST=cutoff_drain`` on the RTL before V21, whose
+       pk_rpt is that of this revision, so
+       the block applies one report a cycle and the FIFO fills only behind a
+       run. A second slip is placed 4 to 700 cycles after the first report
+       that the port takes again. The realigned cutoff B then comes in the
+       cycle of its slip, inside the drain of A or, for the 700-cycle passes,
+       during the run of A. A pass counts as inside the drain when the port
+       takes a report at least 8 cycles after B and before the pause of A's
+       run, and the test fails when no pass does. The maps of g + 2 and
+       g + 3 may come only as a header and an aborted trailer with no record.
+       No frame may get a second map header. Maps g + 4 to g + 6 must arrive
+       whole in the frame that plans them, g + 4 after the pause of A's run,
+       and every record and strobe is compared with the model. Every report
+       must be taken by frame g + 4, and SLIP, RPT_ACCEPTED and RPT_DROP_TAG
+       must match the slips made and the model. The model keeps both run
+       bounds at 0, because B does not replace A, so it runs A and B at their
+       cutoffs in the block's order (both builds, long list)
 
 Notice tests
 ------------
@@ -1381,30 +1421,6 @@ their counts and grants against values worked out from the specification.
 
    * - Test
      - What it checks
-   * - cutoff_drain
-     - the population of realign_twice without notices, with CUTOFF 1 in four
-       passes and CUTOFF 0 in three. Each pass starts with a slip in
-       mid-frame. From
-       the cutoff of a frame g on, 2,400 reports are offered in every cycle.
-       They wait behind the run of g, and a slip 1,000 to 2,400 cycles into
-       frame g keeps the realigned cutoff A behind 512 of them. Their drain
-       starts when the run of g ends and took 511 cycles in every pass of
-       ``make test-long TEST=cutoff_drain``, so
-       the block applies one report a cycle and the FIFO fills only behind a
-       run. A second slip is placed 4 to 700 cycles after the first report
-       that the port takes again. The realigned cutoff B then comes in the
-       cycle of its slip, inside the drain of A or, for the 700-cycle passes,
-       during the run of A. A pass counts as inside the drain when the port
-       takes a report at least 8 cycles after B and before the pause of A's
-       run, and the test fails when no pass does. The maps of g + 2 and
-       g + 3 may come only as a header and an aborted trailer with no record.
-       No frame may get a second map header. Maps g + 4 to g + 6 must arrive
-       whole in the frame that plans them, g + 4 after the pause of A's run,
-       and every record and strobe is compared with the model. Every report
-       must be taken by frame g + 4, and SLIP, RPT_ACCEPTED and RPT_DROP_TAG
-       must match the slips made and the model. The model keeps both run
-       bounds at 0, because B does not replace A, so it runs A and B at their
-       cutoffs in the block's order (both builds, long list)
    * - notice_load
      - a beat offered in every cycle for 12 frames, to all 32 pinned slots on
        two profiles, among 32 saturated allocations whose bursts split around
@@ -1412,32 +1428,34 @@ their counts and grants against values worked out from the specification.
        exactly its demand (checked by a separate tally in the testbench), and
        the misses by cause are printed. In the min build the same stimulus
        checks that every beat is accepted, nothing is pinned, CAPABILITY bit 0
-       is 0 and every counter stays 0
+       is 0 and every counter stays 0 (both builds, long list)
    * - notice_short
      - the body of notice_load with three frames at full load, in both builds
    * - notice_late
      - notices in cycle CUTOFF - 1 (granted) and in the cutoff cycle (held
        through the read-out, then late), for a frame already cut, for the
        horizon's last frame and the one past it, without a slot, with a
-       reserved bit, and above SIZE
+       reserved bit, and above SIZE (long list)
    * - notice_corner
      - three notices to one cell in consecutive cycles, saturated demand, and
        a commit between notices and their cutoff that reassigns one slot,
        disables another and takes an ONU out of service, with notices for the
-       old and the new owner of one cell
+       old and the new owner of one cell (long list)
    * - notice_reset
      - ``rst`` alone with demand stored for 16 frames and a beat on the port,
        a beat offered from the first cycle after ``rst`` falls, and no pinned
-       grant from before the reset once the slots are committed again
+       grant from before the reset once the slots are committed again (long
+       list)
    * - notice_qw
      - a discovery window over a pinned slot: the pinned burst is dropped and
        counted in NTC_QW_DROP, the other pinned grant of the frame stays, and
-       no burst overlaps the window
+       no burst overlaps the window (long list)
    * - notice_expired
      - a slip in mid-frame that takes away the cutoff of the frame, leaving
        the cells of two notices unread. Sixteen frames on, a notice meets one
        of them and the read-out finds the other, and each counts once in
-       NTC_EXPIRED; the replacing notice is granted and the unread one is not
+       NTC_EXPIRED, the replacing notice is granted and the unread one is not
+       (long list)
 
 Gate-level checks
 -----------------
@@ -1493,7 +1511,9 @@ With X on a clock or enable pin, or on the asynchronous set or reset of
 the library give X. The netlists use ``DFFHQx4`` as their only flop, with the
 clock from the testbench, so this does not reach the start-from-X check.
 
-``make gate`` and ``make xcheck-gate`` have not yet run with these models. We
+``make gate`` and ``make xcheck-gate`` have run with these models on the
+netlist of the RTL before V21 and passed (Gate-level checks in the
+implementation notes). Neither has run on this revision. Before that, we
 synthesized pk_tbase alone with the flow's synthesis step. Its flat copy built
 in Verilator, and unit_tbase passed on it with seeds 1 to 3 (without its bound
 checker, which reads internal registers). Icarus compiled the same netlist
@@ -1551,7 +1571,8 @@ port group in the SDC, measured from the clock pin of one of the unit's own
 flops (``-reference_pin``). The flop that drives or takes a unit port sits
 behind the same clock tree, so taken from the bare clock edge the 20 ps
 minimum left every input of pk_rpt 170 to 300 ps short of hold once the tree
-was built. Hold is repaired to a margin of 10 ps, because the routing after
+was built. Hold is repaired to a margin of 10 ps (50 ps in pk_rpt and
+pk_range, Layout in the implementation notes), because the routing after
 repair can take a few picoseconds back and nothing repairs hold after it. A run passes when every net is routed, the router
 reports no DRC violation, and no setup or hold slack is negative at WC or BC.
 ``scripts/pnr_report.py`` prints one row per run from the flow's reports and
