@@ -511,4 +511,5 @@ Budgets checked by the review
 The review recomputed the cutoff-to-deadline budget (about 4,450 cycles, map
 complete near cycle 54,500), the 64-bit CRC and notice loops, the ONU context
 width, the SLA entry width, the frame ring depth and the report FIFO depth, and
-found them to hold. The measured run length is given in the README.
+found them to hold. The README gives the measured completion cycle of the
+map for 1,024 backlogged allocations (map_deadline).

@@ -36,9 +36,11 @@ Missed targets and checks not run
 - The reduced pk_csr (4 slots) has no finished layout after three attempts.
   At 40% utilization with 4 threads detailed routing ran out of memory at
   21.3 GB, with 4,832 violations at 70% of the first pass, the furthest it
-  got. At 55% and at 50% (the setting now in ``syn/config.mk``) with 2
-  threads the clock tree step failed, because detailed placement could not
-  place two and then one leaf clock buffer (DPL-0036).
+  got. At 55% and at 50% with 2 threads the clock tree step failed, because
+  detailed placement could not place two and then one leaf clock buffer
+  (DPL-0036). ``syn/config.mk`` now sets 40% with 2 threads, because
+  detailed routing holds its working memory per thread, and no layout with
+  that setting has finished.
 - ``make gate`` and ``make xcheck-gate`` ran on the netlist of the RTL
   before V21 and were not run again on this revision, for lack of time after
   its synthesis. V21 adds one flop and the gating of the window list
@@ -140,6 +142,9 @@ Verification gaps
 - rogue_early runs one DRIFT_WINDOW (200 bits, a margin of 7 words) on one
   profile set. At the largest DRIFT_WINDOW of 65,535 bits the margin is
   2,048 words, and no test has an ONU early by that much.
+- min_options runs in the min build only, in both lists. Its full-build
+  case, which expects every optional unit present, is in no list and has
+  not run on this revision.
 - The REFUSE.INDEX rule of PROFILE in the specification was written from what
   the block reports, so the model cannot disagree with the block there. It is
   checked on eleven refused profile sets (seven in commit_profile_index, four
@@ -268,9 +273,11 @@ Weaknesses
   cycles after the cutoff, and a run alone can take up to 6,000 cycles, so
   a long drain ahead of a long run could open the map after DEADLINE. This
   is reasoned, no test makes that case, and pk_map is unchanged.
-- Before V21 none of the receiver strobes of a map that came in the frame
-  before its own fired. With the fix no map comes that late in any test
-  that has run, and we have not found out why those strobes were lost.
+- A map that reaches the framer only in the frame before its own may lose
+  its receiver strobes. Before V21 map g + 4 of cutoff_drain came that late
+  and none of its strobes fired. We have not found out why, and on this
+  revision no test that has run makes a map that late, so the case is
+  untested.
 - The model cannot see when a run ends, so realign_twice tells it that a run
   lasts from 2,000 to 6,000 cycles and places both realigned cutoffs within
   1,500 cycles of the cutoff whose run they cut. The lower bound rests on
