@@ -586,12 +586,12 @@ Proofs
 ``.sby`` file under ``dv/formal`` (the ``eqy`` folder aside) with
 ``FORMAL_JOBS`` proofs at a time and prints ``PASS`` or ``FAIL`` for each. A
 proof passes only when sby ends with PASS, so a failed, undecided, timed-out
-(``FORMAL_TIMEOUT``, 30 minutes) or broken proof fails the target. Every proof except the cover task
-``ram_cover`` (a bounded search of 24 steps) is unbounded (abc pdr, or
-k-induction where the harness states the invariants) at a small size. The harness in each folder drives the block with
-free inputs after a first reset and writes its properties as immediate
-assertions, and the bound checker of the block holds the same rule as
-concurrent SVA for the simulations.
+(``FORMAL_TIMEOUT``, 30 minutes) or broken proof fails the target. Every proof
+except the cover task ``ram_cover`` (a bounded search of 24 steps) is unbounded
+(abc pdr, or k-induction where the harness states the invariants) at a small
+size. The harness in each folder drives the block with free inputs after a
+first reset and writes its properties as immediate assertions, and the bound
+checker of the block holds the same rule as concurrent SVA for the simulations.
 
 .. list-table::
    :header-rows: 1
@@ -1191,8 +1191,8 @@ of its MASK.
      - every offset of the register map after reset, every unmapped offset
        reading 0 and a sample ignoring writes, the writable bits of every
        register, the register header, and the clearing write of every flag
-       and counter that the testbench can provoke (LOCK, RPT_DROP, UNMATCHED,
-       ROGUE, REFUSED, SHADOW_WR, SWAPPED, DEADLINE, ABORT, MISSING) (both
+       and counter that the testbench can provoke: LOCK, RPT_DROP, UNMATCHED,
+       ROGUE, REFUSED, SHADOW_WR, SWAPPED, DEADLINE, ABORT and MISSING (both
        builds, in the CI list and the long list)
    * - stat_counts
      - granted words against the grant records of delivered maps and received
