@@ -194,9 +194,9 @@ Findings
      - The abort point lies T_EQ + TX_LATENCY before the frame, and the
        commit check keeps it after the deadline.
      - unit_map (abort at the lead it is given before the frame, one lead
-       placing the abort point in the planning frame), unit_csr (TIMELINE refusals of an abort lead too low and too
-       high, and the abort lead of T_EQ + TX_LATENCY at its bound),
-       map_backpressure
+       placing the abort point in the planning frame), unit_csr (TIMELINE
+       refusals of an abort lead too low and too high, and the abort lead of
+       T_EQ + TX_LATENCY at its bound), map_backpressure
 
 Findings from verification
 --------------------------
