@@ -143,8 +143,9 @@ Verification gaps
   profile set. At the largest DRIFT_WINDOW of 65,535 bits the margin is
   2,048 words, and no test has an ONU early by that much.
 - min_options runs in the min build only, in both lists. Its full-build
-  case, which expects every optional unit present, is in no list and has
-  not run on this revision.
+  case, which expects every optional unit present, is in no list, so CI
+  never runs it. It passed once on this revision (``make test
+  TEST=min_options BUILD=full SEED=1``).
 - The REFUSE.INDEX rule of PROFILE in the specification was written from what
   the block reports, so the model cannot disagree with the block there. It is
   checked on eleven refused profile sets (seven in commit_profile_index, four

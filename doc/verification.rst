@@ -1211,7 +1211,7 @@ of its MASK.
      - in the min build, notices taken and dropped, a statistics window of
        zeros, no rogue count and CAPABILITY bits 2:0 at 0 (min build, in the
        CI list and the long list). In the full build the same stimulus
-       expects each unit present, but neither list runs it there
+       expects each unit present, which neither list runs (Known issues)
 
 Commit, swap and realign tests
 ------------------------------
