@@ -38,7 +38,11 @@ Running
 -------
 
 ``make test TEST=<name> SEED=<n> BUILD=full|min`` runs one test. ``make test``
-runs the CI list of ``dv/ci.list`` and ends with the tally line. A test listed
+runs the CI list of ``dv/ci.list`` and ends with the tally line. A list run
+takes the seed of each row of ``dv/ci.list``, which is 1 for every run except
+saturate_64 (7) and model (3), and a single test takes ``SEED`` (1 by default).
+``dv/tests.list`` gives each top-level test its cycle watchdog, from 2,000,000
+to 16,000,000 cycles. A test listed
 in ``dv/known_failures.list`` still runs, is reported, and does not fail the
 tally. Every such test is also listed in ``doc/known_issues.rst``.
 
