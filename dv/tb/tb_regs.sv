@@ -74,7 +74,7 @@
     reg_add("VERSION", 'h004, RK_RO, 32'h0001_0000);
     reg_add("CAPABILITY", 'h008, RK_RO, capability_value());
     reg_add("CTRL", 'h010, RK_CMD, 0);
-    reg_add("STATUS", 'h014, RK_RO, 0);
+    reg_add("STATUS", 'h014, RK_RO, 32'h2);  // READY, since no access is taken before it
     reg_add("REFUSE", 'h018, RK_RO, 0);
     reg_add("FLAGS", 'h020, RK_W1C, 0);
     reg_add("IRQ_EN", 'h024, RK_RW, 0, 32'h0007_FFFF);

@@ -21,12 +21,10 @@
     reg_expect(REG_TIME_CYCLE, 0, 32'hFFFF_FFFF, "TIME_CYCLE before any TIME_FRAME read");
     foreach (reg_map[i]) begin
       reg_entry_t e = reg_map[i];
-      bit [31:0] want = e.reset;
-      if (e.name == "STATUS") want = 32'h2;
       reg_read(e.offset, value);
       if (e.name == "TIME_WORD" || e.name == "TIME_CYCLE") continue;
-      if (value !== want)
-        fail($sformatf("%s (0x%03h) reads 0x%08h after reset, expected 0x%08h", e.name, e.offset, value, want));
+      if (value !== e.reset)
+        fail($sformatf("%s (0x%03h) reads 0x%08h after reset, expected 0x%08h", e.name, e.offset, value, e.reset));
     end
     reg_read(REG_TIME_WORD, snap_word);
     reg_read(REG_TIME_CYCLE, snap_cycle);
