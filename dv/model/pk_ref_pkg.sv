@@ -545,6 +545,24 @@ package pk_ref_pkg;
         3'd1: if (data[9:0] < 256) ref_write_onu(data[9:0], {staging[1], staging[0]});
         default: ;
       endcase
+    end else if (addr == 12'h300) begin
+      // A read command loads the staging registers as the block does, so a write command
+      // that follows without staging writes stores the entry read. Context reads give the
+      // model's own view of the context.
+      bit [127:0] entry;
+      bit hit;
+      hit = 1;
+      case (data[18:16])
+        3'd0: entry = sla_shadow[data[9:0]];
+        3'd1: entry = {64'd0, onu_shadow[data[7:0]]};
+        3'd2: entry = sla_active[data[9:0]];
+        3'd3: entry = {64'd0, onu_active[data[7:0]]};
+        3'd4: entry = ref_alloc_ctx(data[9:0]);
+        3'd5: entry = {64'd0, ref_onu_ctx(data[7:0])};
+        default: hit = 0;
+      endcase
+      if (data[18:16] inside {3'd1, 3'd3, 3'd5} && data[9:8] != 2'b00) hit = 0;
+      if (hit) staging = '{entry[31:0], entry[63:32], entry[95:64], entry[127:96]};
     end
   endfunction
 

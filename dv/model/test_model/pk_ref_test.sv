@@ -1038,6 +1038,42 @@ module pk_ref_test;
     finish_case();
   endtask
 
+  // TABLE WINDOW
+  function automatic void stage(bit [127:0] entry);
+    for (int w = 0; w < 4; w++) model.ref_write_reg(12'h310 + 12'(4 * w), entry[32*w+:32]);
+  endfunction
+
+  // A read command loads the staging registers, an ONU read clears DATA2 and DATA3, and a
+  // write command with nothing staged after a read stores the entry read.
+  task automatic case_table_window();
+    bit [127:0] first = sla(1, 7, 640, 1280, 40, 3);
+    bit [63:0] unit = onu_entry(2, 1234, 1, 16, 4);
+    start_case("table window read commands");
+    stage(first);
+    model.ref_write_reg(12'h300, 32'h8000_0005);
+    stage({4{32'hDEAD_BEEF}});
+    model.ref_write_reg(12'h300, 32'h0000_0005);
+    check("DATA0 after an SLA read", model.staging[0], first[31:0]);
+    check("DATA3 after an SLA read", model.staging[3], first[127:96]);
+    model.ref_write_reg(12'h300, 32'h8000_0009);
+    check("SLA entry 9 bits 63:0 written from the read", model.sla_shadow[9][63:0], first[63:0]);
+    check("SLA entry 9 bits 127:64 written from the read", model.sla_shadow[9][127:64], first[127:64]);
+    stage({64'd0, unit});
+    model.ref_write_reg(12'h300, 32'h8001_0003);
+    stage({4{32'hDEAD_BEEF}});
+    model.ref_write_reg(12'h300, 32'h0001_0003);
+    check("DATA1 after an ONU read", model.staging[1], unit[63:32]);
+    check("DATA2 after an ONU read", model.staging[2], 0);
+    check("DATA3 after an ONU read", model.staging[3], 0);
+    stage({4{32'hDEAD_BEEF}});
+    model.ref_write_reg(12'h300, 32'h0001_0100);
+    check("DATA0 after an ONU read out of range", model.staging[0], 32'hDEAD_BEEF);
+    model.ref_write_reg(12'h300, 32'h0005_0003);
+    check("DATA1 after an ONU context read", model.staging[1], 0);
+    check("DATA2 after an ONU context read", model.staging[2], 0);
+    finish_case();
+  endtask
+
   initial begin
     case_crc();
     case_fixed();
@@ -1057,6 +1093,7 @@ module pk_ref_test;
     case_swap_history();
     case_swap_keep();
     case_rogue_margin();
+    case_table_window();
     $display("%0d checks", checks);
     if (failures == 0) begin
       $display("PASS test_model");
