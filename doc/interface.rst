@@ -1119,8 +1119,10 @@ entry in REFUSE.INDEX (0 for a rule that names no entry):
      - the arrival monitor rule below holds (REFUSE.INDEX 0)
    * - 5
      - PIN_FRAME
-     - every enabled pinned slot's burst (overhead of its allocation's ONU
-       profile plus SIZE) ends at or before word 100,000, its ALLOC is enabled
+     - every enabled pinned slot has an enabled SLA entry at ALLOC, and
+       OFFSET + SIZE plus the overhead of the profile of that entry's ONU is
+       at most 100,000, so the burst ends in its frame. INDEX is the lowest
+       slot that breaks either
    * - 4
      - PIN_OVERLAP
      - enabled pinned bursts do not overlap. INDEX is the slot of the first
@@ -1519,37 +1521,12 @@ cannot enforce because DRIFT_WINDOW is a live register.
 Monitor registers
 ~~~~~~~~~~~~~~~~~
 
-The configuration registers take effect at once.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Reset
-     - Fields
-   * - 0x0B4
-     - DRIFT_WINDOW
-     - 512
-     - 15:0 largest arrival error in bits that does not suspend
-   * - 0x0B8
-     - DRIFT_THRESH
-     - 0x0004_0010
-     - 15:0 mean drift threshold T in bits, 19:16 k, log2 of the samples
-       averaged
-   * - 0x0BC
-     - MISS_LIMIT
-     - 4
-     - 7:0 run of missing bursts that suspends, 0 never
-   * - 0x350
-     - MON_ONU
-     - 0
-     - 7:0 ONU of the last suspension, 9:8 its cause (1 window, 2 missing)
-
-Flags 11 (SUSPEND), 13 (ROGUE), 17 (UNMATCHED) and 18 (MISS_BURST) and the
-counters MON_UNMATCHED (0x0EC), MON_MISSING (0x0F0), MON_SUSPEND (0x0F4),
-ROGUE_TOTAL (0x0F8) and ROGUE_FRAME (0x0FC, read only) follow the rules of
-Flags and Counters.
+DRIFT_WINDOW, DRIFT_THRESH and MISS_LIMIT have no shadow copy and take effect
+at once. MON_ONU holds the ONU and the cause of the last suspension. Their
+fields are listed under Register access. Flags 11 (SUSPEND), 13 (ROGUE), 17
+(UNMATCHED) and 18 (MISS_BURST) and the counters MON_UNMATCHED (0x0EC),
+MON_MISSING (0x0F0), MON_SUSPEND (0x0F4), ROGUE_TOTAL (0x0F8) and ROGUE_FRAME
+(0x0FC, read only) follow the rules of Flags and Counters.
 
 Register access
 ---------------
@@ -1615,7 +1592,7 @@ four-phase handshake and is applied there.
      - TIME_FRAME
      - RO
      - 0
-     - frame number; the read snapshots TIME_WORD and TIME_CYCLE
+     - 31:0 frame number, and the read snapshots TIME_WORD and TIME_CYCLE
    * - 0x034
      - TIME_WORD
      - RO
@@ -1693,9 +1670,9 @@ four-phase handshake and is applied there.
      - 3:0 ranging attempts before a ranging failure
    * - 0x0B0
      - RANGE_CMD
-     - RW, self-clearing
+     - WO
      - 0
-     - 0 DISC_NOW: write 1 requests one discovery window, reads 0
+     - 0 DISC_NOW, a write of 1 requests one discovery window; reads 0
    * - 0x0B4
      - DRIFT_WINDOW
      - RW
@@ -1705,7 +1682,8 @@ four-phase handshake and is applied there.
      - DRIFT_THRESH
      - RW
      - 0x0004_0010
-     - 15:0 mean-drift threshold in bits, 19:16 log2 of the samples averaged
+     - 15:0 mean-drift threshold T in bits, 19:16 k, log2 of the samples
+       averaged
    * - 0x0BC
      - MISS_LIMIT
      - RW
