@@ -66,6 +66,12 @@
           reg_write_any(e.offset, 32'hFFFF_FFFF);
           reg_expect(e.offset, e.reset, 32'hFFFF_FFFF, {e.name, " after a write"});
         end
+        RK_CMD: begin
+          // Bit 0 of CTRL and RANGE_CMD starts an action, so it stays 0 here.
+          if (e.name == "TBL_CMD") continue;
+          reg_write(e.offset, 32'hFFFF_FFFE);
+          reg_expect(e.offset, e.reset, 32'hFFFF_FFFF, {e.name, " after writing ones to every bit but 0"});
+        end
         RK_STAT_RO: begin
           reg_write_any(e.offset, 32'hFFFF_FFFF);
           reg_expect(e.offset, 0, 32'hFFFF_FFFF, {e.name, " after a write"});
