@@ -21,12 +21,10 @@
     reg_expect(REG_TIME_CYCLE, 0, 32'hFFFF_FFFF, "TIME_CYCLE before any TIME_FRAME read");
     foreach (reg_map[i]) begin
       reg_entry_t e = reg_map[i];
-      bit [31:0] want = e.reset;
-      if (e.name == "STATUS") want = 32'h2;
       reg_read(e.offset, value);
       if (e.name == "TIME_WORD" || e.name == "TIME_CYCLE") continue;
-      if (value !== want)
-        fail($sformatf("%s (0x%03h) reads 0x%08h after reset, expected 0x%08h", e.name, e.offset, value, want));
+      if (value !== e.reset)
+        fail($sformatf("%s (0x%03h) reads 0x%08h after reset, expected 0x%08h", e.name, e.offset, value, e.reset));
     end
     reg_read(REG_TIME_WORD, snap_word);
     reg_read(REG_TIME_CYCLE, snap_cycle);
@@ -67,6 +65,12 @@
           if (e.name == "STATUS") continue;
           reg_write_any(e.offset, 32'hFFFF_FFFF);
           reg_expect(e.offset, e.reset, 32'hFFFF_FFFF, {e.name, " after a write"});
+        end
+        RK_CMD: begin
+          // Bit 0 of CTRL and RANGE_CMD starts an action, so it stays 0 here.
+          if (e.name == "TBL_CMD") continue;
+          reg_write(e.offset, 32'hFFFF_FFFE);
+          reg_expect(e.offset, e.reset, 32'hFFFF_FFFF, {e.name, " after writing ones to every bit but 0"});
         end
         RK_STAT_RO: begin
           reg_write_any(e.offset, 32'hFFFF_FFFF);
