@@ -39,7 +39,13 @@ module pk_brx_queue_chk #(
     input logic [DEPTH:0] scan_on_lane0,
     input logic [DEPTH:0] scan_on_lane1,
     input logic [5:0] late_wait,
-    input logic [4:0] late_add
+    input logic [4:0] late_add,
+    input logic       hold,
+    input logic [7:0] slot_state,
+    input logic [11:0] slot_tag,
+    input logic [39:0] slot_bursts,
+    input logic [2:0] frame_tag_reg,
+    input logic       seek_skip
 );
 
   // READS
@@ -58,6 +64,66 @@ module pk_brx_queue_chk #(
   a_hit_not_late :
   assert property (@(posedge clk) disable iff (rst) !(hit && late));
 
+
+  // DELIVERED FRAMES
+  // A frame that pk_map delivers unaborted owes this queue one read of each
+  // of its bursts. A slip or reset cancels the debt, and a delivery in the
+  // slip cycle or the cycle after it is not counted, because that frame is
+  // not sent. The reader can be one frame past a delivered map only if it
+  // skipped that frame before the map came.
+  logic [1:0] seen_state_reg[4];
+  logic [2:0] seen_tag_reg  [4];
+  logic [3:0] owed_reg;
+  logic [2:0] owed_tag_reg  [4];
+  logic [9:0] owed_bursts_reg[4];
+
+  wire frame_read = reading_reg && rd_gnt && (index_reg + 10'd1 == count_reg);
+
+  for (genvar s = 0; s < 4; s++) begin : g_owed
+    wire [1:0] state = slot_state[2*s+:2];
+    wire [2:0] tag = slot_tag[3*s+:3];
+    wire [9:0] bursts = slot_bursts[10*s+:10];
+    wire       delivered = (state == 2'd2) && !hold && (bursts != 10'd0) &&
+        ((seen_state_reg[s] != 2'd2) || (seen_tag_reg[s] != tag));
+    wire       held = (state == 2'd2) && (tag == owed_tag_reg[s]);
+    wire       paid = frame_read && (frame_tag_reg == owed_tag_reg[s]);
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        seen_state_reg[s] <= 2'd0;
+        seen_tag_reg[s]   <= 3'd0;
+      end else begin
+        seen_state_reg[s] <= state;
+        seen_tag_reg[s]   <= tag;
+      end
+      if (rst || flush) owed_reg[s] <= 1'b0;
+      else if (delivered) owed_reg[s] <= 1'b1;
+      else if (paid) owed_reg[s] <= 1'b0;
+      if (delivered) begin
+        owed_tag_reg[s]    <= tag;
+        owed_bursts_reg[s] <= bursts;
+      end
+    end
+
+    a_delivered_not_passed :
+    assert property (@(posedge clk) disable iff (rst || flush)
+        delivered |-> (3'(frame_tag_reg - tag) != 3'd1))
+    else $error("frame tag %0d delivered with %0d bursts after the reader of %m passed it",
+                tag, bursts);
+    a_delivered_not_skipped :
+    assert property (@(posedge clk) disable iff (rst || flush)
+        owed_reg[s] && seek_skip |-> frame_tag_reg != owed_tag_reg[s])
+    else $error("reader of %m skipped frame tag %0d, delivered with %0d bursts",
+                owed_tag_reg[s], owed_bursts_reg[s]);
+    a_delivered_read :
+    assert property (@(posedge clk) disable iff (rst || flush || hold)
+        owed_reg[s] |-> held)
+    else $error("frame tag %0d (%0d bursts) left the ring before the reader of %m read it all",
+                owed_tag_reg[s], owed_bursts_reg[s]);
+  end
+
+  c_brx_delivered_read :
+  cover property (@(posedge clk) disable iff (rst) frame_read && (owed_reg != 4'd0));
 
   // COVERAGE
   c_brx_late :
@@ -360,7 +426,13 @@ bind pk_brx_queue pk_brx_queue_chk #(
     .scan_on_lane0    (scan_on_lane0),
     .scan_on_lane1    (scan_on_lane1),
     .late_wait        (6'(late_wait_reg)),
-    .late_add         (5'(late_add))
+    .late_add         (5'(late_add)),
+    .hold             (hold),
+    .slot_state       (slot_state),
+    .slot_tag         (slot_tag),
+    .slot_bursts      (slot_bursts),
+    .frame_tag_reg    (frame_tag_reg),
+    .seek_skip        (seek_skip)
 );
 
 bind pk_brx pk_brx_chk u_pk_brx_chk (
