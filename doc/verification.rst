@@ -14,6 +14,10 @@ Every test runs with assertions on, a cycle watchdog, a fixed seed and random
 initial state of the RAM models (``+verilator+rand+reset+2``). The bound
 checkers in ``dv/checkers`` hold the protocol rules of the common cells and of
 each unit, and ``pk_inv_chk`` holds the invariants of the whole block.
+The pk_brx_queue checker also asserts that each of the three strobe queues
+reads every burst of a frame whose map pk_map delivers unaborted, unless a
+slip or reset comes first (``a_delivered_not_passed``,
+``a_delivered_not_skipped`` and ``a_delivered_read``).
 
 The scoreboard keeps its own copy of the time base and, like the block, acts on
 a frame strobe in the cycle after it. A report, notice, map beat or receiver

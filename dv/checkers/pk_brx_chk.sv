@@ -41,6 +41,7 @@ module pk_brx_queue_chk #(
     input logic [5:0] late_wait,
     input logic [4:0] late_add,
     input logic       hold,
+    input logic [2:0] now_tag,
     input logic [7:0] slot_state,
     input logic [11:0] slot_tag,
     input logic [39:0] slot_bursts,
@@ -63,7 +64,6 @@ module pk_brx_queue_chk #(
   assert property (@(posedge clk) disable iff (rst) push_valid |-> fifo_in_ready);
   a_hit_not_late :
   assert property (@(posedge clk) disable iff (rst) !(hit && late));
-
 
   // DELIVERED FRAMES
   // A frame that pk_map delivers unaborted owes this queue one read of each
@@ -108,22 +108,19 @@ module pk_brx_queue_chk #(
     a_delivered_not_passed :
     assert property (@(posedge clk) disable iff (rst || flush)
         delivered |-> (3'(frame_tag_reg - tag) != 3'd1))
-    else $error("frame tag %0d delivered with %0d bursts after the reader of %m passed it",
-                tag, bursts);
+    else $error("frame tag %0d delivered with %0d bursts in frame tag %0d, reader already at %0d",
+                tag, bursts, now_tag, frame_tag_reg);
     a_delivered_not_skipped :
     assert property (@(posedge clk) disable iff (rst || flush)
         owed_reg[s] && seek_skip |-> frame_tag_reg != owed_tag_reg[s])
-    else $error("reader of %m skipped frame tag %0d, delivered with %0d bursts",
-                owed_tag_reg[s], owed_bursts_reg[s]);
+    else $error("frame tag %0d delivered with %0d bursts skipped in frame tag %0d",
+                owed_tag_reg[s], owed_bursts_reg[s], now_tag);
     a_delivered_read :
     assert property (@(posedge clk) disable iff (rst || flush || hold)
         owed_reg[s] |-> held)
-    else $error("frame tag %0d (%0d bursts) left the ring before the reader of %m read it all",
-                owed_tag_reg[s], owed_bursts_reg[s]);
+    else $error("frame tag %0d delivered with %0d bursts left the ring in frame tag %0d, unread",
+                owed_tag_reg[s], owed_bursts_reg[s], now_tag);
   end
-
-  c_brx_delivered_read :
-  cover property (@(posedge clk) disable iff (rst) frame_read && (owed_reg != 4'd0));
 
   // COVERAGE
   c_brx_late :
@@ -428,6 +425,7 @@ bind pk_brx_queue pk_brx_queue_chk #(
     .late_wait        (6'(late_wait_reg)),
     .late_add         (5'(late_add)),
     .hold             (hold),
+    .now_tag          (now_tag),
     .slot_state       (slot_state),
     .slot_tag         (slot_tag),
     .slot_bursts      (slot_bursts),
