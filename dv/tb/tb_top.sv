@@ -1079,6 +1079,8 @@ module tb_top;
 `include "realign_deadline.sv"
 `include "range_slip.sv"
 `include "cutoff_drain.sv"
+`include "admission_pinned.sv"
+`include "cutoff_swap.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1096,7 +1098,8 @@ module tb_top;
                            "commit_range_fit", "commit_index", "commit_profile_index", "commit_cutoff",
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
                            "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
-                           "realign_deadline", "range_slip", "cutoff_drain"};
+                           "realign_deadline", "range_slip", "cutoff_drain", "admission_pinned",
+                           "cutoff_swap"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1164,6 +1167,8 @@ module tb_top;
   `PK_TEST(realign_deadline)
   `PK_TEST(range_slip)
   `PK_TEST(cutoff_drain)
+  `PK_TEST(admission_pinned)
+  `PK_TEST(cutoff_swap)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
