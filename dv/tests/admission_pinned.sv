@@ -1,9 +1,7 @@
-  // A table whose admission sum is exactly 100,000 words, taken from the rule of the commit
-  // check: three pinned slots filled by notices in every map, a discovery window of exactly
-  // QW_ALLOW words in every third map, four polls of idle ONUs on the profile of OVH_MAX in
-  // every map, and 40 saturated ONUs sharing what is left as assured and fixed rates. A map
-  // with the window and four polls leaves pass 2 no spare word, so an allocation granted less
-  // than its rate there shows a reserve that the run takes and the check does not count.
+  // A table exactly at the admission bound of the commit check. A map with the discovery
+  // window, four polls and all three pinned grants leaves pass 2 no spare word, so an
+  // allocation granted less than its rate there shows a reserve that the run takes and the
+  // check does not count.
   localparam int ADM_ONUS = 40;  // ONU o saturates allocation 2o
   localparam int ADM_IDLE_FIRST = 64;  // ONUs 64 to 71 own one idle allocation each
   localparam int ADM_IDLE = 8;

@@ -1,9 +1,7 @@
-  // Two commits under backlog with the largest CUTOFF and DEADLINE that the commit check
-  // admits. The first raises both from their reset values, the second changes the tables with
-  // both already at their bound, so the frame before its swap frame runs from the late cutoff
-  // on the old tables and the swap frame from the same cycle on the new ones. Allocation 1016
-  // has a FIXED rate only, and the pinned slot moves at each commit, so the grant and the
-  // pinned burst of every map name the tables of its run.
+  // The second commit changes the tables with CUTOFF and DEADLINE already at their bound, so
+  // the frame before its swap frame runs as late as the swap frame and on the old tables. The
+  // FIXED grant of allocation 1016 and the pinned burst, which moves at each commit, name the
+  // tables of each run.
   localparam int CSW_ONUS = 128;  // eight allocations each
   localparam int CSW_MARK = 1016;
   localparam int CSW_PINNED = 1017;
@@ -22,7 +20,6 @@
 
   task automatic test_cutoff_swap();
     localparam int SPAN = 6000;
-    localparam int HOLD = 2048;
     int offset[3] = '{20000, 40000, 60000};
     int fixed[3] = '{300, 500, 700};
     int abort_lead;
