@@ -40,7 +40,11 @@ Findings
        split reserve per obstacle, QW_ALLOW and the polling budget.
      - unit_csr (ADMISSION refusal at its bound, with a split reserve, QW_ALLOW
        and the polling budget), commit_traffic (ADMISSION refusal with a
-       pinned slot and QW_ALLOW)
+       pinned slot and QW_ALLOW), admission_pinned (long list: a table
+       exactly at the bound with three pinned slots, a quiet window of
+       QW_ALLOW and the whole polling budget is accepted, one more word of
+       assured rate is refused, and every allocation gets its rate in every
+       map with all reserves in use)
    * - R2
      - Grant records were never counted, so 1,024 assured allocations lost
        half their assured words for good and the rotation starved the rest.
@@ -119,7 +123,10 @@ Findings
        cutoff.
      - unit_csr (TIMELINE refusal), unit_dba (in every case ``tb_frame``
        steps by one after the cutoff in about half of the runs, and every
-       context is compared with the model)
+       context is compared with the model), cutoff_swap (long list: the
+       largest admitted CUTOFF and DEADLINE in force across two table swaps
+       under backlog, every map against the tables of its run, one past each
+       bound refused)
    * - R12
      - A report from a burst late in frame N, applied in N+1, subtracted only
        one frame of grants.

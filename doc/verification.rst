@@ -94,7 +94,7 @@ scoreboard still compares every record and strobe with the model.
        realign_twice, realign_deadline, cutoff_drain
    * - Commits and the commit check
      - commit_traffic, commit_range_fit, commit_index, commit_profile_index
-     - commit_flag_clear, commit_records
+     - commit_flag_clear, commit_records, admission_pinned, cutoff_swap
    * - Resets of either domain
      - reset_rst, reset_axi, reset_axi_inflight
      - range_rst, notice_reset
@@ -1233,6 +1233,24 @@ each swap or realign with the model.
 
    * - Test
      - What it checks
+   * - admission_pinned
+     - a table whose admission sum is exactly 100,000 words, with three
+       pinned slots filled by notices in every map, QW_ALLOW equal to a
+       discovery window requested every frame, four polls of idle ONUs on the
+       largest overhead and 40 saturated ONUs sharing the rest as rates. The
+       table is swapped in and one more word of assured rate is refused with
+       reason 8, both as in the model. Over 30 maps every saturated
+       allocation gets its rate floor less at most one word in every map and
+       its rate within one word a frame, and every map carries its pinned
+       grants at their slots (both builds, long list)
+   * - cutoff_swap
+     - CUTOFF 58,001 and DEADLINE 64,001 refused with reason 7 as in the
+       model, then both bounds swapped in under 1,016 saturated allocations
+       and a second commit that changes the tables with them in force. Every
+       map around both swaps is complete by its deadline, a fixed grant and a
+       moved pinned burst follow the tables of each run, the notice read-out
+       starts at the CUTOFF in force, and DEADLINE_MISS, MAP_ABORT and
+       NOTICE_MISS stay 0 (both builds, long list)
    * - commit_records
      - a table with a record count of 513 refused with reason 9, the active
        bank and the maps unchanged, then the table at 512 swapped in (long
