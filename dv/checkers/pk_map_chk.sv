@@ -20,8 +20,11 @@ module pk_map_chk (
     input logic [ 9:0] wr_burst,
     input logic [ 2:0] ser_state,
     input logic [ 1:0] ser_slot,
-    input logic [ 2:0] pf_count,
+    input logic [ 3:0] closed,
+    input logic [ 8:0] rd_row,
     input logic        rd_issue,
+    input logic        rec_row_write,
+    input logic        burst_row_write,
     input logic        done_valid,
     input logic        ring_rd_en,
     input logic [ 8:0] ring_rd_index,
@@ -29,9 +32,11 @@ module pk_map_chk (
     input logic [ 7:0] slot_state,
     input logic [ 1:0] ring_rd_slot,
     input logic        stat_ring_rd_en,
+    input logic [ 1:0] stat_ring_rd_slot,
     input logic        stat_ring_rd_gnt
 );
 
+  localparam logic [2:0] T_HDR = 3'd1;
   localparam logic [2:0] T_BODY = 3'd2;
 
   // MAP STREAM
@@ -45,8 +50,8 @@ module pk_map_chk (
   // RING
   a_open_free: assert property (@(posedge clk) disable iff (rst) map_open |-> !queued[open_slot]);
   a_queue_room: assert property (@(posedge clk) disable iff (rst) map_open |-> q_count < 3'd4);
-  a_no_write_held: assert property (@(posedge clk) disable iff (rst)
-      (rec_valid || burst_valid) && ser_state == T_BODY |-> wr_slot != ser_slot);
+  a_write_open: assert property (@(posedge clk) disable iff (rst)
+      rec_valid || burst_valid |-> !closed[wr_slot]);
   a_rec_room: assert property (@(posedge clk) disable iff (rst) rec_valid |-> wr_rec < 11'd1024);
   a_burst_room: assert property (@(posedge clk) disable iff (rst)
       burst_valid |-> wr_burst < 10'd512);
@@ -55,12 +60,22 @@ module pk_map_chk (
   a_ring_index: assert property (@(posedge clk) disable iff (rst)
       ring_rd_en && slot_state[2*ring_rd_slot+:2] == 2'd2 |->
       10'(ring_rd_index) < slot_bursts[10*ring_rd_slot+:10]);
-  a_pf_room: assert property (@(posedge clk) disable iff (rst) pf_count <= 3'd4);
   a_stat_gnt: assert property (@(posedge clk) disable iff (rst)
       stat_ring_rd_gnt |-> stat_ring_rd_en && !rd_issue);
   a_stat_served: assert property (@(posedge clk) disable iff (rst)
-      stat_ring_rd_en && !rd_issue |-> stat_ring_rd_gnt);
-  a_rd_body: assert property (@(posedge clk) disable iff (rst) rd_issue |-> ser_state == T_BODY);
+      stat_ring_rd_en && !rd_issue && !(rec_row_write && wr_slot == stat_ring_rd_slot) |->
+      stat_ring_rd_gnt);
+  a_rd_body: assert property (@(posedge clk) disable iff (rst)
+      rd_issue |-> ser_state == T_BODY || ser_state == T_HDR);
+
+  // One access a cycle on each macro, and the reader never passes the writer.
+  a_rec_one_port: assert property (@(posedge clk) disable iff (rst)
+      rec_row_write && (rd_issue || stat_ring_rd_gnt) |->
+      wr_slot != (rd_issue ? ser_slot : stat_ring_rd_slot));
+  a_burst_one_port: assert property (@(posedge clk) disable iff (rst)
+      burst_row_write && ring_rd_en |-> wr_slot != ring_rd_slot);
+  a_rd_written: assert property (@(posedge clk) disable iff (rst)
+      rd_issue && !closed[ser_slot] |-> wr_slot == ser_slot && 11'(rd_row) < (wr_rec >> 2));
 
 
   // COVERAGE
@@ -89,8 +104,11 @@ bind pk_map pk_map_chk u_pk_map_chk (
     .wr_burst(wr_burst_reg),
     .ser_state(ser_state_reg),
     .ser_slot(ser_slot_reg),
-    .pf_count(pf_count_reg),
+    .closed(closed_reg),
+    .rd_row(rd_row_reg),
     .rd_issue(rd_issue),
+    .rec_row_write(rec_row_write),
+    .burst_row_write(burst_row_write),
     .done_valid(done_valid),
     .ring_rd_en(ring_rd_en),
     .ring_rd_index(ring_rd_index),
@@ -98,5 +116,6 @@ bind pk_map pk_map_chk u_pk_map_chk (
     .slot_state(slot_state),
     .ring_rd_slot(ring_rd_slot),
     .stat_ring_rd_en(stat_ring_rd_en),
+    .stat_ring_rd_slot(stat_ring_rd_slot),
     .stat_ring_rd_gnt(stat_ring_rd_gnt)
 );

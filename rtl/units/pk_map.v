@@ -92,21 +92,18 @@ module pk_map (
   reg [2:0] ser_state_reg;
   reg [1:0] ser_slot_reg;
   reg ser_abort_reg;
-  reg [10:0] ser_recs_reg;
-  reg [10:0] rd_index_reg;
+  reg [8:0] rd_row_reg;
   reg [10:0] sent_reg;
   reg [31:0] crc_reg;
   reg out_valid_reg;
   reg [63:0] out_data_reg;
   reg out_last_reg;
 
-  // READ-AHEAD BUFFER
-  reg [63:0] pf_data_reg[0:3];
-  reg [1:0] pf_wr_reg;
-  reg [1:0] pf_rd_reg;
-  reg [2:0] pf_count_reg;
-  reg rd1_reg;
-  reg rd2_reg;
+  // ROW BUFFERS, BY ROW PARITY
+  reg [255:0] row_data_reg[0:1];
+  reg [1:0] row_full_reg;
+  reg row_flight_reg;
+  reg row_flight_buf_reg;
 
   // EVENTS
   reg done_valid_reg;
@@ -145,20 +142,38 @@ module pk_map (
   wire head_abort = abort_hit_reg || (state_reg[head_slot] == SL_DEAD);
 
   wire body_active = (ser_state_reg == T_BODY) && !abort_now;
-  wire rd_issue = body_active && (rd_index_reg != ser_recs_reg) &&
-      ((pf_count_reg + {2'd0, rd1_reg} + {2'd0, rd2_reg}) < 3'd4);
-  wire body_load = body_active && load_ok && (pf_count_reg != 3'd0);
+
+  // Rows the serializer may read. An open map offers only the rows already
+  // written whole, and its partial row is written with map_close.
+  wire ser_closed = closed_reg[ser_slot_reg];
+  wire [10:0] ser_recs = recs_reg[ser_slot_reg];
+  wire [8:0] rows_closed = ser_recs[10:2] + {8'd0, |ser_recs[1:0]};
+  wire [8:0] rows_open = (wr_slot_reg == ser_slot_reg) ? wr_rec_reg[10:2] : 9'd0;
+  wire [8:0] rows_ready = ser_closed ? rows_closed : rows_open;
+
+  // Row 0 is read while the header goes out.
+  wire rd_phase = ((ser_state_reg == T_BODY) || ((ser_state_reg == T_HDR) && !ser_abort_reg)) &&
+      !abort_now;
+  wire rd_buf = rd_row_reg[0];
+  wire rd_buf_busy = row_full_reg[rd_buf] || (row_flight_reg && (row_flight_buf_reg == rd_buf));
+  wire rd_want = rd_phase && (rd_row_reg < rows_ready) && !rd_buf_busy;
+
+  wire head_buf = sent_reg[2];
+  wire [255:0] head_row = row_data_reg[head_buf];
+  wire [63:0] head_rec = head_row[64*sent_reg[1:0]+:64];
+  wire rec_last = ser_closed && (sent_reg + 1'b1 == ser_recs);
+  wire body_load = body_active && load_ok && row_full_reg[head_buf];
+  wire body_empty = ser_closed && (sent_reg == ser_recs);
   wire hdr_load = (ser_state_reg == T_HDR) && load_ok;
   wire trl_load = (ser_state_reg == T_TRL) && load_ok;
   wire finish = (ser_state_reg == T_LAST) && out_taken;
   wire flush = (ser_state_reg == T_BODY) && abort_now;
 
   wire [63:0] hdr_beat = {`PK_RT_HEADER, 28'd0, frame_reg[ser_slot_reg]};
-  wire [63:0] pf_head = pf_data_reg[pf_rd_reg];
   // The CRC input is chosen by the state alone, so m_map_tready only gates the
   // register write and stays out of the XOR tree.
   wire hdr_state = (ser_state_reg == T_HDR);
-  wire [63:0] crc_beat = hdr_state ? hdr_beat : pf_head;
+  wire [63:0] crc_beat = hdr_state ? hdr_beat : head_rec;
   wire [31:0] crc_base = hdr_state ? 32'hFFFF_FFFF : crc_reg;
   wire [31:0] crc_next;
   wire trl_abort = ser_abort_reg || abort_now;
@@ -169,43 +184,146 @@ module pk_map (
       .crc_out(crc_next)
   );
 
-  // RING MEMORIES
-  // The statistics reader takes the record port in cycles the serializer
-  // leaves free.
-  wire [63:0] rec_rd_data;
-  wire stat_gnt = stat_ring_rd_en && !rd_issue;
+  // RECORD GATHER
+  wire [1:0] rec_lane = wr_rec_reg[1:0];
+  wire rec_row_write = (rec_valid && ((rec_lane == 2'd3) || map_close)) ||
+      (map_close && (rec_lane != 2'd0));
+  reg [63:0] rec_gather_reg[0:2];
+  wire [255:0] rec_row;
 
-  // The read address fans out to every tile and comes late from the
-  // statistics reader, so the requests are registered at the tiles.
-  pk_ram_1r1w #(
-      .DEPTH  (4096),
-      .WIDTH  (64),
-      .REQ_REG(1)
-  ) u_rec_ram (
-      .clk(clk),
-      .wr_en(rec_valid),
-      .wr_addr({wr_slot_reg, wr_rec_reg[9:0]}),
-      .wr_data(rec_data),
-      .rd_en(rd_issue || stat_gnt),
-      .rd_addr(rd_issue ? {ser_slot_reg, rd_index_reg[9:0]} : {stat_ring_rd_slot, stat_ring_rd_index}),
-      .rd_data(rec_rd_data)
-  );
+  genvar l;
+  generate
+    for (l = 0; l < 3; l = l + 1) begin : g_rec_lane
+      assign rec_row[64*l+:64] = (rec_valid && (rec_lane == l)) ? rec_data : rec_gather_reg[l];
+    end
+  endgenerate
+
+  assign rec_row[255:192] = rec_data;
+
+  always @(posedge clk) begin
+    if (rec_valid && (rec_lane != 2'd3)) begin
+      rec_gather_reg[rec_lane] <= rec_data;
+    end
+  end
+
+  // BURST GATHER
+  wire burst_lane = wr_burst_reg[0];
+  wire burst_row_write = (burst_valid && (burst_lane || map_close)) || (map_close && burst_lane);
+  reg [`PK_BURST_W-1:0] burst_gather_reg;
+  wire [`PK_BURST_W-1:0] burst_low = (burst_valid && !burst_lane) ? burst_data : burst_gather_reg;
+  wire [255:0] burst_row = {{(256 - 2 * `PK_BURST_W) {1'b0}}, burst_data, burst_low};
+
+  always @(posedge clk) begin
+    if (burst_valid && !burst_lane) begin
+      burst_gather_reg <= burst_data;
+    end
+  end
+
+  // RECORD RING PORT
+  // One read a cycle, the serializer first. The statistics reader takes the
+  // cycles left over, and a row write to the same slot holds either reader.
+  wire rec_clash = rec_row_write && (wr_slot_reg == ser_slot_reg);
+  wire rd_issue = rd_want && !rec_clash;
+  wire stat_clash = rec_row_write && (wr_slot_reg == stat_ring_rd_slot);
+  wire stat_gnt = stat_ring_rd_en && !rd_issue && !stat_clash;
+  wire rec_rd = rd_issue || stat_gnt;
+  wire [1:0] rec_rd_slot = rd_issue ? ser_slot_reg : stat_ring_rd_slot;
+  wire [7:0] rec_rd_row = rd_issue ? rd_row_reg[7:0] : stat_ring_rd_index[9:2];
+
+  reg [1:0] rec_back_slot_reg;
+  reg stat_flight_reg;
+  reg [1:0] stat_lane_reg;
+  reg [63:0] stat_data_reg;
+
+  wire [1023:0] rec_rd_all;
+  wire [255:0] rec_back = rec_rd_all[256*rec_back_slot_reg+:256];
+
+  // BURST RING PORT
+  // pk_brx reads delivered slots only, so its reads never meet a row write.
+  reg [1:0] burst_back_slot_reg;
+  reg burst_back_half_reg;
+  reg burst_flight_reg;
+  reg [`PK_BURST_W-1:0] burst_data_reg;
+
+  wire [1023:0] burst_rd_all;
+  wire [2*`PK_BURST_W-1:0] burst_back = burst_rd_all[256*burst_back_slot_reg+:2*`PK_BURST_W];
+
+  // RING MACROS
+  // One fakeram7_256x256 per slot and ring. The area pick of pk_ram_1p would
+  // take two fakeram_256x128 per slot for almost the same area, so the tiles
+  // are placed here to keep eight macros.
+  genvar m;
+  generate
+    for (m = 0; m < 4; m = m + 1) begin : g_ring
+      wire rec_we = rec_row_write && (wr_slot_reg == m);
+      wire rec_ce = rec_we || (rec_rd && (rec_rd_slot == m));
+      wire burst_we = burst_row_write && (wr_slot_reg == m);
+      wire burst_ce = burst_we || (ring_rd_en && (ring_rd_slot == m));
+
+      pk_ram_tile_1p #(
+          .KIND(2),
+          .TAW (8),
+          .TW  (256)
+      ) u_rec_ram (
+          .clk  (clk),
+          .ce   (rec_ce),
+          .we   (rec_we),
+          .addr (rec_we ? wr_rec_reg[9:2] : rec_rd_row),
+          .wdata(rec_row),
+          .rdata(rec_rd_all[256*m+:256])
+      );
+
+      pk_ram_tile_1p #(
+          .KIND(2),
+          .TAW (8),
+          .TW  (256)
+      ) u_burst_ram (
+          .clk  (clk),
+          .ce   (burst_ce),
+          .we   (burst_we),
+          .addr (burst_we ? wr_burst_reg[8:1] : ring_rd_index[8:1]),
+          .wdata(burst_row),
+          .rdata(burst_rd_all[256*m+:256])
+      );
+    end
+  endgenerate
+
+  // READ RETURN
+  // The macro output is valid only in the cycle after the read, so each
+  // reader registers its part of the row there.
+  always @(posedge clk) begin
+    if (rst) begin
+      stat_flight_reg  <= 1'b0;
+      burst_flight_reg <= 1'b0;
+    end else begin
+      stat_flight_reg  <= stat_gnt;
+      burst_flight_reg <= ring_rd_en;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rec_rd) begin
+      rec_back_slot_reg <= rec_rd_slot;
+    end
+    if (stat_gnt) begin
+      stat_lane_reg <= stat_ring_rd_index[1:0];
+    end
+    if (stat_flight_reg) begin
+      stat_data_reg <= rec_back[64*stat_lane_reg+:64];
+    end
+    if (ring_rd_en) begin
+      burst_back_slot_reg <= ring_rd_slot;
+      burst_back_half_reg <= ring_rd_index[0];
+    end
+    if (burst_flight_reg) begin
+      burst_data_reg <= burst_back_half_reg ? burst_back[2*`PK_BURST_W-1:`PK_BURST_W] :
+          burst_back[`PK_BURST_W-1:0];
+    end
+  end
 
   assign stat_ring_rd_gnt  = stat_gnt;
-  assign stat_ring_rd_data = rec_rd_data;
-
-  pk_ram_1r1w #(
-      .DEPTH(2048),
-      .WIDTH(`PK_BURST_W)
-  ) u_burst_ram (
-      .clk(clk),
-      .wr_en(burst_valid),
-      .wr_addr({wr_slot_reg, wr_burst_reg[8:0]}),
-      .wr_data(burst_data),
-      .rd_en(ring_rd_en),
-      .rd_addr({ring_rd_slot, ring_rd_index}),
-      .rd_data(ring_rd_data)
-  );
+  assign stat_ring_rd_data = stat_data_reg;
+  assign ring_rd_data = burst_data_reg;
 
   // WRITE POINTERS
   always @(posedge clk) begin
@@ -332,8 +450,6 @@ module pk_map (
       ser_state_reg <= T_IDLE;
       ser_slot_reg <= 2'd0;
       ser_abort_reg <= 1'b0;
-      ser_recs_reg <= 11'd0;
-      rd_index_reg <= 11'd0;
       sent_reg <= 11'd0;
       crc_reg <= 32'd0;
       out_valid_reg <= 1'b0;
@@ -353,11 +469,9 @@ module pk_map (
 
       case (ser_state_reg)
         T_IDLE: begin
-          if (head_ready && (head_abort || closed_reg[head_slot])) begin
+          if (head_ready) begin
             ser_slot_reg <= head_slot;
             ser_abort_reg <= head_abort;
-            ser_recs_reg <= recs_reg[head_slot];
-            rd_index_reg <= 11'd0;
             sent_reg <= 11'd0;
             ser_state_reg <= T_HDR;
           end
@@ -369,25 +483,24 @@ module pk_map (
             out_data_reg <= hdr_beat;
             out_last_reg <= 1'b0;
             crc_reg <= crc_next;
-            ser_state_reg <= (ser_abort_reg || ser_recs_reg == 11'd0) ? T_TRL : T_BODY;
+            ser_state_reg <= ser_abort_reg ? T_TRL : T_BODY;
           end
         end
 
         T_BODY: begin
-          if (rd_issue) begin
-            rd_index_reg <= rd_index_reg + 1'b1;
-          end
           if (flush) begin
             ser_abort_reg <= 1'b1;
             ser_state_reg <= T_TRL;
           end else if (body_load) begin
             out_valid_reg <= 1'b1;
-            out_data_reg <= pf_head;
+            out_data_reg <= head_rec;
             crc_reg <= crc_next;
             sent_reg <= sent_reg + 1'b1;
-            if (sent_reg + 1'b1 == ser_recs_reg) begin
+            if (rec_last) begin
               ser_state_reg <= T_TRL;
             end
+          end else if (body_empty) begin
+            ser_state_reg <= T_TRL;
           end
         end
 
@@ -418,29 +531,39 @@ module pk_map (
   end
 
   // READ-AHEAD
+  // A flush drops the row in flight with the buffered ones, so the next map
+  // never sees a row of this one.
   always @(posedge clk) begin
-    if (rst || flush) begin
-      rd1_reg <= 1'b0;
-      rd2_reg <= 1'b0;
-      pf_wr_reg <= 2'd0;
-      pf_rd_reg <= 2'd0;
-      pf_count_reg <= 3'd0;
-    end else begin
-      rd1_reg <= rd_issue;
-      rd2_reg <= rd1_reg;
-      if (rd2_reg) begin
-        pf_wr_reg <= pf_wr_reg + 1'b1;
-      end
-      if (body_load) begin
-        pf_rd_reg <= pf_rd_reg + 1'b1;
-      end
-      pf_count_reg <= pf_count_reg + {2'd0, rd2_reg} - {2'd0, body_load};
+    if (rst) begin
+      rd_row_reg <= 9'd0;
+    end else if (ser_state_reg == T_IDLE) begin
+      rd_row_reg <= 9'd0;
+    end else if (rd_issue) begin
+      rd_row_reg <= rd_row_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (rd2_reg) begin
-      pf_data_reg[pf_wr_reg] <= rec_rd_data;
+    if (rst || flush) begin
+      row_flight_reg <= 1'b0;
+      row_full_reg   <= 2'd0;
+    end else begin
+      row_flight_reg <= rd_issue;
+      if (row_flight_reg) begin
+        row_full_reg[row_flight_buf_reg] <= 1'b1;
+      end
+      if (body_load && ((sent_reg[1:0] == 2'd3) || rec_last)) begin
+        row_full_reg[head_buf] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_issue) begin
+      row_flight_buf_reg <= rd_buf;
+    end
+    if (row_flight_reg) begin
+      row_data_reg[row_flight_buf_reg] <= rec_back;
     end
   end
 

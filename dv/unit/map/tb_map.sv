@@ -159,17 +159,24 @@ module tb_map;
   int errors = 0;
   int n_sent = 0, n_abort = 0, n_deadline = 0, n_empty_abort = 0, n_reads = 0;
   int n_stat_reads = 0;
+  int n_partial = 0, n_odd_last = 0, n_caught = 0, n_clash = 0, n_flush_flight = 0;
+  int n_full_rate = 0;
   int stall_from = -1, stall_to = -1;
   int ready_pct = 100;
   int slow_close_frame = -1;
+  int fixed_recs[int];  // record count of a directed map
+  bit dense[int];  // a record in every cycle
+  bit full_rate[int];  // map that must leave at one beat a cycle
   int expect_frame = 2;
   int slip_frame = -1;
 
   // PLAN MODEL
   task automatic plan_run(int frame, bit big);
     int n_rec = big ? 700 : ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(1, 700);
-    int n_desc = (n_rec > 512) ? $urandom_range(0, 512) : $urandom_range(0, n_rec);
+    int n_desc;
     int r = 0, d = 0;
+    if (fixed_recs.exists(frame)) n_rec = fixed_recs[frame];
+    n_desc = (n_rec > 512) ? $urandom_range(0, 512) : $urandom_range(0, n_rec);
     repeat ($urandom_range(10, 600)) @(negedge clk);
     recs[frame] = {};
     descs[frame] = {};
@@ -183,7 +190,7 @@ module tb_map;
     while (r < n_rec || d < n_desc) begin
       rec_valid   = 1'b0;
       burst_valid = 1'b0;
-      if (r < n_rec && $urandom_range(0, 3) != 0) begin
+      if (r < n_rec && (dense[frame] || $urandom_range(0, 3) != 0)) begin
         rec_valid = 1'b1;
         rec_data  = {$urandom(), $urandom()};
         recs[frame].push_back(rec_data);
@@ -220,6 +227,7 @@ module tb_map;
   bit [63:0] got[$];
   bit trailer_seen_valid = 0;
   longint trailer_first_word;
+  longint first_rec_cycle;
 
   always @(posedge clk) begin
     if (!rst && m_map_tvalid && m_map_tlast && !trailer_seen_valid) begin
@@ -248,6 +256,7 @@ module tb_map;
       end else if (!m_map_tlast) begin
         int i;
         i = got.size() - 1;
+        if (i == 0) first_rec_cycle = cycle;
         if (i >= recs[cur_map].size() || recs[cur_map][i] != m_map_tdata) begin
           $display("ERROR map %0d record %0d: %h", cur_map, i, m_map_tdata);
           errors++;
@@ -290,6 +299,17 @@ module tb_map;
       $display("ERROR map %0d delivered after its abort point", cur_map);
       errors++;
     end
+    // From its first record to its trailer a full-rate map takes one cycle a beat.
+    if (full_rate[cur_map]) begin
+      if (ab || count == 0 || cycle - first_rec_cycle != longint'(count)) begin
+        $display("ERROR map %0d: %0d records in %0d cycles at full tready", cur_map, count,
+                 cycle - first_rec_cycle);
+        errors++;
+      end else begin
+        n_full_rate++;
+      end
+    end
+    if (!ab && count % 4 != 0) n_partial++;
     $display("map %0d: %0d of %0d records, abort %0d, dead %0d, trailer word %0d, abort point %0d",
         cur_map, count, recs[cur_map].size(), ab, dead[cur_map], trailer_first_word,
         abort_word[cur_map]);
@@ -390,6 +410,7 @@ module tb_map;
         ring_rd_slot = 2'(s);
         ring_rd_index = 9'(idx);
         rd_want[0] = descs[f][idx];
+        if (idx == descs[f].size() - 1 && idx % 2 == 0) n_odd_last++;
       end
     end
   end
@@ -449,8 +470,12 @@ module tb_map;
   end
 
   // SLIP
-  task automatic slip_now();
-    @(negedge clk);
+  // Slip in a cycle that issues a row read, so the flush meets the row in flight.
+  task automatic slip_on_read();
+    do begin
+      @(negedge clk);
+      #0.2;
+    end while (!(dut.rd_issue && dut.ser_state_reg == 3'd2 && dut.sent_reg > 11'd8));
     tb_slip = 1'b1;
     foreach (opened[f]) if (!done_seen[f] || f >= cur_frame - 1) dead[f] = 1;
     @(negedge clk);
@@ -465,6 +490,17 @@ module tb_map;
     end
   endtask
 
+  // RING PORT CASES
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut.ser_state_reg == 3'd2 && !dut.ser_closed && dut.rd_row_reg == dut.rows_ready &&
+          !dut.rd_buf_busy)
+        n_caught++;
+      if (dut.rd_want && dut.rec_clash) n_clash++;
+      if (dut.flush && dut.row_flight_reg) n_flush_flight++;
+    end
+  end
+
   // SCENARIO
   // Frame n plans frame n+2. Per frame: framer readiness, stalls, a slow
   // plan, a larger abort lead and a slip.
@@ -478,20 +514,44 @@ module tb_map;
         stall_from = int'(cycle) + 3000;
         stall_to   = int'(cycle) + 66667 + 15000;
       end
+      6: begin
+        // Records in every cycle, streamed while they are written.
+        fixed_recs[n+2] = 700;
+        dense[n+2] = 1;
+        full_rate[n+2] = 1;
+      end
       9: begin
         // Abort point in frame n, before the plan closes the map.
+        // Three records stay in the gather register until the close, so
+        // nothing is read before the abort.
         cfg_abort_lead   = 18'd105000;
         slow_close_frame = n + 2;
+        fixed_recs[n+2]  = 3;
       end
       13: begin
         ready_pct  = 30;
         stall_from = int'(cycle) + 2600;
         stall_to   = int'(cycle) + 5000;
       end
+      14: begin
+        // A row of the map flushed by the slip would show up here.
+        fixed_recs[n+2] = 700;
+      end
       17: begin
         // Long backpressure, delivered late but before the abort point.
         stall_from = int'(cycle) + 400;
         stall_to   = int'(cycle) + 30000;
+      end
+      21: begin
+        // The next map is closed before this one leaves the stall.
+        ready_pct  = 100;
+        stall_from = int'(cycle) + 300;
+        stall_to   = int'(cycle) + 66667 + 5000;
+      end
+      22: begin
+        ready_pct = 100;
+        fixed_recs[n+2] = 700;
+        full_rate[n+2] = 1;
       end
       default: ;
     endcase
@@ -525,9 +585,9 @@ module tb_map;
         fork
           plan_run(n + 2, n == 4 || n == 13);
           if (n == 13) begin
-            repeat (3200) @(negedge clk);
+            repeat (1500) @(negedge clk);
             slip_frame = n + 2;
-            slip_now();
+            slip_on_read();
           end
         join
       end
@@ -540,9 +600,17 @@ module tb_map;
       $display("ERROR %0d maps done, expected %0d", done_frame - 2, FRAMES);
       errors++;
     end
+    $display(
+        "partial rows %0d, odd last bursts read %0d, reader at the writer %0d, writes over a read %0d, flushes with a read in flight %0d, full-rate maps %0d",
+        n_partial, n_odd_last, n_caught, n_clash, n_flush_flight, n_full_rate);
     if (n_abort < 3 || n_empty_abort < 1 || n_abort - n_empty_abort < 2 || n_deadline < 2 ||
         n_reads == 0 || n_stat_reads == 0) begin
       $display("ERROR scenario did not reach aborts, deadlines and ring reads");
+      errors++;
+    end
+    if (n_partial == 0 || n_odd_last == 0 || n_caught == 0 || n_clash == 0 ||
+        n_flush_flight == 0 || n_full_rate != 2) begin
+      $display("ERROR scenario did not reach every ring port case");
       errors++;
     end
     if (errors == 0) $display("PASS unit_map");
