@@ -321,7 +321,7 @@ module pk_map (
     end
   end
 
-  assign stat_ring_rd_gnt  = stat_gnt;
+  assign stat_ring_rd_gnt = stat_gnt;
   assign stat_ring_rd_data = stat_data_reg;
   assign ring_rd_data = burst_data_reg;
 
