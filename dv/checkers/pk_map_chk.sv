@@ -22,6 +22,7 @@ module pk_map_chk (
     input logic [ 1:0] ser_slot,
     input logic [ 3:0] closed,
     input logic [ 8:0] rd_row,
+    input logic [ 1:0] rd_slot,
     input logic        rd_issue,
     input logic        rec_row_write,
     input logic        burst_row_write,
@@ -36,6 +37,7 @@ module pk_map_chk (
     input logic        stat_ring_rd_gnt
 );
 
+  localparam logic [2:0] T_IDLE = 3'd0;
   localparam logic [2:0] T_HDR = 3'd1;
   localparam logic [2:0] T_BODY = 3'd2;
 
@@ -65,17 +67,19 @@ module pk_map_chk (
   a_stat_served: assert property (@(posedge clk) disable iff (rst)
       stat_ring_rd_en && !rd_issue && !(rec_row_write && wr_slot == stat_ring_rd_slot) |->
       stat_ring_rd_gnt);
-  a_rd_body: assert property (@(posedge clk) disable iff (rst)
-      rd_issue |-> ser_state == T_BODY || ser_state == T_HDR);
+  a_rd_map: assert property (@(posedge clk) disable iff (rst)
+      rd_issue |-> ser_state == T_IDLE || ser_state == T_HDR || ser_state == T_BODY);
+  a_rd_start: assert property (@(posedge clk) disable iff (rst)
+      rd_issue && ser_state == T_IDLE |-> rd_row == 9'd0);
 
   // One access a cycle on each macro, and the reader never passes the writer.
   a_rec_one_port: assert property (@(posedge clk) disable iff (rst)
       rec_row_write && (rd_issue || stat_ring_rd_gnt) |->
-      wr_slot != (rd_issue ? ser_slot : stat_ring_rd_slot));
+      wr_slot != (rd_issue ? rd_slot : stat_ring_rd_slot));
   a_burst_one_port: assert property (@(posedge clk) disable iff (rst)
       burst_row_write && ring_rd_en |-> wr_slot != ring_rd_slot);
   a_rd_written: assert property (@(posedge clk) disable iff (rst)
-      rd_issue && !closed[ser_slot] |-> wr_slot == ser_slot && 11'(rd_row) < (wr_rec >> 2));
+      rd_issue && !closed[rd_slot] |-> wr_slot == rd_slot && 11'(rd_row) < (wr_rec >> 2));
 
 
   // COVERAGE
@@ -106,6 +110,7 @@ bind pk_map pk_map_chk u_pk_map_chk (
     .ser_slot(ser_slot_reg),
     .closed(closed_reg),
     .rd_row(rd_row_reg),
+    .rd_slot(rd_slot),
     .rd_issue(rd_issue),
     .rec_row_write(rec_row_write),
     .burst_row_write(burst_row_write),

@@ -143,17 +143,24 @@ module pk_map (
 
   wire body_active = (ser_state_reg == T_BODY) && !abort_now;
 
-  // Rows the serializer may read. An open map offers only the rows already
-  // written whole, and its partial row is written with map_close.
   wire ser_closed = closed_reg[ser_slot_reg];
   wire [10:0] ser_recs = recs_reg[ser_slot_reg];
-  wire [8:0] rows_closed = ser_recs[10:2] + {8'd0, |ser_recs[1:0]};
-  wire [8:0] rows_open = (wr_slot_reg == ser_slot_reg) ? wr_rec_reg[10:2] : 9'd0;
-  wire [8:0] rows_ready = ser_closed ? rows_closed : rows_open;
 
-  // Row 0 is read while the header goes out.
-  wire rd_phase = ((ser_state_reg == T_BODY) || ((ser_state_reg == T_HDR) && !ser_abort_reg)) &&
+  // Rows the serializer may read. An open map offers only the rows already
+  // written whole, and its partial row is written with map_close.
+  wire ser_idle = (ser_state_reg == T_IDLE);
+  wire [1:0] rd_slot = ser_idle ? head_slot : ser_slot_reg;
+  wire [10:0] rd_recs = recs_reg[rd_slot];
+  wire [8:0] rows_closed = rd_recs[10:2] + {8'd0, |rd_recs[1:0]};
+  wire [8:0] rows_open = (wr_slot_reg == rd_slot) ? wr_rec_reg[10:2] : 9'd0;
+  wire [8:0] rows_ready = closed_reg[rd_slot] ? rows_closed : rows_open;
+
+  // Row 0 is read in the cycle the map starts, so that the first record
+  // follows the header at full tready.
+  wire rd_start = ser_idle && head_ready && !head_abort;
+  wire rd_run = ((ser_state_reg == T_BODY) || ((ser_state_reg == T_HDR) && !ser_abort_reg)) &&
       !abort_now;
+  wire rd_phase = rd_start || rd_run;
   wire rd_buf = rd_row_reg[0];
   wire rd_buf_busy = row_full_reg[rd_buf] || (row_flight_reg && (row_flight_buf_reg == rd_buf));
   wire rd_want = rd_phase && (rd_row_reg < rows_ready) && !rd_buf_busy;
@@ -222,12 +229,12 @@ module pk_map (
   // RECORD RING PORT
   // One read a cycle, the serializer first. The statistics reader takes the
   // cycles left over, and a row write to the same slot holds either reader.
-  wire rec_clash = rec_row_write && (wr_slot_reg == ser_slot_reg);
+  wire rec_clash = rec_row_write && (wr_slot_reg == rd_slot);
   wire rd_issue = rd_want && !rec_clash;
   wire stat_clash = rec_row_write && (wr_slot_reg == stat_ring_rd_slot);
   wire stat_gnt = stat_ring_rd_en && !rd_issue && !stat_clash;
   wire rec_rd = rd_issue || stat_gnt;
-  wire [1:0] rec_rd_slot = rd_issue ? ser_slot_reg : stat_ring_rd_slot;
+  wire [1:0] rec_rd_slot = rd_issue ? rd_slot : stat_ring_rd_slot;
   wire [7:0] rec_rd_row = rd_issue ? rd_row_reg[7:0] : stat_ring_rd_index[9:2];
 
   reg [1:0] rec_back_slot_reg;
@@ -536,10 +543,10 @@ module pk_map (
   always @(posedge clk) begin
     if (rst) begin
       rd_row_reg <= 9'd0;
-    end else if (ser_state_reg == T_IDLE) begin
-      rd_row_reg <= 9'd0;
     end else if (rd_issue) begin
       rd_row_reg <= rd_row_reg + 1'b1;
+    end else if (ser_state_reg == T_TRL) begin
+      rd_row_reg <= 9'd0;
     end
   end
 

@@ -166,7 +166,7 @@ module tb_map;
   int slow_close_frame = -1;
   int fixed_recs[int];  // record count of a directed map
   bit dense[int];  // a record in every cycle
-  bit full_rate[int];  // map that must leave at one beat a cycle
+  int full_rate[int];  // one beat a cycle from the first record (1) or from the header (2)
   int expect_frame = 2;
   int slip_frame = -1;
 
@@ -196,7 +196,7 @@ module tb_map;
         recs[frame].push_back(rec_data);
         r++;
       end
-      if (d < n_desc && $urandom_range(0, 2) == 0) begin
+      if (d < n_desc && (dense[frame] || $urandom_range(0, 2) == 0)) begin
         burst_valid = 1'b1;
         burst_data  = {$urandom(), $urandom(), $urandom(), $urandom()};
         descs[frame].push_back(burst_data);
@@ -228,6 +228,7 @@ module tb_map;
   bit trailer_seen_valid = 0;
   longint trailer_first_word;
   longint first_rec_cycle;
+  longint header_cycle;
 
   always @(posedge clk) begin
     if (!rst && m_map_tvalid && m_map_tlast && !trailer_seen_valid) begin
@@ -242,6 +243,7 @@ module tb_map;
       if (!in_map) begin
         in_map <= 1;
         cur_map = int'(m_map_tdata[31:0]);
+        header_cycle = cycle;
         got.delete();
         got.push_back(m_map_tdata);
         if (m_map_tdata[63:60] != `PK_RT_HEADER || m_map_tdata[59:32] != 0) begin
@@ -299,11 +301,12 @@ module tb_map;
       $display("ERROR map %0d delivered after its abort point", cur_map);
       errors++;
     end
-    // From its first record to its trailer a full-rate map takes one cycle a beat.
-    if (full_rate[cur_map]) begin
-      if (ab || count == 0 || cycle - first_rec_cycle != longint'(count)) begin
+    // A full-rate map takes one cycle a beat.
+    if (full_rate.exists(cur_map)) begin
+      longint from = (full_rate[cur_map] == 2) ? header_cycle + 1 : first_rec_cycle;
+      if (ab || count == 0 || cycle - from != longint'(count)) begin
         $display("ERROR map %0d: %0d records in %0d cycles at full tready", cur_map, count,
-                 cycle - first_rec_cycle);
+                 cycle - from);
         errors++;
       end else begin
         n_full_rate++;
@@ -551,7 +554,7 @@ module tb_map;
       22: begin
         ready_pct = 100;
         fixed_recs[n+2] = 700;
-        full_rate[n+2] = 1;
+        full_rate[n+2] = 2;
       end
       default: ;
     endcase
