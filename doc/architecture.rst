@@ -113,8 +113,8 @@ Memories
      - pk_ram_1r1w
      - pk_notice
    * - frame ring records and bursts
-     - 4 x 1,024 x 64 and 4 x 512 x 64
-     - pk_ram_1r1w
+     - 4 x 256 x 256 each (4 x 1,024 x 64 and 4 x 512 x 117)
+     - pk_ram_tile_1p
      - pk_map
    * - statistics counters
      - 1,024 x 96
@@ -683,14 +683,47 @@ bits per slot: 0 empty, 1 planned and not yet delivered, 2 delivered (strobes
 may fire), 3 dead (aborted or discarded by a slip). ``slot_tag`` has the frame
 tag and ``slot_bursts`` the burst count of each slot. A slot is freed when frame
 T + 2 begins. pk_brx reads burst descriptor ``ring_rd_index`` of slot
-``ring_rd_slot`` on ``ring_rd_data`` exactly 2 cycles after ``ring_rd_en``.
+``ring_rd_slot`` on ``ring_rd_data`` exactly 2 cycles after ``ring_rd_en``, and
+the data is held until the next read. pk_brx reads delivered slots only.
 ``done_valid`` pulses once per map with ``done_tag`` and ``done_aborted``.
 
 The record half of the ring has a second read port for pk_stat. pk_stat holds
 ``stat_ring_rd_en`` with ``stat_ring_rd_slot`` and ``stat_ring_rd_index`` until
 ``stat_ring_rd_gnt``, and the record is on ``stat_ring_rd_data`` exactly 2
-cycles after the grant, for that one cycle. The serializer has priority, so a request can wait for as long as the
-serializer reads in every cycle (at most the length of one map).
+cycles after the grant, for at least that one cycle. The serializer has
+priority and reads one row for every four records, so a request waits at most
+a few cycles.
+
+Each slot of each ring is one one-port macro of 256 rows of 256 bits. A
+record row holds four records (record i in row i / 4, bits 64 x (i mod 4) and
+up), and a burst row holds two descriptors (bits 0 to 116 and 117 to 233). We
+gather the records and descriptors of the open map in registers and write each
+row whole, once, when its last lane arrives. ``map_close`` writes the partial
+last row of both rings in the same cycle, so the map counts as closed only
+once every row is in the macro. No write mask and no read-modify-write are
+needed.
+
+The serializer does not wait for ``map_close``. It sends the header as soon
+as the map is at the head of the queue and then reads the rows that have
+been written whole, so the records stay in the gather register until their
+row is full or the map is closed. Rows go into two row buffers by row
+parity, and a row is read while the other buffer is still being sent. Row 0
+is read in the cycle the map starts, so at full ``m_map_tready`` a closed map
+leaves at one beat a cycle from header to trailer, and an open map at one
+beat a cycle once pk_plan writes a record every cycle.
+
+The writer always wins the macro. A row write to a slot holds the serializer
+or pk_stat for that cycle when they would read the same slot. Bursts need no
+such rule, because pk_brx only reads delivered slots and pk_plan only writes
+the open one. A flush (abort point, slip or dead slot while the serializer is
+in the body) drops the buffered rows and any row read in flight, so the next
+map never starts on a row of the flushed one.
+
+The ring macros are placed with ``pk_ram_tile_1p`` (kind 2) rather than
+through ``pk_ram_1p``. The area pick of ``pk_ram_1p`` would take two
+fakeram_256x128 per slot, whose liberty area is the same within 0.1 um2 but
+which take more room once each has its placement halo, and the serializer
+needs the one-cycle read of the bare macro to keep its row buffers at two.
 
 Arrival monitor
 ~~~~~~~~~~~~~~~
@@ -1085,10 +1118,8 @@ tiles themselves, tie the mask to all ones.
 ``pk_ram_1r1w`` with ``REQ_REG`` set registers the write and read requests in
 front of the array instead of registering the read data behind it. The latency
 stays at 2 cycles and reads and writes keep their order, but ``rd_data`` is
-valid only in that cycle and comes from the row mux. pk_map sets it on the
-record RAM, whose read address comes late from the statistics reader and
-drives all 32 tiles. The address now leaves a flop, and pk_map and pk_stat
-take the read data straight from the row mux.
+valid only in that cycle and comes from the row mux. No unit sets it at
+present.
 
 .. list-table::
    :header-rows: 1
@@ -1099,8 +1130,8 @@ take the read data straight from the row mux.
      - 8 and 16 fakeregfile_128x64
    * - 256 x 64 and 512 x 64, 1R1W
      - 2 and 4 fakeregfile_128x64
-   * - frame ring, 4,096 x 64 and 2,048 x 64, 1R1W
-     - 32 and 16 fakeregfile_128x64
+   * - frame ring, 4 x 256 x 256 for records and 4 x 256 x 256 for bursts, one port
+     - 8 fakeram7_256x256, one per slot and ring
    * - 1,024 x 128 and 256 x 64, one port
      - 4 fakeram_256x128 and 1 fakeram_256x64
    * - moved bits of pk_rpt, 32 x 32, 1R1W with writes of 1 bit

@@ -157,6 +157,47 @@ The cells of each unit from the hierarchical run:
 pk_csr, pk_mon and pk_range are over the 40,000 cells that one unit layout
 can take on our machines, so each is laid out at a reduced size (below).
 
+The u_map row is of the frame ring on 64 register files. The ring is now
+built on eight fakeram7_256x256, and ``make synth`` has not been run on it.
+To compare the two, we synthesized pk_map alone at both revisions with the
+same Yosys script: ``read_liberty -lib`` of every fake macro, ``read_slang
+-DSYNTHESIS`` of pk_map, pk_map_crc and ``rtl/common``, ``synth -top pk_map
+-flatten``, ``dfflibmap`` and ``abc`` onto the ASAP7 RVT slow-corner
+liberty, then ``stat -liberty``. Unlike the flow it maps with ABC, so its
+cell counts are lower than in the table above. The flops and macro area of
+the register-file ring match that table. The outline column adds the 2 um
+placement halo of ``syn/config.mk`` to each macro's LEF outline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame ring
+     - Standard cells
+     - Flops
+     - Cell area (um2)
+     - Macros
+     - Macro area (um2)
+     - Outline with halo (um2)
+   * - 64 fakeregfile_128x64, 1R1W
+     - 10,476
+     - 998
+     - 1,107
+     - 64
+     - 17,612
+     - 29,743
+   * - 8 fakeram7_256x256, one port
+     - 10,696
+     - 1,517
+     - 1,237
+     - 8
+     - 22,015
+     - 26,224
+
+The liberty area of the macros grows by a quarter, but their outline with the
+halo, which standard cells cannot use, shrinks by 3,519 um2. The 519 added
+flops are mostly the two row buffers and the gather registers, and they add
+130 um2 of cell area. No layout of the new ring has been run.
+
 Layout
 ------
 

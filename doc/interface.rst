@@ -721,8 +721,13 @@ with bits 7:0 first. It equals zlib's ``crc32`` of those bytes. An aborted map's
 trailer has bit 59 set, and its count and CRC cover the beats actually sent.
 
 Maps leave in frame order, one map per planned frame, back to back at up to one
-beat per cycle. TVALID does not fall within a map while the map's records are
-ready, and TDATA and TLAST are held while TVALID is high and TREADY low.
+beat per cycle. A map starts as soon as the map before it has left, which is
+often before the planner has finished it. Its header goes out at once and its
+records follow the planner four at a time, because the ring holds four records
+to a row and a row is read only when it is complete or the map is closed. TVALID
+can therefore fall within a map while the planner is still writing it and for
+the few cycles in which the last row is read after the close. TDATA and TLAST
+are held while TVALID is high and TREADY low.
 
 Burst layout and strobes
 ------------------------
