@@ -344,7 +344,7 @@ earlier cutoff keeps its run, and the new cutoff is kept until that run ends.
 The new cutoff always follows a realign, so the earlier run is discarded and
 its frame gets no map.
 
-The run of a kept cutoff starts up to one run length late, about 4,660 cycles
+The run of a kept cutoff starts up to one run length late, about 4,020 cycles
 with 1,024 backlogged allocations (``make test TEST=map_deadline``, README),
 and its map is late by as much. Such a map is treated like any late map. If it
 has not been fully accepted by DEADLINE, the DEADLINE flag is set and
@@ -353,11 +353,11 @@ aborted with the abort mark and counts in MAP_ABORT.
 
 With 1,024 backlogged allocations and an idle framer, a realign 40 cycles after
 the cutoff of a run gave the map of the kept cutoff complete in frame cycle
-8,633 of its frame at CUTOFF 1, later than the smallest DEADLINE the commit
-check admits (8,048, which is 6,000 cycles after ``max(CUTOFF, 2,048)``). At
-CUTOFF 2,048 with the abort point about 300 cycles after that DEADLINE, the
-maps of realigns 40 to 300 cycles into a run were aborted (``make test-long
-TEST=realign_deadline``).
+7,982 of its frame, at CUTOFF 1 and at CUTOFF 2,048. That is 66 cycles before
+the smallest DEADLINE the commit check admits (8,048, which is 6,000 cycles
+after ``max(CUTOFF, 2,048)``), and every later realign gave an earlier map, so
+with an idle framer no map of a kept cutoff is late or aborted (``make
+test-long TEST=realign_deadline``, which fails because it expects such a map).
 
 A map is **delivered** when the framer has accepted its trailer. The **abort
 point** of the map for frame T lies ABORT_LEAD = T_EQ + TX_LATENCY words before
