@@ -703,21 +703,20 @@ last row of both rings in the same cycle, so the map counts as closed only
 once every row is in the macro. No write mask and no read-modify-write are
 needed.
 
-The serializer does not wait for ``map_close``. It sends the header as soon
-as the map is at the head of the queue and then reads the rows that have
-been written whole, so the records stay in the gather register until their
-row is full or the map is closed. Rows go into two row buffers by row
-parity, and a row is read while the other buffer is still being sent. Row 0
-is read in the cycle the map starts, so at full ``m_map_tready`` a closed map
-leaves at one beat a cycle from header to trailer, and an open map at one
-beat a cycle once pk_plan writes a record every cycle.
+The serializer starts a map once it is closed (or at once when it is to be
+sent aborted), so it never reads a slot that pk_plan is still writing. Rows
+go into two row buffers by row parity, and a row is read while the other
+buffer is still being sent. Row 0 is read in the cycle the map starts, so at
+full ``m_map_tready`` a map leaves at one beat a cycle from header to
+trailer.
 
-The writer always wins the macro. A row write to a slot holds the serializer
-or pk_stat for that cycle when they would read the same slot. Bursts need no
-such rule, because pk_brx only reads delivered slots and pk_plan only writes
-the open one. A flush (abort point, slip or dead slot while the serializer is
-in the body) drops the buffered rows and any row read in flight, so the next
-map never starts on a row of the flushed one.
+The writer always wins the macro. A row write to a slot holds a pk_stat read
+of the same slot for that cycle, and the serializer's read as well, although
+the serializer never reads the open slot. Bursts need no such rule, because
+pk_brx only reads delivered slots and pk_plan only writes the open one. A
+flush (abort point, slip or dead slot while the serializer is in the body)
+drops the buffered rows and any row read in flight, so the next map never
+starts on a row of the flushed one.
 
 The ring macros are placed with ``pk_ram_tile_1p`` (kind 2) rather than
 through ``pk_ram_1p``. The area pick of ``pk_ram_1p`` would take two

@@ -344,7 +344,7 @@ earlier cutoff keeps its run, and the new cutoff is kept until that run ends.
 The new cutoff always follows a realign, so the earlier run is discarded and
 its frame gets no map.
 
-The run of a kept cutoff starts up to one run length late, about 4,020 cycles
+The run of a kept cutoff starts up to one run length late, about 4,660 cycles
 with 1,024 backlogged allocations (``make test TEST=map_deadline``, README),
 and its map is late by as much. Such a map is treated like any late map. If it
 has not been fully accepted by DEADLINE, the DEADLINE flag is set and
@@ -353,11 +353,11 @@ aborted with the abort mark and counts in MAP_ABORT.
 
 With 1,024 backlogged allocations and an idle framer, a realign 40 cycles after
 the cutoff of a run gave the map of the kept cutoff complete in frame cycle
-7,982 of its frame, at CUTOFF 1 and at CUTOFF 2,048. That is 66 cycles before
-the smallest DEADLINE the commit check admits (8,048, which is 6,000 cycles
-after ``max(CUTOFF, 2,048)``), and every later realign gave an earlier map, so
-with an idle framer no map of a kept cutoff is late or aborted (``make
-test-long TEST=realign_deadline``, which fails because it expects such a map).
+8,633 of its frame at CUTOFF 1, later than the smallest DEADLINE the commit
+check admits (8,048, which is 6,000 cycles after ``max(CUTOFF, 2,048)``). At
+CUTOFF 2,048 with the abort point about 300 cycles after that DEADLINE, the
+maps of realigns 40 to 300 cycles into a run were aborted (``make test-long
+TEST=realign_deadline``).
 
 A map is **delivered** when the framer has accepted its trailer. The **abort
 point** of the map for frame T lies ABORT_LEAD = T_EQ + TX_LATENCY words before
@@ -721,13 +721,8 @@ with bits 7:0 first. It equals zlib's ``crc32`` of those bytes. An aborted map's
 trailer has bit 59 set, and its count and CRC cover the beats actually sent.
 
 Maps leave in frame order, one map per planned frame, back to back at up to one
-beat per cycle. A map starts as soon as the map before it has left, which is
-often before the planner has finished it. Its header goes out at once and its
-records follow the planner four at a time, because the ring holds four records
-to a row and a row is read only when it is complete or the map is closed. TVALID
-can therefore fall within a map while the planner is still writing it and for
-the few cycles in which the last row is read after the close. TDATA and TLAST
-are held while TVALID is high and TREADY low.
+beat per cycle. TVALID does not fall within a map while the map's records are
+ready, and TDATA and TLAST are held while TVALID is high and TREADY low.
 
 Burst layout and strobes
 ------------------------
@@ -1124,8 +1119,10 @@ entry in REFUSE.INDEX (0 for a rule that names no entry):
      - the arrival monitor rule below holds (REFUSE.INDEX 0)
    * - 5
      - PIN_FRAME
-     - every enabled pinned slot's burst (overhead of its allocation's ONU
-       profile plus SIZE) ends at or before word 100,000, its ALLOC is enabled
+     - every enabled pinned slot has an enabled SLA entry at ALLOC, and
+       OFFSET + SIZE plus the overhead of the profile of that entry's ONU is
+       at most 100,000, so the burst ends in its frame. INDEX is the lowest
+       slot that breaks either
    * - 4
      - PIN_OVERLAP
      - enabled pinned bursts do not overlap. INDEX is the slot of the first
@@ -1524,37 +1521,12 @@ cannot enforce because DRIFT_WINDOW is a live register.
 Monitor registers
 ~~~~~~~~~~~~~~~~~
 
-The configuration registers take effect at once.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Offset
-     - Name
-     - Reset
-     - Fields
-   * - 0x0B4
-     - DRIFT_WINDOW
-     - 512
-     - 15:0 largest arrival error in bits that does not suspend
-   * - 0x0B8
-     - DRIFT_THRESH
-     - 0x0004_0010
-     - 15:0 mean drift threshold T in bits, 19:16 k, log2 of the samples
-       averaged
-   * - 0x0BC
-     - MISS_LIMIT
-     - 4
-     - 7:0 run of missing bursts that suspends, 0 never
-   * - 0x350
-     - MON_ONU
-     - 0
-     - 7:0 ONU of the last suspension, 9:8 its cause (1 window, 2 missing)
-
-Flags 11 (SUSPEND), 13 (ROGUE), 17 (UNMATCHED) and 18 (MISS_BURST) and the
-counters MON_UNMATCHED (0x0EC), MON_MISSING (0x0F0), MON_SUSPEND (0x0F4),
-ROGUE_TOTAL (0x0F8) and ROGUE_FRAME (0x0FC, read only) follow the rules of
-Flags and Counters.
+DRIFT_WINDOW, DRIFT_THRESH and MISS_LIMIT have no shadow copy and take effect
+at once. MON_ONU holds the ONU and the cause of the last suspension. Their
+fields are listed under Register access. Flags 11 (SUSPEND), 13 (ROGUE), 17
+(UNMATCHED) and 18 (MISS_BURST) and the counters MON_UNMATCHED (0x0EC),
+MON_MISSING (0x0F0), MON_SUSPEND (0x0F4), ROGUE_TOTAL (0x0F8) and ROGUE_FRAME
+(0x0FC, read only) follow the rules of Flags and Counters.
 
 Register access
 ---------------
@@ -1620,7 +1592,7 @@ four-phase handshake and is applied there.
      - TIME_FRAME
      - RO
      - 0
-     - frame number; the read snapshots TIME_WORD and TIME_CYCLE
+     - 31:0 frame number, and the read snapshots TIME_WORD and TIME_CYCLE
    * - 0x034
      - TIME_WORD
      - RO
@@ -1698,9 +1670,9 @@ four-phase handshake and is applied there.
      - 3:0 ranging attempts before a ranging failure
    * - 0x0B0
      - RANGE_CMD
-     - RW, self-clearing
+     - WO
      - 0
-     - 0 DISC_NOW: write 1 requests one discovery window, reads 0
+     - 0 DISC_NOW, a write of 1 requests one discovery window; reads 0
    * - 0x0B4
      - DRIFT_WINDOW
      - RW
@@ -1710,7 +1682,8 @@ four-phase handshake and is applied there.
      - DRIFT_THRESH
      - RW
      - 0x0004_0010
-     - 15:0 mean-drift threshold in bits, 19:16 log2 of the samples averaged
+     - 15:0 mean-drift threshold T in bits, 19:16 k, log2 of the samples
+       averaged
    * - 0x0BC
      - MISS_LIMIT
      - RW

@@ -143,21 +143,17 @@ module pk_map (
 
   wire body_active = (ser_state_reg == T_BODY) && !abort_now;
 
-  wire ser_closed = closed_reg[ser_slot_reg];
   wire [10:0] ser_recs = recs_reg[ser_slot_reg];
 
-  // Rows the serializer may read. An open map offers only the rows already
-  // written whole, and its partial row is written with map_close.
+  // ROWS TO READ
   wire ser_idle = (ser_state_reg == T_IDLE);
   wire [1:0] rd_slot = ser_idle ? head_slot : ser_slot_reg;
   wire [10:0] rd_recs = recs_reg[rd_slot];
-  wire [8:0] rows_closed = rd_recs[10:2] + {8'd0, |rd_recs[1:0]};
-  wire [8:0] rows_open = (wr_slot_reg == rd_slot) ? wr_rec_reg[10:2] : 9'd0;
-  wire [8:0] rows_ready = closed_reg[rd_slot] ? rows_closed : rows_open;
+  wire [8:0] rows_ready = rd_recs[10:2] + {8'd0, |rd_recs[1:0]};
 
   // Row 0 is read in the cycle the map starts, so that the first record
   // follows the header at full tready.
-  wire rd_start = ser_idle && head_ready && !head_abort;
+  wire rd_start = ser_idle && head_ready && !head_abort && closed_reg[head_slot];
   wire rd_run = ((ser_state_reg == T_BODY) || ((ser_state_reg == T_HDR) && !ser_abort_reg)) &&
       !abort_now;
   wire rd_phase = rd_start || rd_run;
@@ -168,9 +164,9 @@ module pk_map (
   wire head_buf = sent_reg[2];
   wire [255:0] head_row = row_data_reg[head_buf];
   wire [63:0] head_rec = head_row[64*sent_reg[1:0]+:64];
-  wire rec_last = ser_closed && (sent_reg + 1'b1 == ser_recs);
+  wire rec_last = (sent_reg + 1'b1 == ser_recs);
   wire body_load = body_active && load_ok && row_full_reg[head_buf];
-  wire body_empty = ser_closed && (sent_reg == ser_recs);
+  wire body_empty = (sent_reg == ser_recs);
   wire hdr_load = (ser_state_reg == T_HDR) && load_ok;
   wire trl_load = (ser_state_reg == T_TRL) && load_ok;
   wire finish = (ser_state_reg == T_LAST) && out_taken;
@@ -476,7 +472,7 @@ module pk_map (
 
       case (ser_state_reg)
         T_IDLE: begin
-          if (head_ready) begin
+          if (head_ready && (head_abort || closed_reg[head_slot])) begin
             ser_slot_reg <= head_slot;
             ser_abort_reg <= head_abort;
             sent_reg <= 11'd0;

@@ -159,7 +159,7 @@ module tb_map;
   int errors = 0;
   int n_sent = 0, n_abort = 0, n_deadline = 0, n_empty_abort = 0, n_reads = 0;
   int n_stat_reads = 0;
-  int n_partial = 0, n_odd_last = 0, n_caught = 0, n_clash = 0, n_flush_flight = 0;
+  int n_partial = 0, n_odd_last = 0, n_clash = 0, n_flush_flight = 0;
   int n_full_rate = 0;
   int stall_from = -1, stall_to = -1;
   int ready_pct = 100;
@@ -436,7 +436,16 @@ module tb_map;
   // the grant, for one cycle.
   bit [2:0] stat_pipe = 0;
   bit [63:0] stat_want[3];
+  bit [2:0] stat_blind = 0;
   always @(negedge clk) begin
+    // A read of the slot being written, whose data is not checked, meets the
+    // row writes of the open map. The writer must never wait for it.
+    if (!rst && !stat_ring_rd_en && $urandom_range(0, 15) == 0) begin
+      stat_ring_rd_en = 1'b1;
+      stat_ring_rd_slot = dut.wr_slot_reg;
+      stat_ring_rd_index = 10'($urandom_range(0, 1023));
+      stat_blind[0] = 1'b1;
+    end
     if (!rst && !stat_ring_rd_en && $urandom_range(0, 2) == 0) begin
       int s;
       int f;
@@ -454,6 +463,7 @@ module tb_map;
         stat_ring_rd_slot = 2'(s);
         stat_ring_rd_index = 10'(idx);
         stat_want[0] = recs[f][idx];
+        stat_blind[0] = 1'b0;
       end
     end
   end
@@ -462,8 +472,10 @@ module tb_map;
     stat_pipe <= {stat_pipe[1:0], stat_ring_rd_en && stat_ring_rd_gnt};
     stat_want[1] <= stat_want[0];
     stat_want[2] <= stat_want[1];
+    stat_blind[1] <= stat_blind[0];
+    stat_blind[2] <= stat_blind[1];
     if (stat_ring_rd_en && stat_ring_rd_gnt) stat_ring_rd_en <= 1'b0;
-    if (stat_pipe[1]) begin
+    if (stat_pipe[1] && !stat_blind[2]) begin
       n_stat_reads++;
       if (stat_ring_rd_data != stat_want[2]) begin
         $display("ERROR record read %h, expected %h", stat_ring_rd_data, stat_want[2]);
@@ -496,10 +508,7 @@ module tb_map;
   // RING PORT CASES
   always @(posedge clk) begin
     if (!rst) begin
-      if (dut.ser_state_reg == 3'd2 && !dut.ser_closed && dut.rd_row_reg == dut.rows_ready &&
-          !dut.rd_buf_busy)
-        n_caught++;
-      if (dut.rd_want && dut.rec_clash) n_clash++;
+      if (dut.stat_ring_rd_en && dut.stat_clash && !dut.rd_issue) n_clash++;
       if (dut.flush && dut.row_flight_reg) n_flush_flight++;
     end
   end
@@ -604,15 +613,14 @@ module tb_map;
       errors++;
     end
     $display(
-        "partial rows %0d, odd last bursts read %0d, reader at the writer %0d, writes over a read %0d, flushes with a read in flight %0d, full-rate maps %0d",
-        n_partial, n_odd_last, n_caught, n_clash, n_flush_flight, n_full_rate);
+        "partial rows %0d, odd last bursts read %0d, statistics reads held by a write %0d, flushes with a read in flight %0d, full-rate maps %0d",
+        n_partial, n_odd_last, n_clash, n_flush_flight, n_full_rate);
     if (n_abort < 3 || n_empty_abort < 1 || n_abort - n_empty_abort < 2 || n_deadline < 2 ||
         n_reads == 0 || n_stat_reads == 0) begin
       $display("ERROR scenario did not reach aborts, deadlines and ring reads");
       errors++;
     end
-    if (n_partial == 0 || n_odd_last == 0 || n_caught == 0 || n_clash == 0 ||
-        n_flush_flight == 0 || n_full_rate != 2) begin
+    if (n_partial == 0 || n_odd_last == 0 || n_clash == 0 || n_flush_flight == 0 || n_full_rate != 2) begin
       $display("ERROR scenario did not reach every ring port case");
       errors++;
     end
