@@ -74,6 +74,8 @@ module pk_sb #(
   ref_map      discarded[$];
   ref_map      current;
   int          beat_index;
+  bit          header_shown;   // TVALID seen on the first beat of the map in progress
+  int unsigned header_frame;   // frame of that first TVALID
   bit [63:0]   sent[$];
 
   // Four queues under a two-bit index. An index that can miss the array makes the
@@ -282,7 +284,10 @@ module pk_sb #(
       compare_beat(current.frame, beat_index, trailer, data);
       if (!last) fail($sformatf("abort trailer of map %0d without TLAST", current.frame));
       if (model.maps.size() != 0 && model.maps[0] == current) begin
-        if (cycle + ABORT_SLACK < current.abort_cycle)
+        // A map whose header shows from frame T - 1 on may have been opened
+        // there, and such a map is sent dead at once.
+        if (cycle + ABORT_SLACK < current.abort_cycle &&
+            longint'(header_frame) + 1 < longint'(current.frame))
           fail($sformatf("map %0d aborted %0d cycles before its abort point", current.frame,
                          current.abort_cycle - cycle));
         model.ref_map_aborted(current.frame);
@@ -371,6 +376,7 @@ module pk_sb #(
       cutoff_block = model.ref_cutoff();
       trailer_at_slip = 0;
       beat_index = 0;
+      header_shown = 0;
       discarded.delete();
       sent.delete();
       expected[0].delete();
@@ -409,7 +415,14 @@ module pk_sb #(
         else fail("report accepted before the time base is aligned, which is not modelled");
       end
       notice_cycle();
-      if (m_map_tvalid && m_map_tready) map_beat(m_map_tdata, m_map_tlast);
+      if (m_map_tvalid && beat_index == 0 && !header_shown) begin
+        header_shown = 1;
+        header_frame = frame;
+      end
+      if (m_map_tvalid && m_map_tready) begin
+        map_beat(m_map_tdata, m_map_tlast);
+        if (m_map_tlast) header_shown = 0;
+      end
       check_strobe(0, brx_reset, brx_reset_lane, brx_profile);
       check_strobe(1, brx_lock_open, brx_lock_open_lane, 2'd0);
       check_strobe(2, brx_lock_close, brx_lock_close_lane, 2'd0);

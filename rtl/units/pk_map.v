@@ -239,6 +239,14 @@ module pk_map (
   wire [`PK_TAG_W-1:0] dl_tag = tb_frame[`PK_TAG_W-1:0] + 3'd2;
   wire abort_start = (ser_state_reg == T_IDLE) && head_ready && head_abort;
 
+  // OPEN DECISION
+  // pk_brx_queue skips frame T once tb_frame is T - 1 or later and no live
+  // map of T is in the ring. A map is therefore opened live only while
+  // tb_frame is T - 3 or T - 2, and dead otherwise, from the same frame count
+  // in the same cycle, so the two units never decide differently.
+  wire [`PK_TAG_W-1:0] open_rel = map_tag - tb_frame[`PK_TAG_W-1:0];
+  wire open_live = (open_rel == 3'd2) || (open_rel == 3'd3);
+
   integer s;
   always @(posedge clk) begin
     if (rst) begin
@@ -288,7 +296,7 @@ module pk_map (
       end
 
       if (map_open) begin
-        state_reg[open_slot] <= SL_PLANNED;
+        state_reg[open_slot] <= open_live ? SL_PLANNED : SL_DEAD;
         tag_reg[open_slot] <= map_tag;
         bursts_reg[open_slot] <= 10'd0;
         recs_reg[open_slot] <= 11'd0;
@@ -445,12 +453,15 @@ module pk_map (
   end
 
   // DEADLINE
+  // Every frame counts whose map has not been delivered by the deadline,
+  // whether it was opened or not.
+  wire dl_delivered = (tag_reg[dl_slot] == dl_tag) && (state_reg[dl_slot] == SL_SENT);
+
   always @(posedge clk) begin
     if (rst) begin
       ev_deadline_reg <= 1'b0;
     end else begin
-      ev_deadline_reg <= tb_deadline && (tag_reg[dl_slot] == dl_tag) &&
-          (state_reg[dl_slot] == SL_PLANNED);
+      ev_deadline_reg <= tb_deadline && !dl_delivered;
     end
   end
 
