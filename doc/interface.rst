@@ -299,8 +299,25 @@ During frame N the block plans frame N+2.
        frame N+2. Reports accepted from the cutoff on wait in the FIFO and are
        applied after the run.
    * - DEADLINE (60,000)
-     - The map for N+2 must have been fully accepted by the framer. If it has
-       not, the DEADLINE flag is set and DEADLINE_MISS counts once.
+     - The map for N+2 must have been delivered. If it has not, the DEADLINE
+       flag is set and DEADLINE_MISS counts once.
+
+The check at DEADLINE counts frame N+2 unless the framer accepted the trailer
+of its map, without the abort mark, in a cycle before the DEADLINE cycle of
+frame N. A trailer accepted in the DEADLINE cycle itself counts as a miss. The
+frame counts whether its map is still being sent, has not been opened yet, or
+will never be opened, as after a dropped cutoff. Exactly one frame is checked
+in each DEADLINE cycle, so a frame is checked only when the frame that plans it
+reaches its DEADLINE cycle:
+
+- Frames 0 and 1 after reset are never checked, and every later frame of the
+  free run is, from frame 2 on.
+- A frame whose planning frame is ended by a realign before its DEADLINE cycle
+  is not checked. This is how the frames discarded by a slip escape the count,
+  because a slip either ends their planning frame early or comes after its
+  DEADLINE.
+- A frame whose cutoff is dropped is counted when its planning frame still
+  reaches DEADLINE.
 
 Every frame has exactly one cutoff, in the first cycle of the frame whose
 frame cycle is at or past the CUTOFF in force in that cycle. Normally this is
@@ -347,9 +364,10 @@ its frame gets no map.
 The run of a kept cutoff starts up to one run length late, about 4,660 cycles
 with 1,024 backlogged allocations (``make test TEST=map_deadline``, README),
 and its map is late by as much. Such a map is treated like any late map. If it
-has not been fully accepted by DEADLINE, the DEADLINE flag is set and
+has not been delivered by DEADLINE, the DEADLINE flag is set and
 DEADLINE_MISS counts, and if it is not delivered by its abort point it is
-aborted with the abort mark and counts in MAP_ABORT.
+aborted with the abort mark and counts in MAP_ABORT. A map opened in frame
+T-1 or later is sent dead, as given below under the abort point.
 
 With 1,024 backlogged allocations and an idle framer, a realign 40 cycles after
 the cutoff of a run gave the map of the kept cutoff complete in frame cycle
@@ -374,6 +392,29 @@ frame, and its EqD updates are queued again. ABORT_LEAD must lie after the
 deadline, so the commit check refuses T_EQ + TX_LATENCY above
 200,000 - 1.5 x DEADLINE - 1 words, and below 1,280 words (the longest strobe
 lead of 255 words plus a read-ahead margin).
+
+The burst receiver reads the bursts of frame T from the ring once its map is
+delivered, and waits for the map while it is open. It skips frame T when the
+frame number is T-1 or later and no open map of frame T is in the ring. With
+ABORT_LEAD up to 100,000 words the abort point lies in frame T-1, so a map
+opened there could still be delivered after the receiver has passed its frame.
+To avoid this, a map follows one rule, taken on the frame number of the cycle
+in which the planner opens it:
+
+- A map of frame T opened while the frame number is T-2 (or T-3) is live. It is
+  sent whole or aborted at its abort point as above.
+- A map of frame T opened at any other frame number, which in practice means
+  frame T-1 or later after a late run, is dead. It is sent as its header and an
+  aborted trailer with a record count of 0 as soon as it reaches the head of the
+  queue, it counts in MAP_ABORT, and no strobe fires for frame T.
+
+We chose this rule over letting the receiver wait until the abort point because
+both units see the same frame number in the same cycle, so their decisions
+cannot differ. A map that the receiver skips has not been opened by frame T-1,
+so it is dead, and a live map is open from frame T-2 on, so the receiver waits
+for it. The one exception is a framer that holds a trailer presented before the
+abort point until frame T+2 or later. The map is then delivered, but the
+receiver has passed frame T and no strobe fires for it.
 
 Report format
 -------------
