@@ -1,0 +1,454 @@
+`timescale 1ns / 1ps
+`include "pk_defs.vh"
+
+module tb_map_late;
+
+  localparam int FRAME = `PK_FRAME_WORDS;
+  localparam int CUTOFF = 50000;
+  localparam int DEADLINE = 60000;
+  localparam int FRAMES = 10;
+  localparam longint WATCHDOG = 66667 * (FRAMES + 4);
+
+  // DUT SIGNALS
+  logic        clk = 1'b0;
+  logic        rst = 1'b1;
+  logic        sys_ready = 1'b0;
+  logic [31:0] tb_frame = '0;
+  logic [16:0] tb_fcyc = '0;
+  logic [ 2:0] tb_l0_tag = '0;
+  logic [16:0] tb_l0_word = '0;
+  logic        tb_deadline = 1'b0;
+  logic        tb_slip = 1'b0;
+  logic [17:0] cfg_abort_lead = 18'd12000;
+  logic        map_open = 1'b0;
+  logic [ 2:0] map_tag = '0;
+  logic [31:0] map_frame = '0;
+  logic        map_close = 1'b0;
+  logic        rec_valid = 1'b0;
+  logic [63:0] rec_data = '0;
+  logic        burst_valid = 1'b0;
+  logic [`PK_BURST_W-1:0] burst_data = '0;
+  logic        m_map_tvalid;
+  logic        m_map_tready = 1'b1;
+  logic [63:0] m_map_tdata;
+  logic        m_map_tlast;
+  logic [`PK_BURST_W-1:0] ring_rd_data;
+  logic        stat_ring_rd_gnt;
+  logic [63:0] stat_ring_rd_data;
+  logic [ 7:0] slot_state;
+  logic [11:0] slot_tag;
+  logic [39:0] slot_bursts;
+  logic        done_valid;
+  logic [ 2:0] done_tag;
+  logic        done_aborted;
+  logic        map_init_done;
+  logic        ev_sent;
+  logic        ev_abort;
+  logic        ev_deadline;
+
+  always #1 clk = ~clk;
+
+  pk_map dut (
+      .clk(clk),
+      .rst(rst),
+      .sys_ready(sys_ready),
+      .tb_frame(tb_frame),
+      .tb_fcyc(tb_fcyc),
+      .tb_l0_tag(tb_l0_tag),
+      .tb_l0_word(tb_l0_word),
+      .tb_deadline(tb_deadline),
+      .tb_slip(tb_slip),
+      .cfg_abort_lead(cfg_abort_lead),
+      .map_open(map_open),
+      .map_tag(map_tag),
+      .map_frame(map_frame),
+      .map_close(map_close),
+      .rec_valid(rec_valid),
+      .rec_data(rec_data),
+      .burst_valid(burst_valid),
+      .burst_data(burst_data),
+      .m_map_tvalid(m_map_tvalid),
+      .m_map_tready(m_map_tready),
+      .m_map_tdata(m_map_tdata),
+      .m_map_tlast(m_map_tlast),
+      .ring_rd_en(1'b0),
+      .ring_rd_slot(2'd0),
+      .ring_rd_index(9'd0),
+      .ring_rd_data(ring_rd_data),
+      .stat_ring_rd_en(1'b0),
+      .stat_ring_rd_slot(2'd0),
+      .stat_ring_rd_index(10'd0),
+      .stat_ring_rd_gnt(stat_ring_rd_gnt),
+      .stat_ring_rd_data(stat_ring_rd_data),
+      .slot_state(slot_state),
+      .slot_tag(slot_tag),
+      .slot_bursts(slot_bursts),
+      .done_valid(done_valid),
+      .done_tag(done_tag),
+      .done_aborted(done_aborted),
+      .map_init_done(map_init_done),
+      .ev_sent(ev_sent),
+      .ev_abort(ev_abort),
+      .ev_deadline(ev_deadline)
+  );
+
+  string test_name;
+  int errors = 0;
+
+  function automatic void error(string text);
+    $display("ERROR %s", text);
+    errors++;
+  endfunction
+
+  // CRC-32 OF THE SPECIFICATION
+  function automatic bit [31:0] crc_beats(bit [63:0] beats[$]);
+    bit [31:0] c = 32'hFFFF_FFFF;
+    foreach (beats[i])
+      for (int k = 0; k < 8; k++) begin
+        c ^= {24'd0, beats[i][8*k+:8]};
+        for (int b = 0; b < 8; b++) c = c[0] ? ((c >> 1) ^ 32'hEDB8_8320) : (c >> 1);
+      end
+    return ~c;
+  endfunction
+
+  // TIME BASE
+  // Lane-0 word counted from word 0 of frame 0, three words every two cycles.
+  longint abs_word = 0;
+  bit two_word = 1'b1;
+  longint cycle = 0;
+  int cur_frame = 0;
+  int fcyc = 0;
+
+  function automatic bit steps_next();
+    longint next_word = abs_word + (two_word ? 2 : 1);
+    longint last_word = next_word + (two_word ? 0 : 1);
+    return int'(last_word / FRAME) != cur_frame;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      two_word <= !two_word;
+      abs_word <= abs_word + (two_word ? 2 : 1);
+      if (steps_next()) begin
+        cur_frame <= cur_frame + 1;
+        fcyc <= 0;
+      end else begin
+        fcyc <= fcyc + 1;
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  always @(*) begin
+    tb_frame = 32'(cur_frame);
+    tb_fcyc = 17'(fcyc);
+    tb_l0_tag = 3'(abs_word / FRAME);
+    tb_l0_word = 17'(abs_word % FRAME);
+    tb_deadline = !rst && (fcyc == DEADLINE);
+  end
+
+  // WAITS, FROM ONE NEGATIVE EDGE TO THE CYCLE SAMPLED AT THE NEXT POSITIVE ONE
+  task automatic wait_cycle(int frame, int frame_cycle);
+    while (!(cur_frame == frame && fcyc == frame_cycle)) @(negedge clk);
+  endtask
+
+  task automatic wait_last_cycle(int frame);
+    while (!(cur_frame == frame && steps_next())) @(negedge clk);
+  endtask
+
+  // PLAN DRIVER
+  bit [63:0] recs[int][$];
+  bit opened[int];
+  int open_frame[int];
+  longint open_cycle[int];
+
+  task automatic open_map(int t, int records, int bursts);
+    recs[t] = {};
+    map_open = 1'b1;
+    map_tag = 3'(t);
+    map_frame = 32'(t);
+    opened[t] = 1;
+    open_frame[t] = cur_frame;
+    open_cycle[t] = cycle;
+    @(negedge clk);
+    map_open = 1'b0;
+    for (int i = 0; i < records || i < bursts; i++) begin
+      rec_valid = i < records;
+      rec_data = {$urandom(), $urandom()};
+      if (rec_valid) recs[t].push_back(rec_data);
+      burst_valid = i < bursts;
+      burst_data = {$urandom(), $urandom(), $urandom(), $urandom()};
+      @(negedge clk);
+    end
+    rec_valid = 1'b0;
+    burst_valid = 1'b0;
+    map_close = 1'b1;
+    @(negedge clk);
+    map_close = 1'b0;
+  endtask
+
+  // MAP MONITOR
+  bit in_map = 0;
+  int shown_map = -1;
+  bit [63:0] got[$];
+  bit delivered[int], aborted[int];
+  int records_sent[int];
+  longint done_cycle[int];
+  int done_frame[int];
+  int done_fcyc[int];
+
+  always @(posedge clk) begin
+    if (!rst && m_map_tvalid && !in_map && m_map_tdata[63:60] == `PK_RT_HEADER)
+      shown_map = int'(m_map_tdata[31:0]);
+    if (!rst && m_map_tvalid && m_map_tready) begin
+      if (!in_map) begin
+        in_map = 1;
+        got.delete();
+        if (m_map_tdata[63:60] != `PK_RT_HEADER || m_map_tdata[59:32] != 0)
+          error($sformatf("header %h", m_map_tdata));
+        got.push_back(m_map_tdata);
+      end else if (!m_map_tlast) begin
+        got.push_back(m_map_tdata);
+      end else begin
+        int t;
+        int count;
+        bit same;
+        t = int'(got[0][31:0]);
+        count = got.size() - 1;
+        same = recs.exists(t) && count == recs[t].size();
+        for (int i = 0; same && i < count; i++) same = got[i+1] == recs[t][i];
+        if (m_map_tdata[63:60] != `PK_RT_TRAILER || m_map_tdata[58:48] != 0 ||
+            m_map_tdata[47:32] != 16'(count) || m_map_tdata[31:0] != crc_beats(got))
+          error($sformatf("map %0d trailer %h after %0d records", t, m_map_tdata, count));
+        if (!m_map_tdata[`PK_REC_ABORT] && !same)
+          error($sformatf("map %0d delivered with the wrong records", t));
+        if (m_map_tdata[`PK_REC_ABORT]) aborted[t] = 1;
+        else delivered[t] = 1;
+        records_sent[t] = count;
+        done_cycle[t] = cycle;
+        done_frame[t] = cur_frame;
+        done_fcyc[t] = fcyc;
+        $display("map %0d: opened in frame %0d, %0d records sent, abort %0d, done in frame %0d cycle %0d",
+                 t, open_frame.exists(t) ? open_frame[t] : -1, count, m_map_tdata[`PK_REC_ABORT],
+                 cur_frame, fcyc);
+        in_map = 0;
+      end
+    end
+  end
+
+  // FRAMER
+  // The trailer of a map in hold_frame is held until that frame reaches the
+  // cycle in hold_cycle.
+  int hold_frame[int];
+  int hold_cycle[int];
+
+  always @(negedge clk) begin
+    m_map_tready = !(m_map_tvalid && m_map_tlast && hold_frame.exists(shown_map) &&
+                     !(cur_frame == hold_frame[shown_map] && fcyc == hold_cycle[shown_map]));
+  end
+
+  // DONE AND EVENTS
+  int done_sent[int], done_abort[int];
+  bit [1:0] done_state[int];
+
+  always @(posedge clk) begin
+    if (!rst && done_valid) begin
+      int t;
+      t = -1;
+      foreach (done_cycle[f]) if (done_cycle[f] == cycle - 1) t = f;
+      if (t < 0 || done_tag != 3'(t) || done_aborted != aborted.exists(t) ||
+          ev_sent != delivered.exists(t) || ev_abort != aborted.exists(t))
+        error($sformatf("done of map %0d: tag %0d aborted %0d sent %0d abort %0d", t, done_tag,
+                        done_aborted, ev_sent, ev_abort));
+      else if (ev_sent) done_sent[t]++;
+      else done_abort[t]++;
+      if (t >= 0) done_state[t] = slot_state[2*(t%4)+:2];
+    end else if (!rst && (ev_sent || ev_abort)) begin
+      error("event without done");
+    end
+  end
+
+  // DEADLINE
+  // A frame counts when its map has not been delivered in a cycle before the
+  // deadline of the frame that plans it.
+  bit dl_pending = 0;
+  int dl_frame;
+  int deadline_events[int];
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dl_pending) begin
+        bit want;
+        want = !(delivered.exists(dl_frame + 2) && done_cycle[dl_frame+2] < cycle - 1);
+        if (ev_deadline != want)
+          error($sformatf("ev_deadline %0d at the deadline of frame %0d, expected %0d", ev_deadline,
+                          dl_frame, want));
+        if (ev_deadline) deadline_events[dl_frame+2]++;
+      end else if (ev_deadline) begin
+        error($sformatf("ev_deadline in frame %0d cycle %0d", cur_frame, fcyc));
+      end
+      dl_pending <= tb_deadline;
+      dl_frame <= cur_frame;
+    end
+  end
+
+  // SLOT OF A FRAME
+  function automatic bit [1:0] state_of(int t);
+    return slot_state[2*(t%4)+:2];
+  endfunction
+
+  function automatic bit holds(int t);
+    return slot_tag[3*(t%4)+:3] == 3'(t);
+  endfunction
+
+  // Right after its open the slot of map t is planned or dead.
+  task automatic expect_open_state(int t, bit live);
+    bit [1:0] want = live ? 2'd1 : 2'd3;
+    @(negedge clk);
+    if (!holds(t) || state_of(t) != want)
+      error($sformatf("slot of map %0d state %0d tag %0d after its open, expected %0d", t,
+                      state_of(t), slot_tag[3*(t%4)+:3], want));
+  endtask
+
+  function automatic void expect_delivered(int t);
+    if (!delivered.exists(t) || done_sent[t] != 1 || done_state[t] != 2'd2)
+      error($sformatf("map %0d not delivered once", t));
+  endfunction
+
+  // Dead at its open, so sent at once as a header and an aborted trailer.
+  function automatic void expect_dead(int t);
+    if (!aborted.exists(t) || records_sent[t] != 0 || done_abort[t] != 1 || delivered.exists(t))
+      error($sformatf("map %0d not sent as a header and an aborted trailer", t));
+    else if (done_cycle[t] - open_cycle[t] > 2000)
+      error($sformatf("map %0d aborted %0d cycles after its open", t, done_cycle[t] - open_cycle[t]));
+    if (done_state[t] != 2'd3) error($sformatf("slot of map %0d not dead when sent", t));
+  endfunction
+
+  function automatic void expect_deadline(int t, int count);
+    int seen = deadline_events.exists(t) ? deadline_events[t] : 0;
+    if (seen != count)
+      error($sformatf("%0d deadline events for frame %0d, expected %0d", seen, t, count));
+  endfunction
+
+  // CASES
+  // The map of frame t opened from the last cycle of frame t - 2 is live and
+  // delivered, and the one opened in the first cycle of frame t - 1 or later
+  // in frame t is dead.
+  task automatic case_open();
+    wait_cycle(0, CUTOFF);
+    open_map(2, 20, 8);
+    wait_cycle(1, CUTOFF);
+    open_map(3, 20, 8);
+    wait_last_cycle(2);
+    fork
+      open_map(4, 40, 12);
+      expect_open_state(4, 1);
+    join
+    wait_cycle(4, 0);
+    fork
+      open_map(5, 40, 12);
+      expect_open_state(5, 0);
+    join
+    wait_cycle(6, 2000);
+    fork
+      open_map(6, 40, 12);
+      expect_open_state(6, 0);
+    join
+    wait_cycle(7, CUTOFF);
+    open_map(9, 20, 8);
+    wait_cycle(8, 5000);
+    expect_delivered(4);
+    expect_dead(5);
+    expect_dead(6);
+    expect_delivered(9);
+  endtask
+
+  // Maps opened after the deadline, or still at the framer then, count.
+  task automatic case_deadline();
+    wait_cycle(0, CUTOFF);
+    open_map(2, 20, 8);
+    wait_cycle(1, CUTOFF);
+    open_map(3, 20, 8);
+    wait_cycle(2, DEADLINE + 50);
+    open_map(4, 20, 8);
+    hold_frame[5] = 3;
+    hold_cycle[5] = DEADLINE + 10;
+    hold_frame[6] = 4;
+    hold_cycle[6] = DEADLINE;
+    hold_frame[7] = 5;
+    hold_cycle[7] = DEADLINE - 1;
+    wait_cycle(3, CUTOFF);
+    open_map(5, 20, 8);
+    wait_cycle(4, CUTOFF);
+    open_map(6, 20, 8);
+    wait_cycle(5, CUTOFF);
+    open_map(7, 20, 8);
+    wait_cycle(6, CUTOFF);
+    open_map(8, 20, 8);
+    wait_cycle(7, CUTOFF);
+    open_map(9, 20, 8);
+    wait_cycle(8, 5000);
+    for (int t = 2; t <= 9; t++) expect_delivered(t);
+    expect_deadline(2, 0);
+    expect_deadline(3, 0);
+    expect_deadline(4, 1);
+    expect_deadline(5, 1);
+    expect_deadline(6, 1);
+    expect_deadline(7, 0);
+    expect_deadline(8, 0);
+    if (done_frame[6] != 4 || done_fcyc[6] != DEADLINE || done_frame[7] != 5 ||
+        done_fcyc[7] != DEADLINE - 1)
+      error("the trailers of maps 6 and 7 were not taken on the cycles asked for");
+  endtask
+
+  // Frames without any map count as well.
+  task automatic case_none();
+    wait_cycle(0, CUTOFF);
+    open_map(2, 20, 8);
+    wait_cycle(1, CUTOFF);
+    open_map(3, 20, 8);
+    wait_cycle(4, CUTOFF);
+    open_map(6, 20, 8);
+    wait_cycle(7, CUTOFF);
+    open_map(9, 20, 8);
+    wait_cycle(8, 5000);
+    expect_delivered(6);
+    expect_delivered(9);
+    expect_deadline(2, 0);
+    expect_deadline(3, 0);
+    expect_deadline(4, 1);
+    expect_deadline(5, 1);
+    expect_deadline(6, 0);
+    expect_deadline(7, 1);
+    expect_deadline(8, 1);
+    expect_deadline(9, 0);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "map_late_open";
+    void'($urandom(seed));
+    repeat (5) @(negedge clk);
+    rst = 1'b0;
+    repeat (5) @(negedge clk);
+    sys_ready = 1'b1;
+    case (test_name)
+      "map_late_open": case_open();
+      "map_late_deadline": case_deadline();
+      "map_late_none": case_none();
+      default: error($sformatf("no case %s", test_name));
+    endcase
+    if (in_map || m_map_tvalid) error("a map is still at the framer");
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    $display("FAIL %s: watchdog", test_name);
+    $finish;
+  end
+
+endmodule
