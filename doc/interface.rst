@@ -305,17 +305,17 @@ During frame N the block plans frame N+2.
 The check at DEADLINE counts frame N+2 unless the framer accepted the trailer
 of its map, without the abort mark, in a cycle before the DEADLINE cycle of
 frame N. A trailer accepted in the DEADLINE cycle itself counts as a miss. The
-frame counts whether its map is still being sent, has not been opened yet, or
-will never be opened, as after a dropped cutoff. Exactly one frame is checked
+frame counts whether its map is still being sent, is dead, has not been opened
+yet, or will never be opened, as after a dropped cutoff. Exactly one frame is checked
 in each DEADLINE cycle, so a frame is checked only when the frame that plans it
 reaches its DEADLINE cycle:
 
-- Frames 0 and 1 after reset are never checked, and every later frame of the
-  free run is, from frame 2 on.
+- Frames 0 and 1 after reset have no planning frame and are never checked.
+  From frame 2 on every frame of the free run is checked.
 - A frame whose planning frame is ended by a realign before its DEADLINE cycle
-  is not checked. This is how the frames discarded by a slip escape the count,
-  because a slip either ends their planning frame early or comes after its
-  DEADLINE.
+  is not checked. The frames discarded by a slip are never counted after the
+  slip for this reason, because the slip either ends their planning frame early
+  or comes after its DEADLINE.
 - A frame whose cutoff is dropped is counted when its planning frame still
   reaches DEADLINE.
 
@@ -410,9 +410,9 @@ in which the planner opens it:
 
 We chose this rule over letting the receiver wait until the abort point because
 both units see the same frame number in the same cycle, so their decisions
-cannot differ. A map that the receiver skips has not been opened by frame T-1,
-so it is dead, and a live map is open from frame T-2 on, so the receiver waits
-for it. The one exception is a framer that holds a trailer presented before the
+cannot differ. When the receiver skips frame T, the frame number is already
+T-1 or later and no live map of T is open, so a map of T opened afterwards is
+dead. A live map is open from frame T-2 on, so the receiver waits for it. The one exception is a framer that holds a trailer presented before the
 abort point until frame T+2 or later. The map is then delivered, but the
 receiver has passed frame T and no strobe fires for it.
 
