@@ -72,9 +72,8 @@ module pk_brx_queue #(
   wire seek_match = (seek_slot_tag == frame_tag_reg);
   wire [`PK_TAG_W-1:0] seek_rel = frame_tag_reg - now_tag;
 
-  // A frame from the one before the current to the next is settled. pk_map
-  // opens the map of a settled or gone frame dead, by the same frame count,
-  // so a frame that is not planned in the ring once settled never will be.
+  // A frame from the one before the current to the next is settled. pk_map opens
+  // the map of a settled or gone frame dead, so one not planned by then never will be.
   wire seek_settled = (seek_rel == 3'd0) | (seek_rel == 3'd1) | (seek_rel == 3'd7);
   wire seek_gone = (seek_rel == 3'd4) | (seek_rel == 3'd5) | (seek_rel == 3'd6);
   wire seek_delivered = seek_match & (seek_state == SLOT_DELIVERED);
