@@ -386,8 +386,7 @@ module tb_map;
         errors++;
       end
       if (ev_deadline) n_deadline++;
-      dl_expect <= tb_deadline && opened.exists(cur_frame + 2) && !delivered[cur_frame+2] &&
-          !dead[cur_frame+2] && !aborted[cur_frame+2];
+      dl_expect <= tb_deadline && !delivered[cur_frame+2];
     end
   end
 

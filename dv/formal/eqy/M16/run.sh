@@ -5,4 +5,4 @@
 here=$(cd "$(dirname "$0")" && pwd)
 exec "$here/../reset_value.sh" M16 pk_map "${1:?build directory}" \
   "fcyc_zero_reg fstart state_reg*" \
-  rtl/units/pk_map_crc.v rtl/common/pk_ram_1r1w.v
+  rtl/units/pk_map_crc.v rtl/common/pk_ram_tile_1p.v
