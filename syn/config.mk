@@ -72,9 +72,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # detailed placement (DPL-0036), so its macros keep a wider halo and the core
 # is larger. A halo of 6 found no macro tiling (MPL-0003).
 HALO_pk_stat = 4 4
-# pk_map's 64 macros left global routing with overflow at a halo of 2 and 25%
-# utilization (stopped after 22 of 30 extra iterations), so its halo is wider,
-# its core larger, and its layers less derated for global routing.
+# pk_map's eight ring macros keep the halo and the less derated layers that
+# its earlier ring of 64 register files needed for global routing.
 HALO_pk_map = 4 4
 export MACRO_PLACE_HALO = $(or $(HALO_$(UNIT)),2 2)
 ifeq ($(UNIT),pk_map)
@@ -89,7 +88,7 @@ UTILIZATION_pk_rpt = 40
 UTILIZATION_pk_ctx = 30
 UTILIZATION_pk_stat = 25
 UTILIZATION_pk_notice = 40
-UTILIZATION_pk_map = 20
+UTILIZATION_pk_map = 40
 UTILIZATION_pk_plan = 35
 UTILIZATION_pk_brx = 40
 UTILIZATION_pk_dba = 40
