@@ -511,6 +511,51 @@ in the RTL of this revision.
        cutoff), unit_range (window phase: a slip 1, 2 and 3 cycles after a
        cutoff on three ranging windows, each ranged at the next cutoff, and
        one on a discovery window, which is not decided again)
+   * - V23
+     - The frame ring of pk_map sat on 64 register files of 128 x 64 behind
+       32-way read multiplexers, which needed a 314 um die, and its detailed
+       routing did not fit in the memory of our machines.
+     - minor
+     - Each ring slot of each ring is one one-port fakeram7_256x256, eight in
+       all, with four records or two bursts to a row. Rows are gathered in
+       registers and written whole once, the partial row with
+       ``map_close``. The serializer streams from two row buffers, a row
+       write wins the macro over a pk_stat read, and a flush drops a row read
+       in flight.
+     - unit_map (partial last rows, statistics reads held by a row write,
+       a flush with a row read in flight, two maps at one beat a cycle, each
+       case shown to fail on a planted fault), the pk_map checker (one
+       access a cycle per macro, no read of a row not yet written),
+       map_deadline (long list), ``make pnr UNIT=pk_map`` (Implementation
+       notes)
+   * - V24
+     - pk_brx skips frame T once frame T - 1 begins without a map of T in
+       the ring, but pk_map still sent a map opened after that as long as
+       its abort point had not passed. Such a map reached the framer and
+       none of its strobes fired, as map g + 4 of cutoff_drain showed before
+       V21.
+     - serious
+     - pk_map opens the map of frame T live only while the frame number is
+       T - 2 (or T - 3) and dead otherwise, from the same frame count that
+       pk_brx uses in the same cycle. A dead map is sent as its header and
+       an aborted trailer and counts in MAP_ABORT.
+     - unit_map_late (map_late_open: a map opened in the last cycle of frame
+       T - 2 is live and one opened in frame T - 1 is dead), the pk_brx_queue
+       checker (every map delivered unaborted is read whole by each strobe
+       queue; it fails cutoff_drain on map g + 4 of the RTL before V21 and
+       stays quiet on that RTL with this rule)
+   * - V25
+     - DEADLINE_MISS counted a map only if pk_plan had opened it by DEADLINE,
+       so a frame whose map opened later, or never, was not counted.
+     - minor
+     - Every frame whose map has not been delivered by its DEADLINE counts,
+       opened or not. Frames 0 and 1 after reset and frames whose planning
+       frame a realign ends before DEADLINE are not checked.
+     - unit_map_late (map_late_deadline: maps opened after DEADLINE, held at
+       the framer and taken in or just before the DEADLINE cycle;
+       map_late_none: no map opened), unit_map (every DEADLINE event
+       against the undelivered frames)
+
 
 Budgets checked by the review
 -----------------------------

@@ -5,7 +5,7 @@ The block is synthesized whole for ASAP7 with Yosys and timed with OpenSTA
 at the slow (WC) and fast (BC) corners. It is laid out unit by unit, because
 it is too large for one layout run on our machines, and three units are laid
 out at a reduced size. Every figure below names the make target that measured
-it and the RTL it ran on. "This revision" is the RTL with V21 and V22 of the design review, and "RTL before V21" the same RTL without those two fixes, which change pk_plan and pk_range_win only. Run times come from a machine with
+it and the RTL it ran on. "This revision" is the RTL with V21 to V25 of the design review. "RTL before V23" is the same RTL without V23 to V25, which change pk_map only (and a comment in pk_brx_queue), and "RTL before V21" is that RTL also without V21 and V22, which change pk_plan and pk_range_win only. Run times come from a machine with
 8 cores and 23 GB that ran other simulations and layouts at the same time, so
 they are longer than those of a quiet machine.
 
@@ -17,7 +17,8 @@ both corners, before placement, with ideal clocks and no wires. The
 ``s_axil_aclk`` slack includes the bound of 1,875 ps on every path between
 the two clocks. ``make synth SYNTH_HIERARCHICAL=1`` keeps the units apart, so
 they are not optimized across their boundaries, and prints the cells of each
-unit. Both runs are of this revision, on 4 cores each, run side by side.
+unit. Both runs are of the RTL before V23, on 4 cores each, run side by side,
+so their pk_map (u_map) is the ring of 64 register files.
 
 .. list-table::
    :header-rows: 1
@@ -373,16 +374,16 @@ the finished layout without fillers. Every row has every net routed.
      -
      - this revision
    * - pk_csr, 4 slots
-     - no finished layout
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 47,410
+     - 18
+     - 5,987 / 14,888
+     - 41%
+     - +339.2 ps
+     - +39.8 ps
+     - +664.3 ps
+     - +9.6 ps
+     - 0
+     - 124 min, 2 threads
      - this revision
 
 Notes on the rows:
@@ -405,7 +406,11 @@ Notes on the rows:
   pass, to free the machine for the CI run.
 - pk_range's setup slack at WC is small. Its worst path runs from the walk
   index to the update queue values, which are flops at 48 ONUs.
-- pk_map and pk_csr have had three layout attempts each (Known issues).
+- The reduced pk_csr ran at 40% utilization (a core of 50,633 um2) with 2
+  threads, beside the unit and top-level simulations of other work. Its
+  detailed routing took 102 min and peaked at 19.5 GB, and left 0
+  violations after its seventh iteration. Its hold slack at BC (+9.6 ps) is
+  under the 10 ps repair margin and still positive.
 
 The layouts of pk_stat, pk_dba and the reduced pk_range and pk_mon were made
 from the RTL before the write-mask option of the RAM wrapper. Since then the files of
@@ -458,8 +463,8 @@ those 740 and 24 macro pins high, and pk_range's is also before V22.
 The peak memory of detailed routing grows with the die area and the net
 count, and detailed routing keeps a working grid per thread. The largest
 runs that finished peaked at 10 to 13 GB (pk_dba 10.8 GB and pk_stat 12.8 GB
-with 3 threads, pk_mon 10.3 GB with 4). The reduced pk_csr reached 21.3 GB
-with 4 threads and pk_map 18.3 GB before they were ended (Known issues).
+with 3 threads, pk_mon 10.3 GB with 4). The reduced pk_csr peaked at 19.5 GB with 2 threads, after an
+earlier run with 4 threads was ended at 21.3 GB.
 
 Reduced units
 -------------

@@ -4,9 +4,10 @@ Known issues
 Each line is a target not met, a check not run, a test that fails or a
 weakness found by reasoning or by a probe, with its reason. Failing tests in
 this list also stand in ``dv/known_failures.list``, so they run in CI and are
-reported without failing it. "This revision" is the RTL with V21 and V22 of
-the design review. "RTL before V21" is the same RTL without those two fixes
-(V21 changes pk_plan, V22 pk_range_win).
+reported without failing it. "This revision" is the RTL with V21 to V25 of
+the design review. "RTL before V23" is the same RTL without V23 to V25, which
+change pk_map only (and a comment in pk_brx_queue). "RTL before V21" is that
+RTL also without V21 and V22 (V21 changes pk_plan, V22 pk_range_win).
 
 This revision is not a release. The layouts of pk_map and the reduced pk_csr
 are missing, and the gate-level checks and the layouts of pk_range and
@@ -23,24 +24,11 @@ test-long-both JOBS=2`` (5,507 s), and the CI list passed 48 of 48 in
 Missed targets and checks not run
 ---------------------------------
 
-- pk_map has no finished layout after three attempts. The first stopped in
-  detailed placement, and the second (halo 2, 25% utilization) left global
-  routing with overflow after 22 of its 30 extra iterations. The third, with
-  the setting now in ``syn/config.mk`` (halo 4, 20% utilization, routing
-  layer adjustment 0.20), finished global routing with no overflow on a die
-  of 314.3 x 314.3 um with its 64 register-file macros, and its detailed
-  routing was ended by a memory guard at 18.3 GB, at about 10% of the first
-  pass, because the machine has 23 GB. Fewer, wider macros (for example eight
-  one-port 256 x 256 macros for the two rings) would shrink the die and with
-  it the memory of the router. They are not built.
-- The reduced pk_csr (4 slots) has no finished layout after three attempts.
-  At 40% utilization with 4 threads detailed routing ran out of memory at
-  21.3 GB, with 4,832 violations at 70% of the first pass, the furthest it
-  got. At 55% and at 50% with 2 threads the clock tree step failed, because
-  detailed placement could not place two and then one leaf clock buffer
-  (DPL-0036). ``syn/config.mk`` now sets 40% with 2 threads, because
-  detailed routing holds its working memory per thread, and no layout with
-  that setting has finished.
+@@PKMAP@@
+- ``make synth`` (flat and hierarchical) ran on the RTL before V23, so its
+  figures hold the earlier pk_map ring of 64 register files. It was not run
+  again after V23 to V25 for lack of time. pk_map alone was synthesized with
+  a short Yosys script at both revisions (Implementation notes).
 - ``make gate`` and ``make xcheck-gate`` ran on the netlist of the RTL
   before V21 and were not run again on this revision, for lack of time after
   its synthesis. V21 adds one flop and the gating of the window list
@@ -266,19 +254,25 @@ Weaknesses
   ``run_cutoff`` and ``run_start`` only after a slip. No assertion checks
   that argument, because unit_plan also drives a later cutoff there without
   a slip.
-- pk_map counts a DEADLINE miss only for a map that pk_plan has opened by
-  DEADLINE, so a map that is opened after its DEADLINE and delivered later
-  is not counted. Before V21 map g + 4 of cutoff_drain was such a map. Now
-  the run of a cutoff inside a drain opens its map once that drain, the
-  discarded run and its own drain have ended. DEADLINE lies at least 6,000
-  cycles after the cutoff, and a run alone can take up to 6,000 cycles, so
-  a long drain ahead of a long run could open the map after DEADLINE. This
-  is reasoned, no test makes that case, and pk_map is unchanged.
-- A map that reaches the framer only in the frame before its own may lose
-  its receiver strobes. Before V21 map g + 4 of cutoff_drain came that late
-  and none of its strobes fired. We have not found out why, and on this
-  revision no test that has run makes a map that late, so the case is
-  untested.
+- A map held at the framer can still lose its strobes. pk_brx passes frame
+  T once frame T + 2 begins, so if the framer holds a trailer presented
+  before the abort point until then, the map is delivered but none of its
+  strobes fire. The specification states this, and no test makes the case.
+  Also, the abort point of a map is compared with the frame number modulo 8,
+  so a header held at the head of the send queue for more than about three
+  frames would escape the abort check. This is reasoned from the RTL and not
+  tested.
+- The model keeps no count of DEADLINE_MISS. The tests that read it work the
+  count out from what the framer sink saw, and a map opened dead by the open
+  rule (V24) is made only by unit_map_late, never by a top-level test.
+- The serializer of pk_map starts a map once pk_plan has closed it, as the
+  specification gives the map timing (cutoff_drain and realign_deadline
+  check it), so it never reads a slot that is still being written. Starting
+  a map before its close was tried on the one-port ring and made those two
+  tests fail, because the header then leaves before a slip that discards
+  the run and the late maps of kept cutoffs no longer miss DEADLINE. The
+  writer-wins rule of the ring therefore only ever holds a pk_stat read,
+  which unit_map drives on purpose, and no top-level test makes that case.
 - The model cannot see when a run ends, so realign_twice tells it that a run
   lasts from 2,000 to 6,000 cycles and places both realigned cutoffs within
   1,500 cycles of the cutoff whose run they cut. The lower bound rests on
@@ -302,8 +296,7 @@ Weaknesses
   are such lines, with a nested ``?:`` whose inner arm picks lane 1 during a
   realignment. The annotated sources in ``build/cov/annotated`` show the
   count of each point.
-- The record RAM of pk_map gives its read data straight from the row
-  multiplexer, valid only in the data cycle, which pk_map and pk_stat_rx
-  respect. Its read pins therefore start a path into the record store of
-  pk_stat within one cycle. ``make synth`` times it before placement only,
-  and pk_map has no finished layout.
+- pk_stat's read address of the record ring now reaches the address pins of
+  the four record macros through pk_map's port arbitration without a
+  register. ``make synth`` has not timed it, and the layout of pk_map alone
+  times it only against the assumed port delay.

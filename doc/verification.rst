@@ -257,8 +257,18 @@ Unit tests
        next run must take its own list. Every other run must take each beat
        of its list once
    * - unit_map
-     - CRC-32, frame order, deadline, abort at the abort point, slot states,
-       slip, framer backpressure, descriptor and record reads of the ring
+     - CRC-32, frame order, a DEADLINE event for every undelivered frame,
+       abort at the abort point, slot states, slip, framer backpressure,
+       descriptor and record reads of the ring, partial last rows of both
+       rings, statistics reads of the slot being written (held by the row
+       write, which never waits), a flush with a row read in flight, and two
+       maps at one beat a cycle
+   * - unit_map_late
+     - a map opened in the last cycle of frame T - 2 is live and one opened
+       from frame cycle 0 of T - 1 is dead (header and aborted trailer,
+       MAP_ABORT, slot dead), and DEADLINE events for maps opened after
+       DEADLINE, held at the framer, taken in the DEADLINE cycle or the cycle
+       before, and never opened
    * - unit_tbase
      - the three frame phases, lock, missing strobe, slip and realign in the
        cycle after the strobe, strobes in consecutive cycles and one cycle ahead
