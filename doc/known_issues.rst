@@ -24,7 +24,9 @@ test-long-both JOBS=2`` (5,507 s), and the CI list passed 48 of 48 in
 Missed targets and checks not run
 ---------------------------------
 
-@@PKMAP@@
+- pk_map on its ring of eight fakeram7_256x256 (V23) has no finished layout
+  yet. The three layouts of its earlier ring of 64 register files did not
+  finish (the last was ended at 18.3 GB in detailed routing on a 314 um die).
 - ``make synth`` (flat and hierarchical) ran on the RTL before V23, so its
   figures hold the earlier pk_map ring of 64 register files. It was not run
   again after V23 to V25 for lack of time. pk_map alone was synthesized with
