@@ -266,7 +266,13 @@ Weaknesses
   tested.
 - The model keeps no count of DEADLINE_MISS. The tests that read it work the
   count out from what the framer sink saw, and a map opened dead by the open
-  rule (V24) is made only by unit_map_late, never by a top-level test.
+  rule (V24) is made only by unit_map_late, never by a top-level test. The
+  scoreboard cannot see when a map is opened, so it accepts an abort before
+  the abort point for any map whose header first shows in frame T - 1 or
+  later, which would also let a wrong early abort of a live map held at the
+  framer into frame T - 1 pass. The framer sink of the testbench still fails
+  any abort before the abort point, so a top-level test that made a map
+  opened dead would fail there until the sink follows the open rule.
 - The serializer of pk_map starts a map once pk_plan has closed it, as the
   specification gives the map timing (cutoff_drain and realign_deadline
   check it), so it never reads a slot that is still being written. Starting
