@@ -6,7 +6,7 @@ each 125 us frame of 100,000 upstream words, and fires the burst-receiver
 strobes on their words. Verilog-2005 RTL for a 533.33 MHz scheduler clock on
 ASAP7, with a 200 MHz AXI4-Lite control port.
 
-Version 1.0. This revision is not a release: the layouts of pk_map and the reduced pk_csr are missing, and the gate-level checks and the layouts of pk_range and pk_stat have not run on this RTL. `doc/known_issues.rst` lists every miss.
+Version 1.0. This revision is not a release: synthesis, the gate-level checks, the long list as a whole and the layouts of pk_range and pk_stat have not run on this RTL. `doc/known_issues.rst` lists every miss.
 
 ```text
                   +--------------------------------------------------------------+
@@ -88,33 +88,35 @@ for software.
 
 ## Measured results
 
-Every figure is of the RTL of this commit and names the make target that
-measured it.
+Every figure names the make target that measured it. Figures marked (a) are
+of the RTL before the one-port map ring (V23 to V25 of the design review),
+which differs from this commit in pk_map only. The others are of this
+commit's RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% on the RTL before V21. The run of this RTL passed its 88% check, and its kept log does not hold the figure | `make test TEST=saturate_64 SEED=7` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=7` |
 | Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
 | Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test-long-both JOBS=2` (share_1024) |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,659 | `make test-long-both JOBS=2` (map_deadline) |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test-long-both JOBS=2` (map_deadline) |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared by the scoreboard over 175 maps) | `make test-long-both JOBS=2` (range_drift) |
+| Payload with 1,024 saturated allocations | | (a) 91.80%, share error 0.01% | `make test-long-both JOBS=2` (share_1024) |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,656 | `make test-long TEST=map_deadline` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test-long TEST=map_deadline` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | (a) 0 words for every strobe (6,285 compared by the scoreboard over 175 maps) | `make test-long-both JOBS=2` (range_drift) |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe | `bash .ci/run` (strobe_cross in `make coverage`) |
-| Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=2` (mon_dense) |
-| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 | `make test-long-both JOBS=2` (notice_load) |
-| Long list, both builds | every run passes | 61 of 61 passed in 5,507 s (2 jobs) | `make test-long-both JOBS=2` |
+| Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | (a) 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=2` (mon_dense) |
+| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | (a) 0 | `make test-long-both JOBS=2` (notice_load) |
+| Long list, both builds | every run passes | (a) 61 of 61 passed in 5,507 s (2 jobs). The list now holds 65 runs and has not run whole on this RTL | `make test-long-both JOBS=2` |
 | Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,877 of 3,882), 99.6% of branches (4,706 of 4,724), 50 of 50 cover points, CI list 48 passed, 0 failed | `bash .ci/run` (`make coverage`) |
 | Mutants | 30 faults, at most two waived | 51 rows, 41 killed, 10 proved equivalent, none waived or open | `bash .ci/run` (`make mutants`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `bash .ci/run` (`make formal FORMAL_JOBS=2`) |
 | Whole CI run | half an hour | 3,504 s on a clean clone with an empty HOME, passed. Missed | `bash .ci/run` |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `bash .ci/run` (`make xcheck`) |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +215.6 ps / +896.6 ps | `make synth` |
-| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | 0.0 ps / -2.3 ps, missed at the fast corner on 82 register-file write pins, which the layouts repair | `make synth` |
-| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +1,624.7 ps / +1,755.6 ps | `make synth` |
-| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | +100.2 ps / +48.9 ps | `make synth` |
-| Standard cells and macros | | 282,735 cells (45,218 flops), 172 macros, 92,772 um2 (38,746 um2 of cells) | `make synth` |
-| Cells, flops and macros per unit | | in the implementation notes | `make synth SYNTH_HIERARCHICAL=1` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | (a) +215.6 ps / +896.6 ps | `make synth` |
+| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | (a) 0.0 ps / -2.3 ps, missed at the fast corner on 82 register-file write pins, which the layouts repair | `make synth` |
+| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | (a) +1,624.7 ps / +1,755.6 ps | `make synth` |
+| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | (a) +100.2 ps / +48.9 ps | `make synth` |
+| Standard cells and macros | | (a) 282,735 cells (45,218 flops), 172 macros, 92,772 um2 (38,746 um2 of cells) | `make synth` |
+| Cells, flops and macros per unit | | (a) in the implementation notes | `make synth SYNTH_HIERARCHICAL=1` |
 | Unit layouts routed, 0 DRC, no negative slack at WC and BC | every unit | 8 of 12 on this RTL or an RTL proved equivalent to it (pk_mon at reduced size). pk_map and the reduced pk_csr have no finished layout, and those of pk_range and pk_stat are of an earlier RTL | `make pnr UNIT=<unit>` |
 
 ## Known issues
