@@ -9,17 +9,22 @@ the design review. "RTL before V23" is the same RTL without V23 to V25, which
 change pk_map only (and a comment in pk_brx_queue). "RTL before V21" is that
 RTL also without V21 and V22 (V21 changes pk_plan, V22 pk_range_win).
 
-This revision is not a release. The layouts of pk_map and the reduced pk_csr
-are missing, and the gate-level checks and the layouts of pk_range and
-pk_stat ran on earlier RTL (below).
+This revision is not a release. Synthesis, the gate-level checks and the long
+list as a whole have not run on it, and the layouts of pk_range and pk_stat
+ran on earlier RTL (below).
 
 Failing tests
 -------------
 
-No test of the CI list or the long list is known to fail. On this revision
-the long list of both builds passed 61 of 61 runs in one ``make
-test-long-both JOBS=2`` (5,507 s), and the CI list passed 48 of 48 in
-``make coverage`` of the CI run.
+No test of the CI list or the long list is known to fail. On the RTL before
+V23 the long list of both builds passed 61 of 61 runs in one ``make
+test-long-both JOBS=2`` (5,507 s). On this revision these runs passed, one
+at a time with ``make test`` or ``make test-long``: smoke, map_backpressure,
+strobe_cross, commit_traffic, cutoff_drain, realign_deadline, map_deadline,
+rotation_512, strobe_short and realign_twice in both builds, saturate_64
+(seed 7) in the full build, and admission_pinned and cutoff_swap (seeds 1
+and 2) in both builds. The CI list ran whole in the CI run (Implementation
+notes, CI time). The rest of the long list has not run on this revision.
 
 Missed targets and checks not run
 ---------------------------------
