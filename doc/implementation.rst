@@ -362,16 +362,16 @@ the finished layout without fillers. Every row has every net routed.
      - 74 min, 4 threads
      - earlier RTL, proved equivalent
    * - pk_map
-     - no finished layout
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 25,664
+     - 8
+     - 2,253 / 22,344
+     - 41%
+     - +77.0 ps
+     - +43.6 ps
+     - +654.5 ps
+     - -10.7 ps
+     - 0
+     - 33 min, 4 threads
      - this revision
    * - pk_csr, 4 slots
      - 47,410
@@ -406,6 +406,18 @@ Notes on the rows:
   pass, to free the machine for the CI run.
 - pk_range's setup slack at WC is small. Its worst path runs from the walk
   index to the update queue values, which are flops at 48 ONUs.
+- pk_map ran on its ring of eight fakeram7_256x256 at 40% utilization (a
+  core of 59,760 um2), beside two top-level simulations. Its detailed
+  routing took 26 min and peaked at 19.0 GB with 4 threads. The flow's
+  synthesis step gave 12,812 standard cells and 8 macros (22,015 um2 of
+  the 23,606 um2 in its statistics), against 12,458 cells and 64 register
+  files (17,612 um2 of macros) for u_map in ``make synth
+  SYNTH_HIERARCHICAL=1`` of the RTL before V23. The clock tree step
+  inserted 1,550 hold buffers. The layout missed hold at BC by 10.7 ps on a
+  write data pin of a record macro fed from the gather register (Known
+  issues). Its worst WC setup path ends at the CRC register, and at BC the
+  worst setup path runs from the ``rec_valid`` port to the
+  ``stat_ring_rd_gnt`` port through the ring port arbitration.
 - The reduced pk_csr ran at 40% utilization (a core of 50,633 um2) with 2
   threads, beside the unit and top-level simulations of other work. Its
   detailed routing took 102 min and peaked at 19.5 GB, and left 0
