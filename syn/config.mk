@@ -117,9 +117,11 @@ export PLACE_DENSITY = $(or $(DENSITY_$(UNIT)),0.60)
 # feeding a macro pin loses about 30 ps of hold from WC to BC. pk_rpt's
 # layout ended at -9.8 ps at BC on a FIFO write data pin fed from tb_frame
 # after a repair to 10 ps at WC, so its margin is larger. The reduced pk_range
-# ended at -1.2 ps at BC on a read address pin of its discovery log.
+# ended at -1.2 ps at BC on a read address pin of its discovery log, and
+# pk_map at -10.7 ps at BC on a write data pin of a ring macro.
 HOLD_MARGIN_pk_rpt = 50
 HOLD_MARGIN_pk_range = 50
+HOLD_MARGIN_pk_map = 50
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),10)
 
 # REPORTS
