@@ -102,11 +102,11 @@ Missed targets and checks not run
   answered with SLVERR (pk_csr_axil), and unreachable ``default`` items in
   pk_csr_axil and pk_map.
 - The CI run misses the half hour aimed at. Its best time as one run is
-  36 min 38 s on an earlier revision with little else running. On this
-  revision, beside the long list, the instrumented CI list alone took
-  1,819 s, the mutant table 2,001 s and the whole run 4,186 s. A later run
-  of ``bash .ci/run`` of this RTL on a clean clone with an empty HOME passed
-  in 3,504 s, with no figures per step kept.
+  36 min 38 s on an earlier revision with little else running, and the last
+  whole run, of the RTL before V23, passed in 3,451 s beside other work. On
+  this revision no whole run was timed. Its steps up to the mutants passed in
+  767 s beside a layout, and the run was then stopped (CI time in the
+  implementation notes).
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a path between two units
   has not been timed through a layout.

@@ -102,15 +102,15 @@ commit's RTL.
 | Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,656 | `make test-long TEST=map_deadline` |
 | Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test-long TEST=map_deadline` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | (a) 0 words for every strobe (6,285 compared by the scoreboard over 175 maps) | `make test-long-both JOBS=2` (range_drift) |
-| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe | `bash .ci/run` (strobe_cross in `make coverage`) |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe | `make coverage JOBS=8` (strobe_cross, in `bash .ci/run`) |
 | Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | (a) 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=2` (mon_dense) |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | (a) 0 | `make test-long-both JOBS=2` (notice_load) |
 | Long list, both builds | every run passes | (a) 61 of 61 passed in 5,507 s (2 jobs). The list now holds 65 runs and has not run whole on this RTL | `make test-long-both JOBS=2` |
-| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,877 of 3,882), 99.6% of branches (4,706 of 4,724), 50 of 50 cover points, CI list 48 passed, 0 failed | `bash .ci/run` (`make coverage`) |
+| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,909 of 3,914), 99.6% of branches (4,756 of 4,774), 50 of 50 cover points, CI list 49 passed, 0 failed | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Mutants | 30 faults, at most two waived | 51 rows, 41 killed, 10 proved equivalent, none waived or open | `bash .ci/run` (`make mutants`) |
-| Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `bash .ci/run` (`make formal FORMAL_JOBS=2`) |
-| Whole CI run | half an hour | 3,504 s on a clean clone with an empty HOME, passed. Missed | `bash .ci/run` |
-| Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `bash .ci/run` (`make xcheck`) |
+| Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
+| Whole CI run | half an hour | not measured on this RTL, whose run was stopped in the mutant step. Steps before it took 767 s. Missed on earlier RTL (known issues) | `bash .ci/run` |
+| Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | (a) +215.6 ps / +896.6 ps | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | (a) 0.0 ps / -2.3 ps, missed at the fast corner on 82 register-file write pins, which the layouts repair | `make synth` |
 | Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | (a) +1,624.7 ps / +1,755.6 ps | `make synth` |
