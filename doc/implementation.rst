@@ -216,8 +216,8 @@ Integrators should note these settings of a unit run:
   the insertion delay of the clock tree as a neighbour's flop would. These
   budgets are assumed, not derived from the block, so a path between two
   units has not been timed through a layout.
-- Hold is repaired to a margin of 10 ps, and to 50 ps in pk_rpt and
-  pk_range, because a pin fed from a port or flop loses about 30 ps of hold
+- Hold is repaired to a margin of 10 ps, and to 50 ps in pk_rpt, pk_range
+  and pk_map, because a pin fed from a port or flop loses about 30 ps of hold
   from WC to BC at a fake macro, whose single liberty view serves both
   corners.
 - Units with many macros get a lower utilization and a wider macro halo
@@ -362,16 +362,16 @@ the finished layout without fillers. Every row has every net routed.
      - 74 min, 4 threads
      - earlier RTL, proved equivalent
    * - pk_map
-     - 25,664
+     - 27,400
      - 8
-     - 2,253 / 22,344
+     - 2,380 / 22,344
      - 41%
-     - +77.0 ps
-     - +43.6 ps
-     - +654.5 ps
-     - -10.7 ps
+     - +58.6 ps
+     - +88.3 ps
+     - +629.6 ps
+     - +19.0 ps
      - 0
-     - 33 min, 4 threads
+     - 34 min, 4 threads
      - this revision
    * - pk_csr, 4 slots
      - 47,410
@@ -407,17 +407,18 @@ Notes on the rows:
 - pk_range's setup slack at WC is small. Its worst path runs from the walk
   index to the update queue values, which are flops at 48 ONUs.
 - pk_map ran on its ring of eight fakeram7_256x256 at 40% utilization (a
-  core of 59,760 um2), beside two top-level simulations. Its detailed
+  core of 59,760 um2), beside the mutant run of the CI script. Its detailed
   routing took 26 min and peaked at 19.0 GB with 4 threads. The flow's
   synthesis step gave 12,812 standard cells and 8 macros (22,015 um2 of
   the 23,606 um2 in its statistics), against 12,458 cells and 64 register
   files (17,612 um2 of macros) for u_map in ``make synth
-  SYNTH_HIERARCHICAL=1`` of the RTL before V23. The clock tree step
-  inserted 1,550 hold buffers. The layout missed hold at BC by 10.7 ps on a
-  write data pin of a record macro fed from the gather register (Known
-  issues). Its worst WC setup path ends at the CRC register, and at BC the
-  worst setup path runs from the ``rec_valid`` port to the
-  ``stat_ring_rd_gnt`` port through the ring port arbitration.
+  SYNTH_HIERARCHICAL=1`` of the RTL before V23. The first layout, with the
+  hold margin of 10 ps, missed hold at BC by 10.7 ps on a write data pin of
+  a record macro fed from the gather register, so pk_map now has the 50 ps
+  margin of pk_rpt, and its clock tree step inserted 3,275 hold buffers
+  (1,550 in the first). Its worst WC setup path ends at an address pin of a
+  record macro, and at BC the worst setup path runs from the ``map_close``
+  port to the ``stat_ring_rd_gnt`` port through the ring port arbitration.
 - The reduced pk_csr ran at 40% utilization (a core of 50,633 um2) with 2
   threads, beside the unit and top-level simulations of other work. Its
   detailed routing took 102 min and peaked at 19.5 GB, and left 0
@@ -574,9 +575,12 @@ xcheck`` runs in CI.
 CI time
 -------
 
-One ``bash .ci/run`` on a clean clone of this revision with an empty HOME,
-on a machine with ``nproc`` 8, beside a ``make test-long-both JOBS=4`` of the
-same revision. It passed.
+One ``bash .ci/run`` on a clean clone of this revision with an empty HOME, on
+a machine with ``nproc`` 8, ran its steps up to the mutants beside the
+layout of pk_map and passed each of them. It was then stopped, because the
+memory guard of the machine ended compiler runs of its mutant builds while
+the layout routed, so no whole-run time exists for this revision. The
+mutant table was run again on its own (below).
 
 .. list-table::
    :header-rows: 1
@@ -586,29 +590,26 @@ same revision. It passed.
      - Wall time
    * - Lint, both builds
      - ``make lint BUILD=full``, ``make lint BUILD=min``
-     - 9 s and 8 s
+     - 3 s and 2 s
    * - Elaboration, both builds
      - ``make elab BUILD=full``, ``make elab BUILD=min``
-     - 10 s and 9 s
+     - 4 s and 3 s
    * - Proofs (10 of 10 pass), 2 jobs
      - ``make formal FORMAL_JOBS=2``
-     - 225 s
-   * - CI list of both builds, instrumented, with the coverage report (48
+     - 101 s
+   * - CI list of both builds, instrumented, with the coverage report (49
        passed, 0 failed), 8 jobs
      - ``make coverage JOBS=8``
-     - 1,819 s
+     - 627 s
    * - Start from X, RTL
      - ``make xcheck``
-     - 93 s
+     - 27 s
    * - Mutant table with its proofs
      - ``make mutants JOBS=8``
-     - 2,001 s (51 rows, 41 killed, M11, M12, M16, M21, M42, M70, M71, M73,
-       M74 and M78 proved equivalent, none waived or open)
-   * - Whole run
-     - ``bash .ci/run``
-     - 4,186 s (70 min)
+     - @@MUT@@
 
-A later ``bash .ci/run`` of this RTL on a clean clone with an empty HOME
-passed in 3,504 s, with no figures per step kept. The best whole-run figure
-as one run is 36 min 38 s, from a run on an
-earlier revision with little else running, so the half hour is missed.
+The sum of these steps is @@SUM@@ before the package installs of
+``.ci/run``. The last whole run, of the RTL before V23, passed in 3,451 s
+beside other work, and the best whole-run figure as one run is 36 min 38 s,
+from an earlier revision with little else running, so the half hour is
+missed.

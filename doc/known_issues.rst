@@ -29,15 +29,8 @@ notes, CI time). The rest of the long list has not run on this revision.
 Missed targets and checks not run
 ---------------------------------
 
-- The layout of pk_map on its ring of eight fakeram7_256x256 (V23) routed
-  every net with 0 violations and met setup at both corners, but missed hold
-  at BC by 10.7 ps, on a write data pin of a record macro fed from the
-  gather register (``make pnr UNIT=pk_map``, 33 min). This is the loss of
-  about 30 ps of hold from WC to BC at a fake macro pin that the hold margin
-  of pk_rpt and pk_range already covers. The three layouts of the earlier
-  ring of 64 register files did not finish.
-- pk_map's ``stat_ring_rd_gnt`` output now depends on its ``rec_valid``
-  input in the same cycle, through the ring port arbitration (a row write
+- pk_map's ``stat_ring_rd_gnt`` output now depends on its ``rec_valid`` and
+  ``map_close`` inputs in the same cycle, through the ring port arbitration (a row write
   holds a pk_stat read of the same slot). In pk_top this is a path from
   pk_plan's record register through pk_map into pk_stat's read request. The
   unit layout times it only against the assumed port budgets, and ``make

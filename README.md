@@ -117,7 +117,7 @@ commit's RTL.
 | Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | (a) +100.2 ps / +48.9 ps | `make synth` |
 | Standard cells and macros | | (a) 282,735 cells (45,218 flops), 172 macros, 92,772 um2 (38,746 um2 of cells) | `make synth` |
 | Cells, flops and macros per unit | | (a) in the implementation notes | `make synth SYNTH_HIERARCHICAL=1` |
-| Unit layouts routed, 0 DRC, no negative slack at WC and BC | every unit | 9 of 12 on this RTL or an RTL proved equivalent to it (pk_mon and pk_csr at reduced size). pk_map is routed with 0 DRC but misses hold at BC by 10.7 ps, and the layouts of pk_range and pk_stat are of an earlier RTL | `make pnr UNIT=<unit>` |
+| Unit layouts routed, 0 DRC, no negative slack at WC and BC | every unit | 10 of 12 on this RTL or an RTL proved equivalent to it (pk_mon and pk_csr at reduced size). The layouts of pk_range and pk_stat are of an earlier RTL | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
