@@ -606,9 +606,13 @@ mutant table was run again on its own (below).
      - 27 s
    * - Mutant table with its proofs
      - ``make mutants JOBS=8``
-     - @@MUT@@
+     - 663 s, run alone after the other steps (51 rows, 40 killed, M11, M12,
+       M16, M21, M42, M70, M71, M73, M74 and M78 proved equivalent, M80 not
+       killed). The assertion ``a_row_write_open`` was then added to the
+       pk_map checker, and unit_map on M80's tree fails on it. The whole
+       table was not run again
 
-The sum of these steps is @@SUM@@ before the package installs of
+The sum of these steps is 1,430 s (24 min) before the package installs of
 ``.ci/run``. The last whole run, of the RTL before V23, passed in 3,451 s
 beside other work, and the best whole-run figure as one run is 36 min 38 s,
 from an earlier revision with little else running, so the half hour is

@@ -100,6 +100,12 @@ Missed targets and checks not run
   this revision no whole run was timed. Its steps up to the mutants passed in
   767 s beside a layout, and the run was then stopped (CI time in the
   implementation notes).
+- ``make mutants`` of this revision left M80 (a row write of pk_map's
+  record ring in every cycle with a partial row gathered) not killed,
+  because unit_map does not stall the serializer when that extra write comes
+  after the map is closed. The pk_map checker now asserts that no row is
+  written to a closed slot (``a_row_write_open``), and unit_map on M80's
+  tree fails on it, but the mutant table was not run again as a whole.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a path between two units
   has not been timed through a layout.

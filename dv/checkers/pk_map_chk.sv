@@ -54,6 +54,8 @@ module pk_map_chk (
   a_queue_room: assert property (@(posedge clk) disable iff (rst) map_open |-> q_count < 3'd4);
   a_write_open: assert property (@(posedge clk) disable iff (rst)
       rec_valid || burst_valid |-> !closed[wr_slot]);
+  a_row_write_open: assert property (@(posedge clk) disable iff (rst)
+      rec_row_write || burst_row_write |-> !closed[wr_slot]);
   a_rec_room: assert property (@(posedge clk) disable iff (rst) rec_valid |-> wr_rec < 11'd1024);
   a_burst_room: assert property (@(posedge clk) disable iff (rst)
       burst_valid |-> wr_burst < 10'd512);

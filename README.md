@@ -107,7 +107,7 @@ commit's RTL.
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | (a) 0 | `make test-long-both JOBS=2` (notice_load) |
 | Long list, both builds | every run passes | (a) 61 of 61 passed in 5,507 s (2 jobs). The list now holds 65 runs and has not run whole on this RTL | `make test-long-both JOBS=2` |
 | Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,909 of 3,914), 99.6% of branches (4,756 of 4,774), 50 of 50 cover points, CI list 49 passed, 0 failed | `make coverage JOBS=8` (in `bash .ci/run`) |
-| Mutants | 30 faults, at most two waived | 51 rows, 41 killed, 10 proved equivalent, none waived or open | `bash .ci/run` (`make mutants`) |
+| Mutants | 30 faults, at most two waived | 51 rows, 40 killed, 10 proved equivalent, none waived or open, M80 not killed in the run. unit_map with a new pk_map checker assertion kills M80 on its tree, and the table was not run again | `make mutants JOBS=8` |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
 | Whole CI run | half an hour | not measured on this RTL, whose run was stopped in the mutant step. Steps before it took 767 s. Missed on earlier RTL (known issues) | `bash .ci/run` |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
