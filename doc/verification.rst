@@ -686,9 +686,12 @@ whose line is gone, leaves the table. A line that moved or was rewritten is
 not gone while the same logic is in the design, and the row then keeps its id
 and fault on the line that now does the job. A survivor gets a new test or a
 written waiver in ``dv/mutants_waived.list``. The table holds 51 rows. In
-the CI run of this revision ``make mutants JOBS=8`` killed 41 of them and
-proved the ten survivors equivalent (M11, M12, M16, M21, M42, M70, M71, M73,
-M74 and M78), and none is waived or open. The run times of single rows below
+the run of this revision ``make mutants JOBS=8`` killed 40 of them and
+proved ten survivors equivalent (M11, M12, M16, M21, M42, M70, M71, M73,
+M74 and M78), and none is waived or open. M80, a pk_map row drawn for the
+one-port ring, was not killed in that run. It is killed by the pk_map
+checker assertion ``a_row_write_open``, added after the run, as unit_map on
+its tree showed, and the table was not run again as a whole. The run times of single rows below
 come from earlier runs of ``scripts/mutant_run.sh``, on the RTL each names.
 
 A mutant is killed when its unit test fails in simulation, by a check, an
