@@ -163,15 +163,6 @@ module tb_map_late;
     return slot_tag[3*(t%4)+:3] == 3'(t);
   endfunction
 
-  // Right after its open the slot of map t is planned or dead.
-  task automatic expect_open_state(int t, bit live);
-    bit [1:0] want = live ? 2'd1 : 2'd3;
-    @(negedge clk);
-    if (!holds(t) || state_of(t) != want)
-      error($sformatf("slot of map %0d state %0d tag %0d after its open, expected %0d", t,
-                      state_of(t), slot_tag[3*(t%4)+:3], want));
-  endtask
-
   function automatic void expect_delivered(int t);
     if (!delivered.exists(t) || done_sent[t] != 1 || done_state[t] != 2'd2)
       error($sformatf("map %0d not delivered once", t));
@@ -192,32 +183,42 @@ module tb_map_late;
       error($sformatf("%0d deadline events for frame %0d, expected %0d", seen, t, count));
   endfunction
 
+  // CASE STEPS
+  // Map t, opened at the cutoff of frame t - 2
+  task automatic plan_on_time(int t);
+    wait_cycle(t - 2, CUTOFF);
+    open_map(t, 20, 8);
+  endtask
+
+  // A larger map opened now. Right after its open the slot of map t is
+  // planned when live is set, and dead otherwise.
+  task automatic open_checked(int t, bit live);
+    bit [1:0] want = live ? 2'd1 : 2'd3;
+    fork
+      open_map(t, 40, 12);
+      begin
+        @(negedge clk);
+        if (!holds(t) || state_of(t) != want)
+          error($sformatf("slot of map %0d state %0d tag %0d after its open, expected %0d", t,
+                          state_of(t), slot_tag[3*(t%4)+:3], want));
+      end
+    join
+  endtask
+
   // CASES
   // The map of frame t opened from the last cycle of frame t - 2 is live and
   // delivered, and the one opened in the first cycle of frame t - 1 or later
   // in frame t is dead.
   task automatic case_open();
-    wait_cycle(0, CUTOFF);
-    open_map(2, 20, 8);
-    wait_cycle(1, CUTOFF);
-    open_map(3, 20, 8);
+    plan_on_time(2);
+    plan_on_time(3);
     wait_last_cycle(2);
-    fork
-      open_map(4, 40, 12);
-      expect_open_state(4, 1);
-    join
+    open_checked(4, 1);
     wait_cycle(4, 0);
-    fork
-      open_map(5, 40, 12);
-      expect_open_state(5, 0);
-    join
+    open_checked(5, 0);
     wait_cycle(6, 2000);
-    fork
-      open_map(6, 40, 12);
-      expect_open_state(6, 0);
-    join
-    wait_cycle(7, CUTOFF);
-    open_map(9, 20, 8);
+    open_checked(6, 0);
+    plan_on_time(9);
     wait_cycle(8, 5000);
     expect_delivered(4);
     expect_dead(5);
@@ -227,10 +228,8 @@ module tb_map_late;
 
   // Maps opened after the deadline, or still at the framer then, count.
   task automatic case_deadline();
-    wait_cycle(0, CUTOFF);
-    open_map(2, 20, 8);
-    wait_cycle(1, CUTOFF);
-    open_map(3, 20, 8);
+    plan_on_time(2);
+    plan_on_time(3);
     wait_cycle(2, DEADLINE + 50);
     open_map(4, 20, 8);
     hold_frame[5] = 3;
@@ -239,16 +238,7 @@ module tb_map_late;
     hold_cycle[6] = DEADLINE;
     hold_frame[7] = 5;
     hold_cycle[7] = DEADLINE - 1;
-    wait_cycle(3, CUTOFF);
-    open_map(5, 20, 8);
-    wait_cycle(4, CUTOFF);
-    open_map(6, 20, 8);
-    wait_cycle(5, CUTOFF);
-    open_map(7, 20, 8);
-    wait_cycle(6, CUTOFF);
-    open_map(8, 20, 8);
-    wait_cycle(7, CUTOFF);
-    open_map(9, 20, 8);
+    for (int t = 5; t <= 9; t++) plan_on_time(t);
     wait_cycle(8, 5000);
     for (int t = 2; t <= 9; t++) expect_delivered(t);
     expect_deadline(2, 0);
@@ -265,14 +255,10 @@ module tb_map_late;
 
   // Frames without any map count as well.
   task automatic case_none();
-    wait_cycle(0, CUTOFF);
-    open_map(2, 20, 8);
-    wait_cycle(1, CUTOFF);
-    open_map(3, 20, 8);
-    wait_cycle(4, CUTOFF);
-    open_map(6, 20, 8);
-    wait_cycle(7, CUTOFF);
-    open_map(9, 20, 8);
+    plan_on_time(2);
+    plan_on_time(3);
+    plan_on_time(6);
+    plan_on_time(9);
     wait_cycle(8, 5000);
     expect_delivered(6);
     expect_delivered(9);
