@@ -3,21 +3,19 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
-the faults they could show. A second review of the plan later added five cases
-(S1 to S5). The table keeps each finding, its severity, what the design does
-about it and the test or run that covers it. A finding whose cover is not yet
-in place says so.
+the faults they could show. A second review of the plan added five cases (S1
+to S5). The table keeps each finding, its severity, what the design does about
+it and what covers it. A finding whose cover is not in place says so.
 
-A top-level test is named as in the test list, with the list it runs in when
-that is the long list only. A unit test is named with the case of its
-testbench or a short description in parentheses. For this table we looked up
-every cover in ``dv/tests.list``, ``dv/ci.list`` and ``dv/unit/units.list``, in
-the cases and stimulus of the unit testbenches, in the bound checkers, in the
-proofs of ``make formal`` and in the implementation notes, and we read the RTL
-of each fix far enough to tell that its cover checks what the row says. A
-cover that was missing, misnamed or checked less than its row claimed has been
-corrected. No test was run for this check. Which tests have passed on the
-current RTL is given in Known issues (Failing tests).
+A top-level test is named as in ``dv/tests.list``, with the list of
+``dv/ci.list`` that runs it when that is the long list only. A unit test is
+named as in ``dv/unit/units.list``, with the case of its testbench or a short
+description in parentheses. Assertions carry their labels in ``dv/checkers``,
+proofs are the folders under ``dv/formal`` and mutants the rows of
+``dv/mutants.tsv``. We looked up every cover below on the release tree and
+read the RTL of each fix far enough to tell that its cover checks what the row
+says. No test was run for this check. The runs that have passed on the
+release RTL, and those still pending, are given in Known issues.
 
 Findings
 --------
@@ -40,11 +38,13 @@ Findings
        split reserve per obstacle, QW_ALLOW and the polling budget.
      - unit_csr (ADMISSION refusal at its bound, with a split reserve, QW_ALLOW
        and the polling budget), commit_traffic (ADMISSION refusal with a
-       pinned slot and QW_ALLOW), admission_pinned (long list: a table
-       exactly at the bound with three pinned slots, a quiet window of
-       QW_ALLOW and the whole polling budget is accepted, one more word of
-       assured rate is refused, and every allocation gets its rate in every
-       map with all reserves in use)
+       pinned slot and QW_ALLOW), admission_pinned (a table exactly at the
+       bound with three pinned slots, a quiet window of QW_ALLOW and the
+       whole polling budget is accepted, one more word of assured rate is
+       refused, and every allocation gets its rate in every map with all
+       reserves in use). admission_pinned is a long test of
+       ``dv/tests.list`` but has no row in ``dv/ci.list``, so neither list
+       runs it and it runs only by name
    * - R2
      - Grant records were never counted, so 1,024 assured allocations lost
        half their assured words for good and the rotation starved the rest.
@@ -68,13 +68,11 @@ Findings
      - serious
      - The loop is precompute and select: one subtract whose sign picks the
        result.
-     - ``make synth`` on this RTL: the worst ``clk`` setup slack of the whole
-       block is +215.6 ps at WC before placement, on a path inside pk_stat,
-       so every path of the pass-3 loop has at least that.
-       ``make pnr UNIT=pk_dba``: routed with no DRC violation, setup slack
-       +259.4 ps at WC and +858.9 ps at BC, hold slack +8.8 ps and +12.6 ps,
-       on an earlier RTL that Yosys proved equivalent to this one (Layout in
-       the implementation notes)
+     - ``make pnr UNIT=pk_dba``: routed with no DRC violation, setup slack
+       +259.4 ps at WC and +858.9 ps at BC, hold slack +8.8 ps and +12.6 ps.
+       The layout was made from RTL that Yosys proved equivalent to the
+       release pk_dba (Layout in the implementation notes). The result of
+       ``make synth`` on the release RTL is pending (Known issues)
    * - R5
      - A 6-bit share lost up to W/64 words, so 1,024 saturated allocations
        reached only 87.8% payload.
@@ -123,10 +121,12 @@ Findings
        cutoff.
      - unit_csr (TIMELINE refusal), unit_dba (in every case ``tb_frame``
        steps by one after the cutoff in about half of the runs, and every
-       context is compared with the model), cutoff_swap (long list: the
-       largest admitted CUTOFF and DEADLINE in force across two table swaps
-       under backlog, every map against the tables of its run, one past each
-       bound refused)
+       context is compared with the model), cutoff_swap (the largest
+       admitted CUTOFF and DEADLINE in force across two table swaps under
+       backlog, every map against the tables of its run, one past each bound
+       refused). cutoff_swap is a long test of ``dv/tests.list`` but has no
+       row in ``dv/ci.list``, so neither list runs it and it runs only by
+       name
    * - R12
      - A report from a burst late in frame N, applied in N+1, subtracted only
        one frame of grants.
@@ -208,8 +208,9 @@ Findings
 Findings from verification
 --------------------------
 
-Later work found the cases below in the design as built. Every fix below is
-in the RTL of this revision.
+Verification found the cases below in the design as built. Every fix below is
+in the release RTL except that of V10, whose RAM V23 replaced, and V14 narrows
+the fix of V12.
 
 .. list-table::
    :header-rows: 1
@@ -298,10 +299,16 @@ in the RTL of this revision.
      - The read address of the map record RAM reached all 32 tiles from the
        map state in one cycle, the worst path of the block.
      - minor
-     - The record RAM registers its requests at the tiles and drops its
-       read-data register, so a read still takes two cycles.
-     - unit_common (ram, the registered-request harnesses), unit_map,
-       map_backpressure and map_deadline (long list)
+     - The record RAM registered its requests at the tiles and dropped its
+       read-data register, so a read still took two cycles. V23 replaced
+       that RAM with one-port macros, so this fix is not in the release, and
+       no unit sets ``REQ_REG`` of ``pk_ram_1r1w``.
+     - No cover in place, because the fix is gone. unit_common (ram, the
+       registered-request harnesses) still tests the unused option. The read
+       address of the new ring passes through the port arbitration of pk_map
+       without a register (Known issues). ``make pnr UNIT=pk_map`` times it
+       against assumed port budgets only, and the result of ``make synth`` on
+       the release RTL is pending
    * - V11
      - A swap frame holds its cutoff until frame cycle 2,048, but the commit
        check admitted CUTOFF 0 with DEADLINE 6,000. A complete map takes about
@@ -321,7 +328,8 @@ in the RTL of this revision.
      - medium
      - A swap drops the history of every allocation: an entry written by a
        run that started before the swap counts only for a report accepted
-       before the swap frame.
+       before the swap frame. V14 keeps the history of allocations that the
+       swap leaves in place.
      - swap_move (two moved allocations and a moved block, every estimate
        against the model, both builds), unit_rpt
    * - V13
@@ -489,7 +497,7 @@ in the RTL of this revision.
      - A run that starts while pk_plan counts a waiting cutoff, or with a
        cutoff in the cycle of ``run_start``, gets an empty window list from
        pk_plan and leaves the one on offer for the newer cutoff's run. The
-       specification now says that a cutoff during a drain is kept and does
+       specification says that a cutoff during a drain is kept and does
        not replace the draining one (Frame timeline). pk_rpt is unchanged.
      - cutoff_drain (long list, both builds, four passes at CUTOFF 1 and
        three at CUTOFF 0 with B inside the drain of A or during its run),
@@ -523,17 +531,18 @@ in the RTL of this revision.
        write wins the macro over a pk_stat read, and a flush drops a row read
        in flight.
      - unit_map (partial last rows, statistics reads held by a row write,
-       a flush with a row read in flight, two maps at one beat a cycle, each
-       case shown to fail on a planted fault), the pk_map checker (one
-       access a cycle per macro, no read of a row not yet written),
+       a flush with a row read in flight, two maps at one beat a cycle), the
+       pk_map checker (one access a cycle per macro in ``a_rec_one_port`` and
+       ``a_burst_one_port``, no read of a row not yet written in
+       ``a_rd_written``, no row write to a closed slot in
+       ``a_row_write_open``), mutant rows M79 and M80 (unit_map),
        map_deadline (long list), ``make pnr UNIT=pk_map`` (Implementation
        notes)
    * - V24
      - pk_brx skips frame T once frame T - 1 begins without a map of T in
        the ring, but pk_map still sent a map opened after that as long as
        its abort point had not passed. Such a map reached the framer and
-       none of its strobes fired, as map g + 4 of cutoff_drain showed before
-       V21.
+       none of its strobes fired (map g + 4 of cutoff_drain, V21).
      - serious
      - pk_map opens the map of frame T live only while the frame number is
        T - 2 (or T - 3) and dead otherwise, from the same frame count that
@@ -541,9 +550,9 @@ in the RTL of this revision.
        an aborted trailer and counts in MAP_ABORT.
      - unit_map_late (map_late_open: a map opened in the last cycle of frame
        T - 2 is live and one opened in frame T - 1 is dead), the pk_brx_queue
-       checker (every map delivered unaborted is read whole by each strobe
-       queue; it fails cutoff_drain on map g + 4 of the RTL before V21 and
-       stays quiet on that RTL with this rule)
+       checker in every top-level test (each strobe queue reads every burst
+       of a map delivered unaborted, ``a_delivered_not_passed``,
+       ``a_delivered_not_skipped`` and ``a_delivered_read``)
    * - V25
      - DEADLINE_MISS counted a map only if pk_plan had opened it by DEADLINE,
        so a frame whose map opened later, or never, was not counted.
