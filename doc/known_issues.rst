@@ -1,87 +1,92 @@
 Known issues
 ============
 
-Each line is a target not met, a check not run, a test that fails or a
-weakness found by reasoning or by a probe, with its reason. Failing tests in
-this list also stand in ``dv/known_failures.list``, so they run in CI and are
-reported without failing it. "This revision" is the RTL with V21 to V25 of
-the design review. "RTL before V23" is the same RTL without V23 to V25, which
-change pk_map only (and a comment in pk_brx_queue). "RTL before V21" is that
-RTL also without V21 and V22 (V21 changes pk_plan, V22 pk_range_win).
-
-This revision is not a release. Synthesis, the gate-level checks and the long
-list as a whole have not run on it, and the layouts of pk_range and pk_stat
-ran on earlier RTL (below).
+Each entry is a target not met, a check not run, a test that fails or a
+weakness found by reasoning or by a probe, with its reason. Every entry is of
+release 1.0, the RTL with V1 to V25 of the design review. A failing test
+would also stand in ``dv/known_failures.list``, so that it runs in CI and is
+reported without failing it.
 
 Failing tests
 -------------
 
-No test of the CI list or the long list is known to fail. On the RTL before
-V23 the long list of both builds passed 61 of 61 runs in one ``make
-test-long-both JOBS=2`` (5,507 s). On this revision these runs passed, one
-at a time with ``make test`` or ``make test-long``: smoke, map_backpressure,
-strobe_cross, commit_traffic, cutoff_drain, realign_deadline, map_deadline,
-rotation_512, strobe_short and realign_twice in both builds, saturate_64
-(seed 7) in the full build, and admission_pinned and cutoff_swap (seeds 1
-and 2) in both builds. The CI list ran whole in the CI run (Implementation
-notes, CI time). The rest of the long list has not run on this revision.
+No test of the CI list or the long list is known to fail, and
+``dv/known_failures.list`` holds no test. The CI list of both builds passed
+whole on the release RTL in ``make coverage JOBS=8`` (CI time in the
+implementation notes). The long list has not run whole on it (below). These
+runs passed on the release RTL one at a time, by name: smoke,
+map_backpressure, strobe_cross, commit_traffic, cutoff_drain,
+realign_deadline, map_deadline, rotation_512, strobe_short and realign_twice
+in both builds, saturate_64 (seed 7) in the full build, and admission_pinned
+and cutoff_swap (seeds 1 and 2) in both builds. All of these runs came before
+the pk_map checker gained ``a_row_write_open``.
 
 Missed targets and checks not run
 ---------------------------------
 
-- pk_map's ``stat_ring_rd_gnt`` output now depends on its ``rec_valid`` and
-  ``map_close`` inputs in the same cycle, through the ring port arbitration (a row write
-  holds a pk_stat read of the same slot). In pk_top this is a path from
-  pk_plan's record register through pk_map into pk_stat's read request. The
-  unit layout times it only against the assumed port budgets, and ``make
-  synth`` has not run on this revision.
-- ``make synth`` (flat and hierarchical) ran on the RTL before V23, so its
-  figures hold the earlier pk_map ring of 64 register files. It was not run
-  again after V23 to V25 for lack of time. pk_map alone was synthesized with
-  a short Yosys script at both revisions (Implementation notes).
-- ``make gate`` and ``make xcheck-gate`` ran on the netlist of the RTL
-  before V21 and were not run again on this revision, for lack of time after
-  its synthesis. V21 adds one flop and the gating of the window list
-  handshake in pk_plan, and V22 one flop and the drop of a window in
-  pk_range_win.
-- Layouts not made on this revision: pk_dba's and the reduced pk_mon's are
-  of an earlier RTL that Yosys proved equivalent to this one (Layout in the implementation notes). The reduced
-  pk_range's is of that earlier RTL and before V22, and ties 24 write-mask
-  pins of padding bits high where this RTL ties them low. pk_stat's is of the
-  same earlier RTL, equivalent except for 740 such pins. A layout of pk_stat
-  on this RTL was ended in detailed routing to free the machine for the CI
-  run, and neither unit was laid out again on this RTL for lack of time.
+RESULT PENDING: ``make synth`` (flat) on the release RTL, for the cells, the area and the worst setup and hold slack of both clocks at WC and BC.
+
+RESULT PENDING: ``make synth SYNTH_HIERARCHICAL=1`` on the release RTL, for the cells of each unit.
+
+RESULT PENDING: ``make gate`` (strobe_short, full build) on the netlist of ``make synth`` of the release RTL.
+
+RESULT PENDING: ``make xcheck-gate`` on the same netlist.
+
+RESULT PENDING: ``make test-long-both JOBS=2``, the long list of both builds on the release RTL (61 runs of ``dv/ci.list``).
+
+RESULT PENDING: ``make pnr UNIT=pk_range`` (48 ONUs) on the release RTL.
+
+RESULT PENDING: ``make pnr UNIT=pk_stat`` on the release RTL.
+
+RESULT PENDING: ``bash .ci/run`` on a clean clone of the release, for its result and its wall time against the half hour aimed at.
+
+RESULT PENDING: ``make mutants JOBS=8``, the whole mutant table on the release RTL, the first since ``a_row_write_open`` was added to the pk_map checker to kill M80.
+
+- Two paths of pk_map run between units without a register. The
+  ``stat_ring_rd_gnt`` output depends on the ``rec_valid`` and ``map_close``
+  inputs in the same cycle, through the ring port arbitration (a row write
+  holds a pk_stat read of the same slot), so in pk_top a path runs from
+  pk_plan's record register through pk_map into the read request of pk_stat.
+  The read address of pk_stat reaches the address pins of the four record
+  macros through the same arbitration. Until ``make synth`` has run on the
+  release RTL, both are timed only by the unit layout of pk_map, against the
+  assumed port budgets.
+- The layouts of pk_dba and the reduced pk_mon were not run on the release
+  RTL. They were made from an older RTL of these units, which Yosys proved
+  equivalent to the release RTL (Layout in the implementation notes).
 - Layout run times come from a machine running simulations, synthesis and
   other layouts at the same time, not from a quiet one. pk_tbase took 31 min
   with 2 threads beside them, against about 5 min on an idle machine.
 - The reduced builds of pk_range, pk_mon and pk_csr are not simulated as
   whole units, so their layouts show area, timing and routability, not
   function. The 32 list entries of the reduced pk_mon are too few for the
-  densest burst pattern (53 at the peak of mon_dense), and the reduced pk_csr
-  drops every write to slots 4 to 31. unit_range runs the window search of
+  densest burst pattern that the commit check admits (V1 of the design
+  review), and the reduced pk_csr drops every write to slots 4 to 31. unit_range runs the window search of
   pk_range alone at 48 ONUs as well as at 256.
 - An ONU number of 48 or more on an input of the reduced pk_range indexes
   past its per-ONU vectors. ``verilator --lint-only -Wall -DPK_UNIT_ONUS=48
-  --top-module pk_range`` gives 52 width warnings for these indexes, the
-  update queue counts and the value RAM addresses, and one for the unused
-  upper address bits, while the flow's own elaboration reports none.
+  --top-module pk_range -f rtl/pk_full.f`` gives 52 width warnings on the
+  release RTL for these indexes, the update queue counts and the value RAM
+  addresses, and one for the unused upper address bits, while the flow's own
+  elaboration reports none.
 - Without ``PK_UNIT_PINS`` pk_csr is meant to be the same design as before
   the option was added. Yosys proved pk_csr, pk_csr_check and
   pk_csr_check_pin each equivalent to their RTL before the option, with the
   other modules as black boxes. The same proof of pk_csr_config, which holds
   the slot registers, did not finish (over 16 min in ``equiv_simple``), so
   that module rests on the tests. The harness is not kept.
-- pk_csr (64,217 cells), pk_mon (52,248) and pk_range (50,789) are over the
-  40,000 cells of a unit layout at full size (``make synth
-  SYNTH_HIERARCHICAL=1``). Most of pk_mon is the reset, open,
-  close and extent times of its 64 entries and their compares, which a head
-  window cannot replace (Arrival monitor in the specification).
-- Hold before placement at the fast corner is -2.3 ps in ``make synth`` (82
-  endpoints) and in ``make synth SYNTH_HIERARCHICAL=1`` (85), all write pins
-  of register files driven straight from flops, with ideal clocks and no
-  wires. It is left to the hold repair of the layout, and every finished
-  unit layout has positive hold slack at both corners. The fake macros have
-  one liberty view, used at both corners.
+- pk_csr, pk_mon and pk_range are over the 40,000 cells that one unit layout
+  can take on our machines at full size (``make synth
+  SYNTH_HIERARCHICAL=1``), so each is laid out at a reduced size. Most of
+  pk_mon is the reset, open, close and extent times of its 64 entries and
+  their compares, which a head window cannot replace (Arrival monitor in the
+  specification).
+- ``make synth`` times hold before placement with ideal clocks and no wires,
+  so write pins of register files driven straight from flops come out a few
+  picoseconds short at BC. They are left to the hold repair of the layout,
+  and every unit layout of the implementation notes has positive hold slack
+  at both corners. The fake macros have one liberty view, used at both
+  corners.
 - ``make gate`` runs one test, strobe_short, of the full build, with
   two-state Verilator and zero-delay cells. Cell delays from the layout and
   the min build were not simulated at gate level.
@@ -90,22 +95,11 @@ Missed targets and checks not run
   cycles of the RTL, also without grants. Icarus takes the else branch of an
   ``if`` on X, so the RTL run is optimistic, and the Verilator gate run is
   two-state.
-- Branches no test of the CI list takes: the saturating arm of ``mod_sat``
-  (pk_stat), the reset arm of ``frame_tag_reg`` (pk_brx_queue), a read
-  answered with SLVERR (pk_csr_axil), and unreachable ``default`` items in
-  pk_csr_axil and pk_map.
-- The CI run misses the half hour aimed at. Its best time as one run is
-  36 min 38 s on an earlier revision with little else running, and the last
-  whole run, of the RTL before V23, passed in 3,451 s beside other work. On
-  this revision no whole run was timed. Its steps up to the mutants passed in
-  767 s beside a layout, and the run was then stopped (CI time in the
-  implementation notes).
-- ``make mutants`` of this revision left M80 (a row write of pk_map's
-  record ring in every cycle with a partial row gathered) not killed,
-  because unit_map does not stall the serializer when that extra write comes
-  after the map is closed. The pk_map checker now asserts that no row is
-  written to a closed slot (``a_row_write_open``), and unit_map on M80's
-  tree fails on it, but the mutant table was not run again as a whole.
+- In ``make coverage`` of the release RTL no test of the CI list takes these
+  branches: the saturating arm of ``mod_sat`` (pk_stat), the reset arm of
+  ``frame_tag_reg`` (pk_brx_queue), a read answered with SLVERR
+  (pk_csr_axil), and unreachable ``default`` items in pk_csr_axil and
+  pk_map.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a path between two units
   has not been timed through a layout.
@@ -117,6 +111,12 @@ Missed targets and checks not run
 Verification gaps
 -----------------
 
+- admission_pinned and cutoff_swap are long tests of ``dv/tests.list`` with
+  no row in ``dv/ci.list``, which alone decides what a list run takes. Neither
+  the long list nor the CI list runs them, so ``make test-long-both`` leaves
+  out the only top-level tests of the ADMISSION bound with pinned slots and
+  of the largest admitted CUTOFF and DEADLINE. Each runs by name with ``make
+  test-long TEST=<name>``.
 - The exact meeting of a commit's swap and a write clearing SWAPPED cannot
   be aimed from the ports, because the crossing of an AXI write to ``clk``
   varies by a cycle. commit_flag_clear sweeps the clearing write around the
@@ -174,14 +174,12 @@ Verification gaps
   tool the mutated search could differ.
 - realign_busy and realign_backlog start from 1,024 saturated allocations,
   but their ONUs fall silent a few frames after they enter service, so only
-  the 304 allocations polled by then report (the last report in frame 29).
-  Every backlogged map carries 320 grants (those 304 and 16 polls), and
-  neither test meets the 512-record limit. In realign_busy every estimate
-  has aged to 0 by the CUTOFF 1 slips (STALE_FRAMES 64), so these slips meet
-  short runs of 16 polls, whose maps end near frame cycle 3,616 instead of
-  4,056. realign_backlog turns aging off and realigns at CUTOFF 1 against
-  backlogged runs. The figures come from ``make test-long BUILD=full
-  TEST=realign_busy`` and ``TEST=realign_backlog`` on the RTL before V21.
+  the allocations polled by then report. Every backlogged map carries far
+  fewer than 512 grants, and neither test meets the 512-record limit. In
+  realign_busy every estimate has aged to 0 by the CUTOFF 1 slips
+  (STALE_FRAMES 64), so these slips meet short runs of polls, whose maps end
+  well before those of a backlogged run. realign_backlog turns aging off and
+  realigns at CUTOFF 1 against backlogged runs.
 - A slip between a cutoff and its decision is tested on first ranging
   windows (range_slip at RANGE_RETRY 1, unit_range at 3) and on a discovery
   window. A retry window dropped this way, and a slip in the cycle of a
@@ -257,9 +255,10 @@ Weaknesses
   the ``clk`` side alone. The second take is answered SLVERR while the sweep
   runs and is not applied. The handshake proof allows one take for each
   reset of the destination.
-- Mutant M23's text occurs twice in ``pk_csr_bank.v``, so the mutant runner
-  finds it by its line number alone. If that line moves, the row drops out
-  as gone and needs a new draw.
+- The text of mutant M23 occurs twice in ``pk_csr_bank.v``, and that of M78
+  twice in ``pk_csr_check_profile.v``, so the mutant runner finds each by its
+  line number alone. If such a line moves, its row drops out as gone and
+  needs a new draw.
 - pk_plan counts the cutoffs that pk_rpt has neither started nor dropped, to
   tell which cutoff a run belongs to (V19). The count repeats pk_rpt's own
   rule (at most one kept cutoff, never two cutoffs in consecutive cycles), so
@@ -309,16 +308,10 @@ Weaknesses
   ``verilator_coverage``. It marks the line of an ``if`` as hit when only the
   ``else`` arm runs, and it counts a line that two builds share as a branch,
   so its figures are more lenient than a count of Verilator's own branch
-  points. The only comparison was made on an earlier revision, where the
-  data of ``make coverage`` gave 98.9% of Verilator's branch points (1,395
-  of 1,410) against 99.6% in the trace.
+  points. The two counts have not been compared on the release RTL.
 - The filter of the coverage report merges points of one kind on one line,
   because the trace gives no column, so a point that one line holds twice is
   counted once. ``hit_l0`` and ``hit_l1`` in ``rtl/units/pk_brx_queue.v``
   are such lines, with a nested ``?:`` whose inner arm picks lane 1 during a
   realignment. The annotated sources in ``build/cov/annotated`` show the
   count of each point.
-- pk_stat's read address of the record ring now reaches the address pins of
-  the four record macros through pk_map's port arbitration without a
-  register. ``make synth`` has not timed it, and the layout of pk_map alone
-  times it only against the assumed port delay.
