@@ -209,8 +209,8 @@ Findings from verification
 --------------------------
 
 Verification found the cases below in the design as built. Every fix below is
-in the release RTL except that of V10, whose RAM V23 replaced, and V14 narrows
-the fix of V12.
+in the release RTL except that of V10, whose RAM was replaced by V23. The fix
+of V12 is narrowed by V14.
 
 .. list-table::
    :header-rows: 1
@@ -535,7 +535,8 @@ the fix of V12.
        pk_map checker (one access a cycle per macro in ``a_rec_one_port`` and
        ``a_burst_one_port``, no read of a row not yet written in
        ``a_rd_written``, no row write to a closed slot in
-       ``a_row_write_open``), mutant rows M79 and M80 (unit_map),
+       ``a_row_write_open``), mutant rows M79 and M80 (unit_map, whose
+       whole-table run on the release RTL is pending),
        map_deadline (long list), ``make pnr UNIT=pk_map`` (Implementation
        notes)
    * - V24
