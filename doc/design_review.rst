@@ -535,8 +535,8 @@ of V12 is narrowed by V14.
        pk_map checker (one access a cycle per macro in ``a_rec_one_port`` and
        ``a_burst_one_port``, no read of a row not yet written in
        ``a_rd_written``, no row write to a closed slot in
-       ``a_row_write_open``), mutant rows M79 and M80 (unit_map, whose
-       whole-table run on the release RTL is pending),
+       ``a_row_write_open``), mutant rows M79 and M80 of unit_map (the
+       run of the whole table on the release RTL is pending),
        map_deadline (long list), ``make pnr UNIT=pk_map`` (Implementation
        notes)
    * - V24
