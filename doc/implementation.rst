@@ -132,29 +132,29 @@ fake macros have one liberty view, which serves both corners, and no GDS.
      - ``make synth``
      - ``make synth SYNTH_HIERARCHICAL=1``
    * - Standard cells (flops)
-     - TBD
-     - TBD
+     - 281,801 (45,690)
+     - 294,645 (46,379)
    * - Macros
-     - TBD
-     - TBD
+     - 116
+     - 116
    * - Area, standard cells and macros
-     - TBD
-     - TBD
+     - 38,812 and 58,430 um2
+     - 40,456 and 58,430 um2
    * - Worst setup slack, ``clk``, WC / BC
-     - TBD
-     - TBD
+     - +253.3 / +896.6 ps
+     - +235.4 / +1,028.9 ps
    * - Worst hold slack, ``clk``, WC / BC
-     - TBD
-     - TBD
+     - 0.0 / -2.3 ps (81 endpoints)
+     - 0.0 / -2.3 ps (84 endpoints)
    * - Worst setup slack, ``s_axil_aclk``, WC / BC
-     - TBD
-     - TBD
+     - +1,624.7 / +1,755.6 ps
+     - +1,599.5 / +1,744.0 ps
    * - Worst hold slack, ``s_axil_aclk``, WC / BC
-     - TBD
-     - TBD
+     - +100.2 / +48.9 ps
+     - +100.2 / +48.9 ps
    * - Wall time
-     - TBD
-     - TBD
+     - 9 min 29 s
+     - 7 min 58 s
 
 The cells of each unit from ``make synth SYNTH_HIERARCHICAL=1`` are listed
 below. The top row holds the logic of pk_top itself together with the modules
@@ -171,89 +171,89 @@ equivalents on ASAP7 (u_ctx_arb among them).
      - Cell area (um2)
      - Macro area (um2)
    * - u_csr
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 64,372
+     - 9,748
+     - 18
+     - 8,696
+     - 14,617
    * - u_map
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 12,669
+     - 1,517
+     - 8
+     - 1,571
+     - 22,000
    * - u_stat
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 9,117
+     - 1,354
+     - 28
+     - 1,201
+     - 7,705
    * - u_range
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 50,694
+     - 7,605
+     - 7
+     - 6,853
+     - 1,734
    * - u_mon
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 52,723
+     - 7,498
+     - 5
+     - 7,253
+     - 559
    * - u_dba
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 25,735
+     - 6,375
+     - 8
+     - 4,271
+     - 2,202
    * - u_ctx
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 8,650
+     - 1,788
+     - 18
+     - 1,305
+     - 4,953
    * - u_plan
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 15,444
+     - 2,359
+     - 10
+     - 2,131
+     - 1,981
    * - u_rpt
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 18,582
+     - 3,053
+     - 6
+     - 2,469
+     - 1,266
    * - u_brx
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 23,497
+     - 3,662
+     - 0
+     - 3,126
+     - 0
    * - u_notice
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 11,372
+     - 1,228
+     - 8
+     - 1,354
+     - 1,430
    * - u_tbase
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 1,468
+     - 170
+     - 0
+     - 187
+     - 0
    * - top
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 322
+     - 22
+     - 0
+     - 36
+     - 0
    * - total
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 294,645
+     - 46,379
+     - 116
+     - 40,451
+     - 58,447
 
 Macros
 ------
@@ -440,38 +440,38 @@ number of threads of the run.
      - DRC
      - Run time
    * - pk_tbase
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 1,672
+     - 0
+     - 198 / 0
+     - 44%
+     - +419.7 ps
+     - +35.4 ps
+     - +661.3 ps
+     - +28.4 ps
+     - 0
+     - 31 min, 2 threads
    * - pk_rpt
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 21,211
+     - 6
+     - 2,674 / 1,328
+     - 43%
+     - +520.2 ps
+     - +87.7 ps
+     - +812.3 ps
+     - +39.3 ps
+     - 0
+     - 42 min, 3 threads
    * - pk_ctx
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 13,312
+     - 18
+     - 1,504 / 5,056
+     - 31%
+     - +361.1 ps
+     - +3.7 ps
+     - +720.0 ps
+     - +13.5 ps
+     - 0
+     - 20 min, 4 threads
    * - pk_stat
      - TBD
      - TBD
@@ -484,60 +484,60 @@ number of threads of the run.
      - TBD
      - TBD
    * - pk_notice
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 14,785
+     - 8
+     - 1,590 / 1,532
+     - 43%
+     - +574.5 ps
+     - +8.2 ps
+     - +800.3 ps
+     - +12.5 ps
+     - 0
+     - 30 min, 3 threads
    * - pk_map
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 27,400
+     - 8
+     - 2,380 / 22,344
+     - 41%
+     - +58.6 ps
+     - +88.3 ps
+     - +629.6 ps
+     - +19.0 ps
+     - 0
+     - 34 min, 4 threads
    * - pk_plan
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 17,705
+     - 10
+     - 2,263 / 2,094
+     - 37%
+     - +325.2 ps
+     - +25.5 ps
+     - +885.7 ps
+     - +8.8 ps
+     - 0
+     - 84 min, 2 threads
    * - pk_brx
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 23,600
+     - 0
+     - 3,169 / 0
+     - 41%
+     - +282.1 ps
+     - +20.0 ps
+     - +835.2 ps
+     - +14.0 ps
+     - 0
+     - 130 min, 4 threads
    * - pk_dba
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 27,968
+     - 8
+     - 4,461 / 2,247
+     - 42%
+     - +259.4 ps
+     - +8.8 ps
+     - +858.9 ps
+     - +12.6 ps
+     - 0
+     - 92 min, 3 threads
    * - pk_range, 48 ONUs
      - TBD
      - TBD
@@ -550,32 +550,35 @@ number of threads of the run.
      - TBD
      - TBD
    * - pk_mon, DEPTH 32
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 31,146
+     - 5
+     - 4,282 / 643
+     - 41%
+     - +339.3 ps
+     - +13.7 ps
+     - +904.7 ps
+     - +13.9 ps
+     - 0
+     - 74 min, 4 threads
    * - pk_csr, 4 slots
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 47,410
+     - 18
+     - 5,987 / 14,888
+     - 41%
+     - +339.2 ps
+     - +39.8 ps
+     - +664.3 ps
+     - +9.6 ps
+     - 0
+     - 124 min, 2 threads
 
 ``scripts/equiv_rev.sh <revision> <unit> <build dir>`` proves with Yosys that
 a unit, elaborated as the synthesis step of the flow does and with its macros
 as black boxes, gives the same outputs and macro inputs at another revision
-as in the working tree, from equal register states.
+as in the working tree, from equal register states. Two rows were not laid
+out from the release sources themselves. pk_dba and the reduced pk_mon were
+laid out before the write-mask option of the RAM wrappers, and this script
+proves both equivalent to the release.
 
 Reduced units
 -------------
@@ -595,7 +598,7 @@ test range_search_48.
      - Full size
      - Layout size
      - Setting
-     - Standard cells (flow synthesis step)
+     - Standard cells of the layout
    * - pk_range
      - 256 ONUs
      - 48 ONUs
@@ -605,17 +608,15 @@ test range_search_48.
      - 64 list entries
      - 32 entries
      - ``VERILOG_TOP_PARAMS = DEPTH 32``
-     - TBD
+     - 31,146
    * - pk_csr
      - 32 pinned slots
      - 4 slots
      - ``VERILOG_DEFINES = -D PK_UNIT_PINS=4``
-     - TBD
+     - 47,410
 
-The cell counts come from the synthesis step of the flow alone, for example
-``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=pk_range
-WORK_HOME=build/size/pk_range synth``. The cells of the full-size units are
-those of the hierarchical synthesis.
+The cell counts are those of the finished layouts above. The full-size
+units are in the table of ``make synth SYNTH_HIERARCHICAL=1``.
 
 - pk_range is about 50,000 cells at 256 ONUs. It keeps the 8 bits of the ONU
   number, so every port except the three per-ONU vectors keeps its width and
