@@ -45,6 +45,28 @@
 #define PK_REG_MON_ONU       0x350u
 #define PK_REG_RANGE_ONU     0x354u
 
+/* RESET VALUES */
+#define PK_RST_CUTOFF        50000u
+#define PK_RST_DEADLINE      60000u
+#define PK_RST_POLL          0x00081008u
+#define PK_RST_STALE_FRAMES  64u
+#define PK_RST_QW_ALLOW      0u
+#define PK_RST_T_EQ          10000u
+#define PK_RST_TX_LATENCY    2000u
+#define PK_RST_EQD_MAX       1600000u
+#define PK_RST_RESP_TIME     0u
+#define PK_RST_DISC_PERIOD   0u
+#define PK_RST_DISC_SPREAD   0u
+#define PK_RST_RANGE_RETRY   3u
+#define PK_RST_DRIFT_WINDOW  512u
+#define PK_RST_DRIFT_THRESH  0x00040010u
+#define PK_RST_MISS_LIMIT    4u
+#define PK_RST_PROF_A        0x50204020u
+#define PK_RST_PROF_B        0x00002808u
+#define PK_RST_PIN_A         0x00000000u
+#define PK_RST_PIN_B         0x00000000u
+#define PK_RST_STATUS        0x00000002u
+
 /* IDENTIFICATION */
 #define PK_ID_VALUE          0x504B4442u
 #define PK_VERSION_VALUE     0x00010000u

@@ -127,8 +127,8 @@
   endfunction
 
   // REGISTER HEADER
-  // Reads sw/pk_regs.h and compares its offsets, counter offsets, flag bits and refusal codes
-  // with the tables above. The header is plain #defines, so a line scan is enough.
+  // Reads sw/pk_regs.h and compares its offsets, reset values, counter offsets, flag bits and
+  // refusal codes with the tables above. The header is plain #defines, so a line scan is enough.
   function automatic int text_find(string s, string pattern, int from = 0);
     for (int i = from; i + pattern.len() <= s.len(); i++)
       if (s.substr(i, i + pattern.len() - 1) == pattern) return i;
@@ -204,6 +204,23 @@
         end
       end
 
+      // reset values
+      if (text_find(name, "PK_RST_") == 0) begin
+        string short_name = name.substr(7, name.len() - 1);
+        int index = reg_find(short_name);
+        string value;
+        longint reset;
+        checked++;
+        void'($sscanf(line, "#define %s %s", word, value));
+        if (value.len() > 2 && value.substr(0, 1) == "0x") reset = text_number(value, 2, 1'b1);
+        else reset = text_number(value, 0, 1'b0);
+        if (index < 0) fail($sformatf("register header gives a reset value for %s, which the register map lacks", name));
+        else if (reg_map[index].reset != reset)
+          fail($sformatf("register header gives %s as 0x%08h, the register map 0x%08h", name, reset,
+                         reg_map[index].reset));
+        seen[{"RST_", short_name}] = 1'b1;
+      end
+
       // flag bits
       if (text_find(name, "PK_FL_") == 0) begin
         string short_name = name.substr(6, name.len() - 1);
@@ -241,6 +258,10 @@
     // every register, flag and reason of the specification has its define
     foreach (reg_map[i])
       if (!seen.exists(reg_map[i].name)) fail($sformatf("register header has no define for %s", reg_map[i].name));
+    foreach (reg_map[i])
+      if ((reg_map[i].kind == RK_SHADOW || (reg_map[i].kind == RK_RW && reg_map[i].reset != 0)) &&
+          !seen.exists({"RST_", reg_map[i].name}))
+        fail($sformatf("register header has no reset value for %s", reg_map[i].name));
     for (int b = 0; b < 19; b++)
       if (!seen.exists({"FL_", flag_names[b]})) fail($sformatf("register header has no define for flag %s", flag_names[b]));
     for (int r = 1; r < 13; r++)
