@@ -1913,10 +1913,10 @@ its flag.
      - a frame strobe is out of place
    * - 2
      - DEADLINE
-     - a map was not delivered by the deadline
+     - a frame's map was not delivered by DEADLINE (Frame timeline)
    * - 3
      - ABORT
-     - a map was aborted
+     - a map counted in MAP_ABORT
    * - 4
      - REFUSED
      - a commit was refused
@@ -1999,8 +1999,10 @@ than 1).
      - MAP_SENT, maps delivered
    * - 0x064
      - MAP_ABORT, maps whose trailer was accepted but whose frame is not sent
+       (aborted at the abort point, opened dead or discarded by a slip)
    * - 0x068
-     - DEADLINE_MISS
+     - DEADLINE_MISS, frames whose map was not delivered by the DEADLINE of
+       their planning frame, whether the map was opened or not
    * - 0x06C
      - MISSING_STROBE
    * - 0x070
