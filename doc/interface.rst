@@ -413,8 +413,14 @@ both units see the same frame number in the same cycle, so their decisions
 cannot differ. When the receiver skips frame T, the frame number is already
 T-1 or later and no live map of T is open, so a map of T opened afterwards is
 dead. A live map is open from frame T-2 on, so the receiver waits for it. The one exception is a framer that holds a trailer presented before the
-abort point until frame T+2 or later. The map is then delivered, but the
-receiver has passed frame T and no strobe fires for it.
+abort point into frame T+2. The map is then delivered, but the receiver has
+passed frame T and no strobe fires for it.
+
+The framer must accept a presented beat before the cutoff of frame T+2. The
+ring then has a free slot for the map that the planner opens at that cutoff
+(frame T+4). A longer hold is not supported: the new map is opened in the slot
+that still holds map T, and the end of map T is then taken for the new map
+(known issues).
 
 Report format
 -------------

@@ -315,3 +315,16 @@ Weaknesses
   are such lines, with a nested ``?:`` whose inner arm picks lane 1 during a
   realignment. The annotated sources in ``build/cov/annotated`` show the
   count of each point.
+- A framer that holds a presented trailer of map T past the cutoff of frame
+  T+2 is outside the specification (Frame timeline), and pk_map does not
+  handle it. The planner then opens map T+4 in the ring slot that still holds
+  map T, with four maps already queued, and ``a_queue_room`` of the pk_map
+  checker fires. When map T is finally delivered, its end is taken for map
+  T+4: the slot of T+4 is marked sent, so DEADLINE_MISS does not count frame
+  T+4 if that map is late, and ``done_tag`` names T+4, so the work that
+  follows a delivered map (statistics, EqD update retirement) is probably
+  applied to the wrong frame. This was seen with a probe (a copy of smoke that
+  holds the trailer of map 8 from frame 6 to frame 10, cycle 59,990) that is
+  not in the suite, and the effect of ``done_tag`` comes from reading the RTL.
+  A fix needs pk_map to keep the end of a map with its own tag, or to refuse a
+  new map while its slot is held.
