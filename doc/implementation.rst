@@ -660,7 +660,7 @@ RTL for 20,000 ``clk`` cycles in CI.
      - pass: 144 strobes of 48 bursts on their words, 18 maps and 242 records against the model, 0 errors, 13 min 28 s
    * - Start from X, netlist, 4,000 ``clk`` cycles
      - ``make xcheck-gate``
-     - TBD
+     - pass: 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles after reset, 16 min 38 s
 
 CI time
 -------
