@@ -473,16 +473,16 @@ number of threads of the run.
      - 0
      - 20 min, 4 threads
    * - pk_stat
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 23,575
+     - 28
+     - 1,789 / 7,865
+     - 27%
+     - +466.4 ps
+     - +56.4 ps
+     - +904.9 ps
+     - +25.5 ps
+     - 0
+     - 33 min, 3 threads
    * - pk_notice
      - 14,785
      - 8
