@@ -1,5 +1,6 @@
   // Granted and received words of four ONUs, one of them silent, through the statistics
-  // window, with a clear of one allocation and a clear-all sweep in mid-traffic.
+  // window, with a clear of one allocation and two clear-all sweeps in mid-traffic. Without
+  // the statistics every read returns 0.
 
   // STATISTICS MODEL
   // Every update of the watched allocations with the cycle of its event. A counter may lag
@@ -134,7 +135,10 @@
         longint low;
         longint high;
         stat_read(c, a, value, c0, c1);
-        if (!st_allowed(c, a, value, c0, c1, low, high))
+        if (STAT_EN == 0) begin
+          if (value != 0) fail($sformatf("%s: allocation %0d %s words read %0d without statistics", when, a,
+                                         counter_name[c], value));
+        end else if (!st_allowed(c, a, value, c0, c1, low, high))
           fail($sformatf("%s: allocation %0d %s words read %0d, expected %0d to %0d in whole records", when, a,
                          counter_name[c], value, low, high));
         if (c == 1 && a / 2 == st_silent && value != 0)
@@ -148,12 +152,61 @@
     st_cleared(a, c0, cycle);
   endtask
 
+  // CLEAR-ALL SWEEP
+  // Starts a clear-all and aims a STAT_LO read or a clear of allocation a at its sweep of
+  // 1,024 cycles. The sweep starts after the clear-all request, so it cannot end before
+  // c0 + 1,024, and a STATUS read that does not wait bounds the crossing of the access. An
+  // access that waits must be answered after the sweep, and a read must return 0. The framer
+  // takes a map it was holding as soon as the sweep has started.
+  task automatic stat_sweep_meet(bit is_read, int a, int held);
+    string what = is_read ? "STAT_LO read" : "clear of one allocation";
+    longint c0;
+    longint c1;
+    longint r0;
+    longint r1;
+    longint trip;
+    bit [31:0] word;
+    int slot = held % sink.RING;
+
+    if (is_read) reg_write(12'h320, a);
+    c0 = cycle;
+    reg_write(12'h32C, 32'h8000_0000);
+    c1 = cycle;
+    sink.hold_until = 0;
+    for (int i = 0; i < ST_ALLOCS; i++) st_cleared(i, c0, c1);
+    reg_read(12'h330, word);
+    trip = cycle - c1;
+    if (word[0] != (STAT_EN != 0))
+      fail($sformatf("STAT_STATUS.SWEEP reads %0d right after the clear-all write", word[0]));
+
+    r0 = cycle;
+    if (is_read) reg_read(12'h324, word);
+    else reg_write(12'h32C, a);
+    r1 = cycle;
+    if (!is_read) st_cleared(a, r0, r1);
+    note($sformatf("clear-all requested at cycle %0d, answered at %0d, %s issued at %0d and answered at %0d", c0,
+                   c1, what, r0, r1));
+    if (is_read && word != 0) fail($sformatf("STAT_LO read during the clear-all sweep returns %0d, expected 0", word));
+    if (STAT_EN != 0) begin
+      if (r0 + trip >= c0 + 1024)
+        fail($sformatf("%s issued at cycle %0d with a round trip of %0d cycles, too late for the sweep from %0d",
+                       what, r0, trip, c0));
+      if (r1 < c0 + 1024)
+        fail($sformatf("%s answered %0d cycles after the clear-all request, before the sweep can have ended", what,
+                       r1 - c0));
+      if (r1 - r0 > 1100) fail($sformatf("%s during the sweep took %0d cycles", what, r1 - r0));
+    end
+    reg_read(12'h330, word);
+    if (word[0]) fail($sformatf("STAT_STATUS.SWEEP set after the %s", what));
+
+    while (sink.last_frame < held) @(posedge clk);
+    if (sink.map_frame[slot] != held || sink.map_done_cycle[slot] >= c0 + 1024)
+      fail($sformatf("held map %0d not taken within 1,024 cycles of the clear-all request", held));
+  endtask
+
   task automatic test_stat_counts();
     localparam int ONUS = 4;
     int ready;
-    longint c0;
-    longint c1;
-    longint value;
     bit [31:0] word;
     longint total[2];
 
@@ -181,37 +234,13 @@
     wait_frame(tb_frame + 2);
     stat_check("after a clear of allocation 2");
 
-    // clear-all sweep started while the framer holds a map, which is then taken during the sweep
-    wait_frame_cycle(tb_frame + 1, 45000);
-    sink.hold_until = cycle + 1_000_000;
-    while (!m_map_tvalid && tb_fcycle < 58000) @(posedge clk);
-    if (!m_map_tvalid) fail("no map waiting at the framer by frame cycle 58,000");
-    begin
-      int held = sink.last_frame + 1;
-      longint sweep_end;
-      c0 = cycle;
-      reg_write(12'h32C, 32'h8000_0000);
-      c1 = cycle;
-      sweep_end = c0 + 1024;
-      sink.hold_until = 0;
-      for (int a = 0; a < ST_ALLOCS; a++) st_cleared(a, c0, c1);
-      reg_read(12'h330, word);
-      if (!word[0]) fail("STAT_STATUS.SWEEP clear right after the clear-all write");
-      while (sink.last_frame < held) @(posedge clk);
-      note($sformatf("clear-all requested at cycle %0d, answered at %0d, map %0d taken at %0d", c0, c1, held,
-                     cycle));
-
-      // During the sweep a clear of one allocation waits and runs ahead of the held updates,
-      // and a read returns 0.
-      reg_write(12'h32C, 0);
-      reg_write(12'h320, 2);
-      c0 = cycle;
-      reg_read(12'h324, word);
-      if (c0 >= c1 + 1024) note("STAT_LO read issued after the sweep, meeting case not reached");
-      else if (word != 0) fail($sformatf("STAT_LO read during the clear-all sweep returns %0d, expected 0", word));
-      wait_cycles(1200);
-      reg_read(12'h330, word);
-      if (word[0]) fail("STAT_STATUS.SWEEP still set 1,200 cycles after the sweep started");
+    // clear-all sweeps started while the framer holds a map, one met by a read, one by a clear
+    for (int i = 0; i < 2; i++) begin
+      wait_frame_cycle(tb_frame + 1, 45000);
+      sink.hold_until = cycle + 1_000_000;
+      while (!m_map_tvalid && tb_fcycle < 58000) @(posedge clk);
+      if (!m_map_tvalid) fail("no map waiting at the framer by frame cycle 58,000");
+      stat_sweep_meet(i == 0, i == 0 ? 2 : 0, sink.last_frame + 1);
     end
     wait_frame(tb_frame + 2);
     stat_check("after the clear-all sweep");
