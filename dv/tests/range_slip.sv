@@ -1,10 +1,12 @@
   // ONU p is ranged in pass p, with a slip slip_offset[p] cycles after the cutoff that decides
-  // its window. Offset 3 comes first, so that the later slips meet an ONU in service.
-  localparam int SLIP_PASSES = 4;
+  // its window. Offset 3 comes first, so that the later slips meet an ONU in service. From
+  // pass SLIP_FIRST_RETRY on the slip meets the cutoff of a retry window instead.
+  localparam int SLIP_PASSES = 8;
+  localparam int SLIP_FIRST_RETRY = 4;
   localparam int SLIP_EQD_MAX = 320000;
   localparam int SLIP_RESP = 12;
-  int slip_offset[SLIP_PASSES] = '{3, 0, 1, 2};
-  int unsigned slip_eqd[SLIP_PASSES] = '{123457, 31, 250000, 320000};
+  int slip_offset[SLIP_PASSES] = '{3, 0, 1, 2, 0, 1, 2, 3};
+  int unsigned slip_eqd[SLIP_PASSES] = '{123457, 31, 250000, 320000, 0, 199999, 64, 319999};
 
   // STROBES AND CUTOFF AT THE PORTS
   // s_ntc_tready falls in the cutoff cycle for the read-out of the notice store, so in the
@@ -37,6 +39,7 @@
   endtask
 
   task automatic slip_pass(int p);
+    bit retry = p >= SLIP_FIRST_RETRY;
     int k = slip_offset[p];
     int b = prof_overhead(sh_prof[0]) + 8;
     int ew = (SLIP_EQD_MAX + 31) / 32;
@@ -44,8 +47,9 @@
     longint unsigned windows = sb.model.n_windows;
     longint unsigned cancelled = sb.model.n_cancelled;
     int mismatches = sb.errors;
-    string where = $sformatf("offset %0d, ONU %0d:", k, p);
+    string where = $sformatf("offset %0d, ONU %0d%s:", k, p, retry ? ", retry" : "");
     bit [31:0] range_fail;
+    int swap;
     int f;
     int cutoff;
     int slot;
@@ -64,11 +68,44 @@
     onus_ranging(p, 1, 1, 0);
     sla_set(p, 64 * 50, 64 * 300, 20000, 8, p);
     pop.load[p] = 64 * 200;
-    commit(1'b1, 0, -1, f);
+    pop.range_answer[p] = !retry;
+    reg_write(REG_RANGE_RETRY, retry ? 2 : 1);
+    commit(1'b1, 0, -1, swap);
     reg_read(REG_CNT_RANGE_FAIL, range_fail);
     cutoff = cutoff_now();
-    if (tb_frame != f || tb_fcycle > cutoff - 1000)
-      abort_test($sformatf("%s swap of frame %0d done only in frame %0d cycle %0d", where, f, tb_frame, tb_fcycle));
+    if (tb_frame != swap || tb_fcycle > cutoff - 1000)
+      abort_test($sformatf("%s swap of frame %0d done only in frame %0d cycle %0d", where, swap, tb_frame,
+                           tb_fcycle));
+    f = swap;
+
+    // FIRST ATTEMPT OF A RETRY PASS
+    // The ONU leaves its first window in map f + 2 unanswered. Its result, early in frame
+    // f + 3, counts one failed attempt of two, so the cutoff of frame f + 3 decides a retry.
+    if (retry) begin
+      wait_frame_cycle(swap + 3, 2000);
+      slot = (swap + 2) % sink.RING;
+      if (sink.map_frame[slot] != swap + 2 || sink.map_aborted[slot] || sink.map_nwin[slot] != 1 ||
+          sink.win_kind[slot][0] != RT_RANGING || sink.win_onu[slot][0] != p || sink.win_start[slot][0] != grant)
+        fail($sformatf("%s no ranging window record of ONU %0d at word %0d in map %0d", where, p, grant, swap + 2));
+      if (sb.model.n_windows != windows + 1 || sb.model.win_out || sb.model.attempts[p] != 1 ||
+          sb.model.retry_onu != p)
+        fail($sformatf("%s model decided %0d windows, %0d failed attempts of ONU %0d, retry ONU %0d", where,
+                       sb.model.n_windows - windows, sb.model.attempts[p], p, sb.model.retry_onu));
+      table_read(TBL_OCTX, p, entry);
+      if (entry[26:24] != OST_UNRANGED)
+        fail($sformatf("%s context state %0d after the unanswered window, expected %0d", where, entry[26:24],
+                       OST_UNRANGED));
+      reg_expect(REG_CNT_RANGE_FAIL, range_fail, 32'hFFFF_FFFF, "RANGE_FAIL after the first attempt");
+      flag_expect(FL_RANGE_FAIL, 1'b0, "RANGE_FAIL");
+      flag_expect(FL_RANGED, 1'b0, "RANGED");
+      pop.range_answer[p] = 1'b1;
+      f = swap + 3;
+      cutoff = cutoff_now();
+      windows = sb.model.n_windows;
+      cancelled = sb.model.n_cancelled;
+      if (tb_frame != f || tb_fcycle > cutoff - 1000)
+        abort_test($sformatf("%s first attempt checked only in frame %0d cycle %0d", where, tb_frame, tb_fcycle));
+    end
 
     // SLIP
     // The scoreboard acts on the strobe in the next cycle, so the checks wait a few more.
@@ -140,15 +177,16 @@
     flag_expect(FL_RANGED, 1'b1, "RANGED");
     flag_expect(FL_SLIP, 1'b1, "SLIP");
     if (sb.errors != mismatches) fail($sformatf("%s %0d scoreboard mismatches", where, sb.errors - mismatches));
-    $display("%6d  %3d  %5d  %12d  %11d  %-15s  %10d  %10d  %5d  %8d", k, p, f, strobe_fcycle, ready_fcycle,
-             dropped, window_frame, update_frame, entry[26:24], entry[21:0]);
+    $display("%6d  %3d  %-6s  %5d  %12d  %11d  %-15s  %10d  %10d  %5d  %8d", k, p, retry ? "retry" : "first", f,
+             strobe_fcycle, ready_fcycle, dropped, window_frame, update_frame, entry[26:24], entry[21:0]);
     reg_write(REG_FLAGS, (1 << FL_RANGED) | (1 << FL_RANGE_FAIL) | (1 << FL_SLIP));
   endtask
 
   // A slip 0 to 3 cycles after the cutoff that decides a ranging window. The slip cancels the
   // window (Discovery and ranging), so the ONU waits and is ranged by the next cutoff's window,
-  // and no attempt counts. RANGE_RETRY is 1, so an attempt counted for the cancelled window
-  // would fail the ONU's ranging at once.
+  // and no attempt counts. RANGE_RETRY is 1 for a first window, so an attempt counted for the
+  // cancelled window would fail the ONU's ranging at once. A retry window comes after one
+  // failed attempt at RANGE_RETRY 2, with the same outcome for a counted attempt.
   task automatic test_range_slip();
     start_up();
     slip_watch = 1'b1;
@@ -157,7 +195,7 @@
     counters_clear();
     reg_write(REG_FLAGS, 32'h7_FFFF);
     $display("Frame cycles are measured at the ports, the cutoff from the fall of s_ntc_tready (-1 in the min build).");
-    $display("offset  ONU  frame  slip strobe  cutoff seen  discarded map    window map  EqD in map  state       EqD");
+    $display("offset  ONU  window  frame  slip strobe  cutoff seen  discarded map    window map  EqD in map  state       EqD");
     for (int p = 0; p < SLIP_PASSES; p++) slip_pass(p);
 
     counter_expect(CNT_DEADLINE_MISS, 0, "DEADLINE_MISS");
