@@ -195,7 +195,8 @@
     counters_clear();
     reg_write(REG_FLAGS, 32'h7_FFFF);
     $display("Frame cycles are measured at the ports, the cutoff from the fall of s_ntc_tready (-1 in the min build).");
-    $display("offset  ONU  window  frame  slip strobe  cutoff seen  discarded map    window map  EqD in map  state       EqD");
+    $display(
+      "offset  ONU  window  frame  slip strobe  cutoff seen  discarded map    window map  EqD in map  state       EqD");
     for (int p = 0; p < SLIP_PASSES; p++) slip_pass(p);
 
     counter_expect(CNT_DEADLINE_MISS, 0, "DEADLINE_MISS");
