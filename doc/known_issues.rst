@@ -111,12 +111,6 @@ RESULT PENDING: ``make mutants JOBS=8``, the whole mutant table on the release R
 Verification gaps
 -----------------
 
-- admission_pinned and cutoff_swap are long tests of ``dv/tests.list`` with
-  no row in ``dv/ci.list``, which alone decides what a list run takes. Neither
-  the long list nor the CI list runs them, so ``make test-long-both`` leaves
-  out the only top-level tests of the ADMISSION bound with pinned slots and
-  of the largest admitted CUTOFF and DEADLINE. Each runs by name with ``make
-  test-long TEST=<name>``.
 - The exact meeting of a commit's swap and a write clearing SWAPPED cannot
   be aimed from the ports, because the crossing of an AXI write to ``clk``
   varies by a cycle. commit_flag_clear sweeps the clearing write around the
@@ -146,24 +140,15 @@ Verification gaps
 - rogue_early runs one DRIFT_WINDOW (200 bits, a margin of 7 words) on one
   profile set. At the largest DRIFT_WINDOW of 65,535 bits the margin is
   2,048 words, and no test has an ONU early by that much.
-- min_options runs in the min build only, in both lists. Its full-build
-  case, which expects every optional unit present, is in no list, so CI
-  never runs it. It passed once on this revision (``make test
-  TEST=min_options BUILD=full SEED=1``).
 - The REFUSE.INDEX rule of PROFILE in the specification was written from what
   the block reports, so the model cannot disagree with the block there. It is
   checked on eleven refused profile sets (seven in commit_profile_index, four
   in unit_csr), not by a sweep of profile values or a proof.
 - The cover point ``c_stat_sweep`` is hit by any clear-all sweep after
   initialization, also one without traffic, so it does not show that a sweep
-  held back granted or received words. stat_counts starts a clear-all sweep
-  in traffic, and unit_stat checks the held updates, but no cover point
+  held back granted or received words. stat_counts starts two clear-all
+  sweeps in traffic, and unit_stat checks the held updates, but no cover point
   records that meeting.
-- stat_counts aims a STAT_LO read at its clear-all sweep, but the read is
-  issued after the sweep has ended, and the test then only notes that the
-  meeting case was not reached (``make test TEST=stat_counts``, seed 1,
-  RTL before V21). A read during a sweep, which must wait for its end and
-  return 0, is checked in unit_stat only.
 - The commit check has five mutant rows (M21, M74, M75, M76, M78). unit_csr
   kills M75 and M76, and the other three are proved equivalent, so only the
   PROFILE spread and PIN_OVERLAP rules have a mutant that measures how well
@@ -180,11 +165,10 @@ Verification gaps
   (STALE_FRAMES 64), so these slips meet short runs of polls, whose maps end
   well before those of a backlogged run. realign_backlog turns aging off and
   realigns at CUTOFF 1 against backlogged runs.
-- A slip between a cutoff and its decision is tested on first ranging
-  windows (range_slip at RANGE_RETRY 1, unit_range at 3) and on a discovery
-  window. A retry window dropped this way, and a slip in the cycle of a
-  realigned cutoff, which must leave that cutoff's window in place, are not
-  tested, and their handling rests on reading the RTL.
+- A slip in the cycle of a realigned cutoff, which must leave that cutoff's
+  window in place, is not tested, and its handling rests on reading the RTL.
+  range_slip meets first ranging windows at RANGE_RETRY 1 and retry windows
+  at RANGE_RETRY 2, and unit_range meets a discovery window.
 
 Weaknesses
 ----------

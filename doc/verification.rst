@@ -119,7 +119,7 @@ scoreboard still compares every record and strobe with the model.
      - smoke, regs_reset (both builds)
      - regs_reset
    * - Build options of the min build
-     - min_options (min build), notice_short
+     - min_options, notice_short
      - min_options
 
 The simulator build and each top-level test print their wall and CPU time,
@@ -572,7 +572,12 @@ from what the block saw.
        context must read in service with its required EqD, because map F + 6
        is due by the DEADLINE of frame F + 4. RANGE_FAIL and its flag must
        not change, RANGED and SLIP must be set, and every record and strobe
-       is compared with the model (both builds, long list)
+       is compared with the model. Four more ONUs repeat this at RANGE_RETRY
+       2. Each leaves its first window in map F + 2 unanswered, which the
+       model must count as one failed attempt with the ONU still unranged and
+       RANGE_FAIL unchanged, and the slip then meets the cutoff of frame F + 3
+       that decides the retry window, with the same checks from there on
+       (both builds, long list)
 
 Directed cases of the second review
 -----------------------------------
@@ -1217,10 +1222,15 @@ of its MASK.
        builds, in the CI list and the long list)
    * - stat_counts
      - granted words against the grant records of delivered maps and received
-       words against the measured bursts, with one ONU silent, a clear of one
-       allocation in mid-traffic, and a clear-all sweep during which a map is
-       delivered, an allocation is cleared and a counter is read (full
-       build, in the CI list and the long list)
+       words against the measured bursts, with one ONU silent and a clear of
+       one allocation in mid-traffic. Two clear-all sweeps follow, each
+       started while the framer holds a map that it then takes during the
+       sweep. A STAT_LO read goes into the first sweep and a clear of one
+       allocation into the second. Each must be sent early enough to meet the
+       sweep and be answered after its end within 1,100 cycles, and the read
+       must return 0. Without the statistics every read must return 0 (full
+       build, in the CI list and the long list, and it passes in the min
+       build)
    * - stat_saturate
      - granted and received counters of four allocations preloaded to
        2^48 - 1 - 10,000 through the testbench's access to the RAM cells:
@@ -1230,9 +1240,9 @@ of its MASK.
        while the others stay saturated (long list)
    * - min_options
      - in the min build, notices taken and dropped, a statistics window of
-       zeros, no rogue count and CAPABILITY bits 2:0 at 0 (min build, in the
-       CI list and the long list). In the full build the same stimulus
-       expects each unit present, which neither list runs (Known issues)
+       zeros, no rogue count and CAPABILITY bits 2:0 at 0, and in the full
+       build the same stimulus with every unit present (both builds, in the
+       CI list and the long list)
 
 Commit, swap and realign tests
 ------------------------------
