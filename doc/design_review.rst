@@ -71,8 +71,8 @@ Findings
      - ``make pnr UNIT=pk_dba``: routed with no DRC violation, setup slack
        +259.4 ps at WC and +858.9 ps at BC, hold slack +8.8 ps and +12.6 ps.
        The layout was made from RTL that Yosys proved equivalent to the
-       release pk_dba (Layout in the implementation notes). The result of
-       ``make synth`` on the release RTL is pending (Known issues)
+       release pk_dba (Layout in the implementation notes). ``make synth``:
+       the worst setup path into u_dba at WC has +400.9 ps
    * - R5
      - A 6-bit share lost up to W/64 words, so 1,024 saturated allocations
        reached only 87.8% payload.
@@ -301,14 +301,17 @@ of V12 is narrowed by V14.
      - minor
      - The record RAM registered its requests at the tiles and dropped its
        read-data register, so a read still took two cycles. V23 replaced
-       that RAM with one-port macros, so this fix is not in the release, and
-       no unit sets ``REQ_REG`` of ``pk_ram_1r1w``.
-     - No cover in place, because the fix is gone. unit_common (ram, the
-       registered-request harnesses) still tests the unused option. The read
-       address of the new ring passes through the port arbitration of pk_map
-       without a register (Known issues). ``make pnr UNIT=pk_map`` times it
-       against assumed port budgets only, and the result of ``make synth`` on
-       the release RTL is pending
+       that RAM with four one-port macros per ring (V23), and no unit sets
+       ``REQ_REG`` of ``pk_ram_1r1w`` any more. The serializer's row address
+       now reaches one macro per slot.
+     - ``make synth``: worst setup slack of ``clk`` +253.3 ps at WC in the
+       flat netlist, on a path into the CRC register of pk_map.
+       ``make pnr UNIT=pk_map``: +58.6 ps at WC, on a path ending at an
+       address pin of a record macro. The read address of pk_stat passes
+       through the port arbitration of pk_map without a register, and the
+       layout times it only against the assumed port budgets (Known issues).
+       unit_common (ram, the registered-request harnesses) still tests the
+       unused option
    * - V11
      - A swap frame holds its cutoff until frame cycle 2,048, but the commit
        check admitted CUTOFF 0 with DEADLINE 6,000. A complete map takes about

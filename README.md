@@ -6,7 +6,7 @@ each 125 us frame of 100,000 upstream words, and fires the burst-receiver
 strobes on their words. Verilog-2005 RTL for a 533.33 MHz scheduler clock on
 ASAP7, with a 200 MHz AXI4-Lite control port.
 
-Version 1.0. This revision is not a release: synthesis, the gate-level checks, the long list as a whole and the layouts of pk_range and pk_stat have not run on this RTL. `doc/known_issues.rst` lists every miss.
+Version 1.0 (VERSION register 0x00010000).
 
 ```text
                   +--------------------------------------------------------------+
@@ -88,38 +88,38 @@ for software.
 
 ## Measured results
 
-Every figure names the make target that measured it. Figures marked (a) are
-of the RTL before the one-port map ring (V23 to V25 of the design review),
-which differs from this commit in pk_map only. The others are of this
-commit's RTL.
+Every figure is of this revision and names the make target that measured it.
+Synthesis and layout figures per unit are in `doc/implementation.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=7` |
 | Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
 | Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | (a) 91.80%, share error 0.01% | `make test-long-both JOBS=2` (share_1024) |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test-long-both JOBS=3` (share_1024) |
 | Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,656 | `make test-long TEST=map_deadline` |
 | Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test-long TEST=map_deadline` |
-| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | (a) 0 words for every strobe (6,285 compared by the scoreboard over 175 maps) | `make test-long-both JOBS=2` (range_drift) |
-| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe | `make coverage JOBS=8` (strobe_cross, in `bash .ci/run`) |
-| Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | (a) 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=2` (mon_dense) |
-| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | (a) 0 | `make test-long-both JOBS=2` (notice_load) |
-| Long list, both builds | every run passes | (a) 61 of 61 passed in 5,507 s (2 jobs). The list now holds 65 runs and has not run whole on this RTL | `make test-long-both JOBS=2` |
-| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,909 of 3,914), 99.6% of branches (4,756 of 4,774), 50 of 50 cover points, CI list 49 passed, 0 failed | `make coverage JOBS=8` (in `bash .ci/run`) |
-| Mutants | 30 faults, at most two waived | 51 rows, 40 killed, 10 proved equivalent, none waived or open, M80 not killed in the run. unit_map with a new pk_map checker assertion kills M80 on its tree, and the table was not run again | `make mutants JOBS=8` |
-| Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
-| Whole CI run | half an hour | not measured on this RTL, whose run was stopped in the mutant step. Steps before it took 767 s. Missed on earlier RTL (known issues) | `bash .ci/run` |
-| Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | (a) +215.6 ps / +896.6 ps | `make synth` |
-| Worst hold slack of `clk` before placement, slow / fast corner | 0 ps or more | (a) 0.0 ps / -2.3 ps, missed at the fast corner on 82 register-file write pins, which the layouts repair | `make synth` |
-| Worst setup slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | (a) +1,624.7 ps / +1,755.6 ps | `make synth` |
-| Worst hold slack of `s_axil_aclk`, slow / fast corner | 0 ps or more | (a) +100.2 ps / +48.9 ps | `make synth` |
-| Standard cells and macros | | (a) 282,735 cells (45,218 flops), 172 macros, 92,772 um2 (38,746 um2 of cells) | `make synth` |
-| Cells, flops and macros per unit | | (a) in the implementation notes | `make synth SYNTH_HIERARCHICAL=1` |
-| Unit layouts routed, 0 DRC, no negative slack at WC and BC | every unit | 10 of 12 on this RTL or an RTL proved equivalent to it (pk_mon and pk_csr at reduced size). The layouts of pk_range and pk_stat are of an earlier RTL | `make pnr UNIT=<unit>` |
+| Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared over 175 maps) | `make test TEST=range_drift` |
+| Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 compared over 55 maps) | `make test` (strobe_cross) |
+| Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=3` (mon_dense) |
+| Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
+| CI list | every test passes | @@CILIST | `make coverage JOBS=8` (in `bash .ci/run`) |
+| Long list, both builds | every run passes | 65 of 65: 61 in one run (2,571 s with 3 jobs), and admission_pinned and cutoff_swap of both builds, which joined the list after it, by name | `make test-long-both JOBS=3`, `make test-long TEST=<name> BUILD=<build>` |
+| Line and branch coverage, CI list of both builds | 90% | @@COV | `make coverage JOBS=8` (in `bash .ci/run`) |
+| Mutants | 30 faults, at most two waived | @@MUT | `make mutants JOBS=8` (in `bash .ci/run`) |
+| Proofs of the common cells, queues and event rules | every proof closed | @@FORMAL | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
+| Start from X, RTL in Icarus, every control output known after reset | | @@XCHECK | `make xcheck` (in `bash .ci/run`) |
+| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | @@CITIME | `bash .ci/run` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +253.3 ps / +896.6 ps | `make synth` |
+| Worst hold slack of `clk` before placement, slow / fast corner | | 0.0 ps / -2.3 ps on 81 register-file pins, which every unit layout repairs | `make synth` |
+| Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.7 ps / +100.2 ps | `make synth` |
+| Worst setup / hold slack of `s_axil_aclk`, fast corner | 0 ps or more | +1,755.6 ps / +48.9 ps | `make synth` |
+| Standard cells and macros | | 281,801 cells (45,690 flops), 116 macros, 97,242 um2 (38,812 um2 of cells) | `make synth` |
+| Netlist under a top-level test | passes | strobe_short passes, 144 strobes on their words, 0 scoreboard errors | `make gate` |
+| Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles, pass | `make xcheck-gate` |
+| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | @@PNR | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
-Missed targets, checks not run, failing tests, verification gaps and
-weaknesses are listed in `doc/known_issues.rst`.
+Missed targets, checks not run, verification gaps and weaknesses are listed
+in `doc/known_issues.rst`.
