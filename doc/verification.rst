@@ -129,9 +129,9 @@ Verilator copies a task into every place it is called, so the top-level
 testbench keeps its most frequent calls small. The register accesses run in
 two processes of their own, one for writes and one for reads, which also check
 the response, and a test that cannot reach the register port any more is
-ended by one process. Before this the over a thousand register accesses of
-the tests carried a copy of the whole access and of the end-of-test checks
-each, which made up more than half of the generated code.
+ended by one process. Otherwise each of the over a thousand register accesses
+of the tests would carry a copy of the whole access and of the end-of-test
+checks, which would make up more than half of the generated code.
 
 Every unit test, and the self-test of the reference model (``model``), is
 described by lines of ``dv/unit/units.list`` and built and run by
@@ -299,9 +299,7 @@ Unit tests
        which must fire there in lane 0 while only the passed ones count in
        BRX_LATE. The strobes after it follow bursts of 10 to 14 words, each
        up to 8 words early, as the commit check allows, from two words after
-       the realign word on. On a scratch copy with the decision of the RTL
-       before V17 (the one entry compared in the strobe cycle) the case
-       fails in all 12 segments, with 95 strobes missed (seed 1)
+       the realign word on
    * - unit_notice
      - notices at nine in ten cycles against a model of the store and the
        read-out: every miss cause, back-to-back notices to one cell, demand
