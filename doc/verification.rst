@@ -687,15 +687,16 @@ unit test named in its row. A unit's rows are drawn once its own test passes,
 and the table is committed before any run. A fault that does not build, or
 whose line is gone, leaves the table. A line that moved or was rewritten is
 not gone while the same logic is in the design, and the row then keeps its id
-and fault on the line that now does the job. A survivor gets a new test or a
-written waiver in ``dv/mutants_waived.list``. The table holds 51 rows. In
-the run of this revision ``make mutants JOBS=8`` killed 40 of them and
-proved ten survivors equivalent (M11, M12, M16, M21, M42, M70, M71, M73,
-M74 and M78), and none is waived or open. M80, a pk_map row drawn for the
-one-port ring, was not killed in that run. It is killed by the pk_map
-checker assertion ``a_row_write_open``, added after the run, as unit_map on
-its tree showed, and the table was not run again as a whole. The run times of single rows below
-come from earlier runs of ``scripts/mutant_run.sh``, on the RTL each names.
+and fault on the line that now does the job. The line number of a row can lag
+behind the RTL, and ``scripts/mutant_apply.py`` then finds the line by its
+text, which must occur once in the file. In the release RTL 14 rows are found
+this way. A survivor gets a new test, a proof of equivalence or a written
+waiver in ``dv/mutants_waived.list``, which allows at most two. The table
+holds 51 rows.
+MUTANT RESULT PENDING.
+``dv/mutants_equivalent.list`` names ten rows with their proofs (M11, M12,
+M16, M21, M42, M70, M71, M73, M74 and M78), and ``dv/mutants_waived.list`` and
+``dv/mutants_open.list`` hold no row.
 
 A mutant is killed when its unit test fails in simulation, by a check, an
 assertion or the cycle watchdog. A build error or a wall-clock time-out is no
@@ -725,7 +726,7 @@ given as unmatched is not found, and then proves the rest, so the script fails
 the proof on that warning. The names are looked up in the top module alone,
 because eqy would also warn for every black box that lacks them. A survivor
 without a finished proof stays in ``dv/mutants_open.list`` with its reason and
-in ``doc/known_issues.rst``; the list is empty now.
+is also listed in ``doc/known_issues.rst``. The list is empty.
 
 The two reset mutants of pk_notice (M42, M71) are proved the same way. The
 cell written with the mutated register reaches the RAM only after the sweep,
@@ -739,13 +740,12 @@ removed from the RAM write data) and failed there.
 
 M11 resets ``used_reg`` of pk_plan_obs to ones. The register is read only
 outside S_IDLE, and the state machine leaves S_IDLE only on ``start``, which
-loads it in both copies. Through ``reset_value.sh`` its proof took 1,596 s in
-a clean CI run, nearly all of it in one abc pdr partition that had to find
-that invariant, so M11 is proved by a miter in ``dv/formal/miter/M11``
-instead. The script applies the row to a copy with
-``dv/formal/eqy/apply_mutant.sh``, renames the mutated module, and runs sby on
-a harness that drives both copies with the same free inputs. The harness
-asserts in every cycle that:
+loads it in both copies. Through ``reset_value.sh`` nearly all of its proof
+time went into one abc pdr partition that had to find that invariant, so M11
+is proved by a miter in ``dv/formal/miter/M11`` instead. The script applies
+the row to a copy with ``dv/formal/eqy/apply_mutant.sh``, renames the mutated
+module, and runs sby on a harness that drives both copies with the same free
+inputs. The harness asserts in every cycle that:
 
 - every output of the two copies is equal,
 - every other register is equal, the quiet window words included,
@@ -754,12 +754,11 @@ asserts in every cycle that:
 Both copies power up alike, and reset can come in any cycle. The invariant
 holds in one step, so k-induction (smtbmc with boolector, depth 2) proves it,
 once with PIN_WAIT at 0 and once at 1. A register missing from the harness
-starts free in each copy, which can only make the proof fail. With yices the
-PIN_WAIT = 1 task took 30 s, and abc pdr had not finished after 2 minutes.
+starts free in each copy, which can only make the proof fail. Boolector is
+used because yices was slower on the PIN_WAIT = 1 task and abc pdr did not
+finish it within 2 minutes.
 
-``scripts/mutant_run.sh`` with the id M11 alone took 49 s on the RTL of V16
-at a load of 17, of which the proof took 5 s, and M11 survived unit_plan. The
-proof script was also run with each of these faults as the M11 row of a
+The proof script was also run with each of these faults as the M11 row of a
 scratch copy of the table, and failed on every one:
 
 - ``used_reg`` loaded with ones on ``start`` (line 157),
@@ -779,11 +778,11 @@ under an 8 GB address-space cap, and a simulator ended by a signal counts as a
 crash and no kill, because a mutated loop that never ends otherwise grows
 without bound.
 
-M70 carries the fault of the earlier row M08 on the line that now builds the
-walk entry of the op FIFO in pk_range, and sets the EqD field of that entry to
-ones. The entry is always a SET_STATE op, and ``ctx_op_arg`` carries the EqD
-field only of WRITE and SET_EQD ops. No other logic reads the words of the
-FIFO, so no port shows the change, and M70 survives unit_range.
+M70 carries the fault of M08, a row that left the table, on the line that
+builds the walk entry of the op FIFO in pk_range, and sets the EqD field of
+that entry to ones. The entry is always a SET_STATE op, and ``ctx_op_arg``
+carries the EqD field only of WRITE and SET_EQD ops. No other logic reads the
+words of the FIFO, so no port shows the change.
 ``dv/formal/eqy/M70/run.sh`` proves it equivalent at full size (256 ONUs). The
 op FIFO (16 words in flops) is flattened into the module, and its words, the
 entry and the read word are left unmatched, so every partition that reads the
@@ -797,12 +796,9 @@ word is undefined in the gold copy.
 The sat strategy runs first with a 5 s limit per solver call. The partitions
 that read the FIFO, and those of the 256-bit state vectors, pass on to abc pdr,
 because the SAT solver spent minutes on the index decode of those vectors,
-while abc pdr proves each of them in a few seconds. In two runs of
-``scripts/mutant_run.sh`` with the id M70 on the RTL before V16, on a machine
-loaded by other builds, the proof took 82 s and 80 s and M70 survived
-unit_range. The script was also run on a copy of the tree with the EqD field of
-the ``res_ok`` WRITE entry forced to ones instead, and failed there on
-``ctx_op_arg``.
+while abc pdr proves each of them in a few seconds. The script was also run on
+a copy of the tree with the EqD field of the ``res_ok`` WRITE entry forced to
+ones instead, and failed there on ``ctx_op_arg``.
 
 The commit check has five rows. M21 was drawn with the register file. M74 to
 M77 were drawn from the check's own files with
@@ -812,106 +808,73 @@ pk_csr in unit_csr fails on that out-of-range selection (SELRANGE), so the row
 left the table as one that does not build, and M78 took its place, drawn with
 ``scripts/mutant_draw.sh csr_check 1 77``. M75 (M computed as the smallest
 DELIM less the smallest GUARD + PREAMBLE) and M76 (the overlap test of pinned
-bursts taking either condition rather than both) are killed by the PROFILE
-spread and PIN_OVERLAP refusals. M21 and M74 let a tie in the minimum or
+bursts taking either condition rather than both) change the PROFILE spread and
+PIN_OVERLAP refusals that unit_csr checks. M21 and M74 let a tie in the minimum or
 maximum search of the profile rule take the later profile, whose value is the
 same. M78 lets that search read a fifth profile, past the last one. The read
-has no defined value. Yosys gives it no effect on the minimum or maximum, and
-unit_csr passes under Verilator. The three survivors are proved by
-``dv/formal/eqy/combinational.sh``, which compares the module as it stands with
-every register matched by name. The same script fails on M75 and M76.
+has no defined value, and Yosys gives it no effect on the minimum or maximum.
+These three are proved by ``dv/formal/eqy/combinational.sh``, which compares
+the module as it stands with every register matched by name. The same script
+fails on M75 and M76.
 
-On the RTL before V16, ``scripts/mutant_run.sh`` with the ids of these rows took
-995 to 1,493 s a row (``JOBS=2`` for M74 to M77, with M77 ending at 1,734 s on
-its lint failure, and 1,158 s for M78 alone), on a machine loaded by other
-builds. Nearly all of it is building unit_csr, so each row adds about one
-unit_csr run to the mutant step of CI. Run alone, the proofs of M74 and M78
-took 14 s and 11 s.
+M01 to M04 and M40 keep the ids, classes and faults of their first draw from
+pk_ctx and pk_notice, on the lines that do the same job in the release RTL:
 
-M01 to M04 were drawn from pk_ctx and M40 from pk_notice. Their lines later
-moved or were rewritten with the logic unchanged, and the rows left the table
-without a run. They are back with their first ids, classes and faults:
-
-- M01 to M03 are in pk_rmw, the read-modify-write pipeline that pk_ctx now
+- M01 to M03 are in pk_rmw, the read-modify-write pipeline that pk_ctx
   instantiates for the allocation and the ONU context. M01 resets the stage 1
   valid to 1. M02 and M03 invert the address compare that forwards the last and
   the second last RAM write into stage 2.
-- M04 inverts the NONE test of the ONU context's write decode. That test now
-  sets ``op_write`` of the ONU pipeline in pk_ctx (``ocx_take_write``), so the
-  fault now blocks the RAM write of every ONU op, where it used to reach only
-  the stage 2 forwarding.
-- M40 drops the negation of the cutoff term of ``s_ntc_tready``, which is now
-  ``tb_cutoff_soon``.
+- M04 inverts the NONE test of the ONU context's write decode. That test sets
+  ``op_write`` of the ONU pipeline in pk_ctx (``ocx_take_write``), so the
+  fault blocks the RAM write of every ONU op.
+- M40 drops the negation of the cutoff term ``tb_cutoff_soon`` of
+  ``s_ntc_tready``.
 
 pk_stat also instantiates pk_rmw, but M01 to M03 run against unit_ctx only, so
-they say nothing about unit_stat. ``scripts/mutant_run.sh`` with ``JOBS=2`` and
-these five ids killed all five on the RTL before V16, with the objects that
-the faults leave unchanged taken from ccache. On the same RTL unit_ctx and
-unit_notice pass without a fault (``make test TEST=unit_ctx SEED=1`` and
-``make test TEST=unit_notice SEED=1``).
+they say nothing about unit_stat.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Line
-     - Killed by
-     - Failure
-     - Time
+     - Test
    * - M01
      - ``rtl/common/pk_rmw.v`` 89
      - unit_ctx
-     - an ONU result without an op, right after the first reset
-     - 32 s
    * - M02
      - ``rtl/common/pk_rmw.v`` 118
      - unit_ctx
-     - ``a_forward`` of the pk_rmw checker (stale entry in the modify step)
-     - 30 s
    * - M03
      - ``rtl/common/pk_rmw.v`` 119
      - unit_ctx
-     - ``a_forward`` of the pk_rmw checker
-     - 7 s
    * - M04
      - ``rtl/units/pk_ctx.v`` 232
      - unit_ctx
-     - a debug read of an ONU entry returned zero after a write
-     - 7 s
    * - M40
-     - ``rtl/units/pk_notice.v`` 88 (93 in this revision, found by its text)
+     - ``rtl/units/pk_notice.v`` 93, given as 88 in the table and found by
+       its text
      - unit_notice
-     - ``a_ready_high_otherwise`` of the notice checker
-     - 8 s
 
 M15 turned the increment of a loop in pk_map into a decrement. That loop never
 ends, so synthesis cannot elaborate the module, and the row left the table as
 one that does not build. M73 took its place, drawn from pk_map with
 ``scripts/mutant_draw.sh map 1 15``. It lets the reset loop of the slot
 registers run a fifth time, which only writes reset values to an index past
-the four slots. It survives unit_map and is proved equivalent through
+the four slots. It is proved equivalent through
 ``dv/formal/eqy/reset_value.sh`` with every net matched, because both copies
 elaborate alike.
 
-V17 rewrote the queue of pk_brx_queue around the realign scan. M19 (a pop
-that sets ``head_valid_reg`` instead of clearing it) finds the same logic one
-level deeper, in the branch that a realign does not take, so it keeps its id
-and fault on line 407. M79, drawn in its place with
-``scripts/mutant_draw.sh brx 1 19`` before we saw that, left the table again.
-M20 (the frame tag of the reader stepping back) kept its line.
-``scripts/mutant_run.sh`` with ``JOBS=2`` and the ids M19 and M20 killed both
-through unit_brx on the RTL of V17, each by ``a_late_wait_room`` of the
-pk_brx_queue checker (39 s and 42 s). M79, run once before it left, was
-killed by ``a_slot_valid``.
+M19 (a pop that sets ``head_valid_reg`` instead of clearing it) is on line 407
+of pk_brx_queue, in the branch of the queue that a realign does not take.
+M20 (the frame tag of the reader stepping back) is on line 107.
 
 Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We went through the history of ``dv/mutants.tsv`` for every row that left it
-or changed more than its line number. No fault text of a kept row was
-rewritten. M21, M22 and M24 moved to the files that the register file was
-split into, with their text unchanged, and M19 only took the indent of its
-new branch (V17). These rows left:
+The rows below left the table. No fault text of a kept row has been rewritten
+beyond its indent. M21, M22 and M24 moved with their text to the files that
+the register file was split into, and M19 took the indent of its branch.
 
 .. list-table::
    :header-rows: 1
@@ -922,11 +885,17 @@ new branch (V17). These rows left:
    * - M01 to M04
      - the context pipelines of pk_ctx moved into pk_rmw, and M31 to M34 were
        drawn in their place
-     - back under their own ids (above), killed by unit_ctx
+     - back under their own ids (above)
    * - M08
      - its line in pk_range became the ``op_in`` assignment of the walk entry,
        and M70 was drawn in its place
      - M70 is the same fault on the same logic, proved equivalent
+   * - M13, M14
+     - the pk_map rings were rebuilt on one RAM per slot, and M79 and M80
+       were drawn from pk_map in their place
+     - M13's line, the reset of ``done_aborted_reg``, is still in pk_map
+       (line 469) and has no row. M14's compare is now ``rec_last`` and has
+       no row
    * - M15
      - it does not build (above)
      - replaced by M73
@@ -937,21 +906,23 @@ new branch (V17). These rows left:
    * - M40
      - ``s_ntc_tready`` was rewritten around ``tb_cutoff_soon``, and M71 was
        drawn in its place
-     - back under its own id (above), killed by unit_notice
+     - back under its own id (above)
    * - M43
      - ``ev_ntc_miss`` was renamed ``ev_miss_reg``
-     - M54 is the same fault on the renamed register, killed by unit_notice
+     - M54 is the same fault on the renamed register
    * - M77
      - it does not build (the commit check rows above)
      - replaced by M78
-   * - M79
-     - drawn in place of M19, whose line had only moved (above)
-     - M19 is back on its line, killed by unit_brx
+   * - M79 of pk_brx_queue
+     - a reset of ``fifo_rd_ptr_reg`` to ones, drawn in place of M19 while
+       M19's line had only moved
+     - M19 is back on its line. The id M79 now names a pk_map row
 
-Since M70 has its proof, no row is waived and ``dv/mutants_waived.list`` is
-empty. ``make mutants`` runs every row of the table, then the proofs, and ends
-with the counts of killed, proved, waived and open rows, and it fails when a
-row is neither killed nor proved and not listed.
+``make mutants`` runs every row of the table and the proofs of
+``dv/mutants_equivalent.list``, and ends with the counts of killed, proved,
+waived and open rows. It fails when a row is neither killed nor proved nor
+listed as waived or open, when a row is gone or does not build, when a killed
+row's proof passes, and when more than two rows are waived.
 
 Coverage
 --------
