@@ -1401,12 +1401,10 @@ each swap or realign with the model.
        the cutoff of a frame g on, 2,400 reports are offered in every cycle.
        They wait behind the run of g, and a slip 1,000 to 2,400 cycles into
        frame g keeps the realigned cutoff A behind 512 of them. Their drain
-       starts when the run of g ends and took 511 cycles in every pass of
-       ``make test-long TEST=cutoff_drain`` on the RTL before V21, whose
-       pk_rpt is that of this revision, so
-       the block applies one report a cycle and the FIFO fills only behind a
-       run. A second slip is placed 4 to 700 cycles after the first report
-       that the port takes again. The realigned cutoff B then comes in the
+       starts when the run of g ends, and the test prints its length for
+       every pass. The block applies one report a cycle, so the FIFO fills
+       only behind a run. A second slip is placed 4 to 700 cycles after the
+       first report that the port takes again. The realigned cutoff B then comes in the
        cycle of its slip, inside the drain of A or, for the 700-cycle passes,
        during the run of A. A pass counts as inside the drain when the port
        takes a report at least 8 cycles after B and before the pause of A's
@@ -1492,13 +1490,13 @@ Yosys write the cell models into the build folder from the liberty files that
 the flow reads for the WC corner (the AO, INVBUF, OA, SIMPLE and SEQ libraries
 under ``$FLOW_HOME/platforms/asap7/lib/NLDM``, read with
 ``read_liberty -ignore_miss_func`` and written with ``write_verilog -noattr``).
-That gives 192 cell modules: the combinational and tie cells from their functions, and
-the flops and latches from their ff and latch groups. The ten clock gates
-(ICG) have no function in the liberty and get no model. The unit netlists we
-checked (pk_tbase, pk_rpt, pk_mon) use none of them, and a netlist that does
-fails the model check, so no cell has a model written by hand. The module
-inliner of Verilator takes time with the square of the instances of one module
-and took hours on 50,000 flops of one type, so Yosys also writes a flat copy
+That gives 192 cell modules: the combinational and tie cells from their
+functions, and the flops and latches from their ff and latch groups. The ten
+clock gates (ICG) have no function in the liberty and get no model. The RTL
+gates no clock, and a netlist with a clock gate fails the model check, so no
+cell has a model written by hand. The module inliner of Verilator takes time
+with the square of the instances of one module and took hours on 50,000 flops
+of one type, so Yosys also writes a flat copy
 of the netlist with the models in place of the cell instances, and Verilator
 builds that copy. Icarus builds the netlist as it is with the same model file.
 ``scripts/gate_cells.sh`` fails when Yosys fails, when a cell of the netlist
@@ -1508,15 +1506,13 @@ of ``pk_top``. The others bind to units that the flat netlist no longer has.
 The run fails when the netlist or a cell model is missing, when the log has no
 pass line, or when the simulator exits non-zero after one.
 
-These models replace the ones that a script of ours derived from the gate
-primitives of the flow's Verilog cell models for Verilator, and the Verilog
-models themselves, which Icarus read. We compared the new models with both
-before the script was removed:
+We compared these models with models built from the gate primitives of the
+flow's Verilog cell models, and with the Verilog cell models themselves:
 
-- Each of the 169 combinational cells passed a Yosys SAT miter against the
-  model that the old script wrote.
-- The four flops of the old Verilator models (``DFFHQNx1`` to ``DFFHQNx3``
-  from the flow and our ``DFFHQx4``) passed an induction proof in Yosys.
+- Each of the 169 combinational cells passed a Yosys SAT miter against its
+  primitive model.
+- The four flops with primitive models (``DFFHQNx1`` to ``DFFHQNx3`` and
+  ``DFFHQx4``) passed an induction proof in Yosys.
 - In Icarus, every combinational cell gave the same output as the flow's model
   for every input value of 0, 1 and X.
 - In Icarus, the 23 flops and latches took 4,000 random input changes each
@@ -1526,19 +1522,16 @@ before the script was removed:
 
 With X on a clock or enable pin, or on the asynchronous set or reset of
 ``DFFASRHQNx1``, the Yosys models take a known value where the UDP tables of
-the library give X. The netlists use ``DFFHQx4`` as their only flop, with the
-clock from the testbench, so this does not reach the start-from-X check.
+the library give X. The RTL has no asynchronous set or reset and no clock
+gate, and the testbench drives the clocks, so this does not reach the
+start-from-X check.
 
-``make gate`` and ``make xcheck-gate`` have run with these models on the
-netlist of the RTL before V21 and passed (Gate-level checks in the
-implementation notes). Neither has run on this revision. Before that, we
-synthesized pk_tbase alone with the flow's synthesis step. Its flat copy built
-in Verilator, and unit_tbase passed on it with seeds 1 to 3 (without its bound
-checker, which reads internal registers). Icarus compiled the same netlist
-with the model file. The start-from-X testbench needs ``pk_top``, so it was not
-built on that netlist. The flat copies of the pk_rpt and pk_mon netlists, with
-their register-file macros, built in Verilator as well (pk_mon, 29,852 cells,
-in 203 s and 0.7 GB on two jobs).
+On the release RTL, ``make gate`` ran strobe_short on the netlist of
+``make synth SYNTH_HIERARCHICAL=1`` and passed in 13 min 28 s. The 144 strobes
+of 48 bursts fired on their words, 18 maps and 242 records matched the model,
+and the scoreboard counted 0 errors. ``make xcheck-gate`` passed in 16 min 38 s
+with 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles checked after reset. Other
+tests and the min build have not been run on a netlist of the release.
 
 The start-from-X check runs in Icarus Verilog 13, because it needs four-state
 values. ``dv/xcheck/tb_xcheck.v`` starts with every flop and RAM word at X,
