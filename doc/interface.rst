@@ -152,19 +152,18 @@ build only. The runs below are the ones we made.
      - Design
      - Cycles checked
      - Result
-   * - ``make xcheck`` (in CI)
+   * - ``make xcheck`` (in ``bash .ci/run``)
      - RTL
      - 20,000 ``clk``, 7,499 ``s_axil_aclk``
      - pass
    * - ``scripts/xcheck.sh rtl <dir> 70000``
      - RTL
      - 70,000 ``clk``, 26,249 ``s_axil_aclk``
-     - pass
+     - no result on the release RTL
    * - ``make xcheck-gate``
-     - netlist of ``make synth``, RTL before the start-map change of the
-       commit check
+     - netlist of ``make synth``
      - 4,000 ``clk``, 1,499 ``s_axil_aclk``
-     - pass
+     - pass, 16 min 38 s
 
 The traffic covered register access, table writes and reads, a commit request,
 reports and notices (well formed and random) and the first frame strobes. It
