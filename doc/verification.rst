@@ -815,9 +815,9 @@ left the table as one that does not build, and M78 took its place, drawn with
 ``scripts/mutant_draw.sh csr_check 1 77``. M75 (M computed as the smallest
 DELIM less the smallest GUARD + PREAMBLE) and M76 (the overlap test of pinned
 bursts taking either condition rather than both) change the PROFILE spread and
-PIN_OVERLAP refusals that unit_csr checks. M21 and M74 let a tie in the minimum or
-maximum search of the profile rule take the later profile, whose value is the
-same. M78 lets that search read a fifth profile, past the last one. The read
+PIN_OVERLAP refusals that unit_csr checks. M21 and M74 let a tie in the
+minimum or maximum search of the profile rule take the later profile, whose
+value is the same. M78 lets that search read a fifth profile, past the last one. The read
 has no defined value, and Yosys gives it no effect on the minimum or maximum.
 These three are proved by ``dv/formal/eqy/combinational.sh``, which compares
 the module as it stands with every register matched by name. The same script
@@ -1410,8 +1410,8 @@ each swap or realign with the model.
        starts when the run of g ends, and the test prints its length for
        every pass. The block applies one report a cycle, so the FIFO fills
        only behind a run. A second slip is placed 4 to 700 cycles after the
-       first report that the port takes again. The realigned cutoff B then comes in the
-       cycle of its slip, inside the drain of A or, for the 700-cycle passes,
+       first report that the port takes again. The realigned cutoff B then
+       comes in the cycle of its slip, inside the drain of A or, for the 700-cycle passes,
        during the run of A. A pass counts as inside the drain when the port
        takes a report at least 8 cycles after B and before the pause of A's
        run, and the test fails when no pass does. The maps of g + 2 and
@@ -1502,9 +1502,8 @@ clock gates (ICG) have no function in the liberty and get no model. The RTL
 gates no clock, and a netlist with a clock gate fails the model check, so no
 cell has a model written by hand. The module inliner of Verilator takes time
 with the square of the instances of one module and took hours on 50,000 flops
-of one type, so Yosys also writes a flat copy
-of the netlist with the models in place of the cell instances, and Verilator
-builds that copy. Icarus builds the netlist as it is with the same model file.
+of one type, so Yosys also writes a flat copy of the netlist with the models
+in place of the cell instances, and Verilator builds that copy. Icarus builds the netlist as it is with the same model file.
 ``scripts/gate_cells.sh`` fails when Yosys fails, when a cell of the netlist
 or a macro has no model, or when a cell is of another threshold variant. Of
 the bound checkers only ``pk_inv_chk`` is kept, because it binds to the ports
