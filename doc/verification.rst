@@ -1411,8 +1411,8 @@ each swap or realign with the model.
        every pass. The block applies one report a cycle, so the FIFO fills
        only behind a run. A second slip is placed 4 to 700 cycles after the
        first report that the port takes again. The realigned cutoff B then
-       comes in the cycle of its slip, inside the drain of A or, for the 700-cycle passes,
-       during the run of A. A pass counts as inside the drain when the port
+       comes in the cycle of its slip, inside the drain of A or, for the
+       700-cycle passes, during the run of A. A pass counts as inside the drain when the port
        takes a report at least 8 cycles after B and before the pause of A's
        run, and the test fails when no pass does. The maps of g + 2 and
        g + 3 may come only as a header and an aborted trailer with no record.
