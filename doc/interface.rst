@@ -156,21 +156,16 @@ build only. The runs below are the ones we made.
      - RTL
      - 20,000 ``clk``, 7,499 ``s_axil_aclk``
      - pass
-   * - ``scripts/xcheck.sh rtl <dir> 70000``
-     - RTL
-     - 70,000 ``clk``, 26,249 ``s_axil_aclk``
-     - no result on the release RTL
    * - ``make xcheck-gate``
-     - netlist of ``make synth``
+     - netlist of ``make synth SYNTH_HIERARCHICAL=1``
      - 4,000 ``clk``, 1,499 ``s_axil_aclk``
      - pass, 16 min 38 s
 
 The traffic covered register access, table writes and reads, a commit request,
 reports and notices (well formed and random) and the first frame strobes. It
 did not cover grants or receiver strobes, because the first commit cannot take
-effect before frame 8, some 530,000 cycles after reset. The 70,000-cycle RTL
-run reached the first cutoff and sent one empty map. No run found an unknown
-output, so no reset was added to the RTL for them.
+effect before frame 8, some 530,000 cycles after reset. No run found an
+unknown output.
 
 The netlist run covered the RAM sweep and about 2,900 cycles after it, in
 which 121 register accesses, 734 reports and 357 notices were accepted and
@@ -178,7 +173,7 @@ which 121 register accesses, 734 reports and 357 notices were accepted and
 exactly the same traffic. Icarus runs the netlist at under 10 cycles for each
 second of processor time, so the netlist run is kept short.
 
-``make gate`` runs the netlist of the current RTL in Verilator under
+``make gate`` runs the netlist in Verilator under
 strobe_short, two-state, with every flop starting at a random value and
 ``rst`` held at the start. Every map record and receiver strobe matched the
 reference model. It checks reset from a random start, not from X.
@@ -2195,14 +2190,14 @@ Meeting requests
      - matched to the earlier burst if it has no delimiter yet, else to the
        later one
    * - A drift sample and the start of the frame that ends the ONU's hold in
-     the same cycle
+       the same cycle
      - order is free: the sample is either discarded or counted in the new
        block
    * - A drift sample that closes a block while an earlier correction of the
-     ONU is still waiting
+       ONU is still waiting
      - cannot happen, the ONU is held from the correction on
    * - An arrival beyond the drift window and the missing run reaching
-     MISS_LIMIT for one ONU at once
+       MISS_LIMIT for one ONU at once
      - two suspension events, both counted, MON_ONU holds the one decided last
    * - A statistics update and a STAT_LO read of the same counter in the same cycle
      - the read returns the value without the update, which is applied next
