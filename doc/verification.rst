@@ -695,10 +695,9 @@ whose line is gone, leaves the table. A line that moved or was rewritten is
 not gone while the same logic is in the design, and the row then keeps its id
 and fault on the line that now does the job. The line number of a row can lag
 behind the RTL, and ``scripts/mutant_apply.py`` then finds the line by its
-text, which must occur once in the file. In the release RTL 14 rows are found
-this way. A survivor gets a new test, a proof of equivalence or a written
+text, which must occur once in the file. A survivor gets a new test, a proof of equivalence or a written
 waiver in ``dv/mutants_waived.list``, which allows at most two. The table
-holds 51 rows.
+holds 52 rows.
 MUTANT RESULT PENDING.
 ``dv/mutants_equivalent.list`` names ten rows with their proofs (M11, M12,
 M16, M21, M42, M70, M71, M73, M74 and M78), and ``dv/mutants_waived.list`` and
@@ -858,8 +857,7 @@ they say nothing about unit_stat.
      - ``rtl/units/pk_ctx.v`` 232
      - unit_ctx
    * - M40
-     - ``rtl/units/pk_notice.v`` 93, given as 88 in the table and found by
-       its text
+     - ``rtl/units/pk_notice.v`` 93
      - unit_notice
 
 M15 turned the increment of a loop in pk_map into a decrement. That loop never
@@ -896,12 +894,12 @@ the register file was split into, and M19 took the indent of its branch.
      - its line in pk_range became the ``op_in`` assignment of the walk entry,
        and M70 was drawn in its place
      - M70 is the same fault on the same logic, proved equivalent
-   * - M13, M14
+   * - M14
      - the pk_map rings were rebuilt on one RAM per slot, and M79 and M80
-       were drawn from pk_map in their place
-     - M13's line, the reset of ``done_aborted_reg``, is still in pk_map
-       (line 469) and has no row. M14's compare is now ``rec_last`` and has
-       no row
+       were drawn from pk_map in its place and in that of M13
+     - M14's compare is now ``rec_last`` and has no row. M13's line, the
+       reset of ``done_aborted_reg``, is still in pk_map, so M13 is back in
+       the table on line 469
    * - M15
      - it does not build (above)
      - replaced by M73
