@@ -37,6 +37,19 @@ module pk_onu_pop (
   longint drift_done[256];
   longint drift_origin[256];
 
+  // ARRIVAL STEP
+  // The arrival jumps by step_bits for every word from step_index on. An arrival is worked
+  // out when its map is delivered, so a step is set before the maps it reaches are
+  // delivered, and it then lands while the bursts of earlier maps are still due. With
+  // step_frame set, the delivery of that frame's map places the step step_lead words ahead
+  // of the delimiter of the ONU's first burst from word step_from on.
+  int step_bits[256];
+  longint step_index[256];
+  int step_frame[256];  // -1 when no step waits for its map
+  int step_from[256];
+  int step_lead[256];
+  int step_pending[256];
+
   // WINDOW ANSWERS AND SILENCE
   bit range_answer[256];  // answers its ranging grants
   bit range_double[256];  // answers a ranging grant twice
@@ -109,6 +122,9 @@ module pk_onu_pop (
       drift_rate[o] = 0;
       drift_done[o] = 0;
       drift_origin[o] = 0;
+      step_bits[o] = 0;
+      step_index[o] = 0;
+      step_frame[o] = -1;
       req_change[o] = 1'b0;
       req_switch_frame[o] = -1;
       eqd_update_frame[o] = -1;
@@ -161,9 +177,13 @@ module pk_onu_pop (
     return eqd_req[o];
   endfunction
 
+  function automatic longint step_at(int o, longint index);
+    return (step_bits[o] != 0 && index >= step_index[o]) ? step_bits[o] : 0;
+  endfunction
+
   // Drift of the round trip in bits at a continuous word index.
   function automatic longint drift_at(int o, longint index);
-    longint d = drift_done[o] + drift_bits[o];
+    longint d = drift_done[o] + drift_bits[o] + step_at(o, index);
     if (drift_rate[o] != 0 && index > drift_origin[o])
       d += ((index - drift_origin[o]) * drift_rate[o]) / (longint'(FRAME_WORDS) * 1000);
     return d;
@@ -175,6 +195,20 @@ module pk_onu_pop (
     drift_done[o] = drift_at(o, now) - drift_bits[o];
     drift_origin[o] = now;
     drift_rate[o] = millibits_per_frame;
+  endfunction
+
+  function automatic void arrival_step(int o, int bits, longint index);
+    step_bits[o] = bits;
+    step_index[o] = index;
+    step_frame[o] = -1;
+  endfunction
+
+  function automatic void arrival_step_in_burst(int o, int bits, int t, int from, int lead);
+    step_bits[o] = 0;
+    step_frame[o] = t;
+    step_from[o] = from;
+    step_lead[o] = lead;
+    step_pending[o] = bits;
   endfunction
 
   // Required EqD now, drift included: the value a ranging should give.
@@ -248,7 +282,11 @@ module pk_onu_pop (
       int l = tb_top.sink.burst_len[slot][b];
       profile_t pr = tb_top.ep_prof[e][tb_top.sink.burst_prof[slot][b]];
       longint delim = tb_top.word_index(t, s + pr.guard + pr.preamble);
-      longint offset = longint'(eqd_at(o, t)) - longint'(eqd_req_at(o, t)) + drift_at(o, delim);
+      longint offset;
+      longint first = tb_top.word_index(t, s + pr.guard);
+      longint last = tb_top.word_index(t, s + l);
+      if (step_frame[o] == t && s >= step_from[o]) arrival_step(o, step_pending[o], delim - step_lead[o]);
+      offset = longint'(eqd_at(o, t)) - longint'(eqd_req_at(o, t)) + drift_at(o, delim);
       if (silent[o]) continue;
       if ((ev_tail + 1) % EVENTS == ev_head) begin
         tb_top.fail("ONU burst queue overflow");
@@ -260,9 +298,14 @@ module pk_onu_pop (
       ev_offset[ev_tail] = offset;
       ev_tail = (ev_tail + 1) % EVENTS;
       if (meas_on) tb_top.brx.add_meas(32 * delim + offset);
-      if (energy_on)
-        tb_top.brx.add_light(32 * tb_top.word_index(t, s + pr.guard) + offset,
-                             32 * tb_top.word_index(t, s + l) + offset);
+      // a step inside the burst splits its light at the step word
+      if (energy_on && step_at(o, first) != step_at(o, last)) begin
+        tb_top.brx.add_light(32 * first + offset - step_at(o, delim) + step_at(o, first),
+                             32 * step_index[o] + offset - step_at(o, delim) + step_at(o, first));
+        tb_top.brx.add_light(32 * step_index[o] + offset - step_at(o, delim) + step_at(o, last),
+                             32 * last + offset - step_at(o, delim) + step_at(o, last));
+      end else if (energy_on)
+        tb_top.brx.add_light(32 * first + offset, 32 * last + offset);
     end
     for (int w = 0; w < tb_top.sink.map_nwin[slot]; w++) window_answers(slot, w, t, e);
   endfunction

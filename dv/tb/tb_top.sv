@@ -1055,6 +1055,7 @@ module tb_top;
 `include "range_max.sv"
 `include "range_again.sv"
 `include "drift_window.sv"
+`include "drift_midburst.sv"
 `include "range_log.sv"
 `include "range_rst.sv"
 `include "mon_dense.sv"
@@ -1099,7 +1100,7 @@ module tb_top;
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
                            "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
                            "realign_deadline", "range_slip", "cutoff_drain", "admission_pinned",
-                           "cutoff_swap"};
+                           "cutoff_swap", "drift_midburst"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1169,6 +1170,7 @@ module tb_top;
   `PK_TEST(cutoff_drain)
   `PK_TEST(admission_pinned)
   `PK_TEST(cutoff_swap)
+  `PK_TEST(drift_midburst)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
