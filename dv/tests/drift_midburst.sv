@@ -177,7 +177,7 @@
     if (events == 0) fail($sformatf("pass %0d: no burst of the jumper due after the step", pass));
     if (NOTICE_EN != 0 && dm_bursts(t) == dm_bursts(t, step_word))
       fail($sformatf("pass %0d: map %0d has no burst of the jumper ahead of the step", pass, t));
-    note($sformatf("pass %0d: arrival moves by %0d bits at word %0d of frame %0d, %0d bursts of the jumper due in delivered maps",
+    note($sformatf("pass %0d: arrival moves by %0d bits at word %0d of frame %0d, jumper's bursts due in delivered maps %0d",
                    pass, step, step_word % FRAME_WORDS, t, events));
 
     // first arrival outside the window
