@@ -146,6 +146,8 @@
     int rogue[int];
     int sum = 0;
 
+    reg_write(REG_FLAGS, 1 << FL_SUSPEND);
+    flag_expect(FL_SUSPEND, 1'b0, "SUSPEND before the move");
     if (in_burst) pop.arrival_step_in_burst(DM_JUMPER, step, t, from_word, DM_STEP_LEAD);
     else pop.arrival_step(DM_JUMPER, step, word_index(t, DM_STEP_WORD));
 
