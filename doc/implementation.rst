@@ -539,16 +539,16 @@ number of threads of the run.
      - 0
      - 92 min, 3 threads
    * - pk_range, 48 ONUs
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
-     - TBD
+     - 35,328
+     - 1
+     - 5,019 / 102
+     - 42%
+     - +79.4 ps
+     - +78.6 ps
+     - +735.8 ps
+     - +35.6 ps
+     - 0
+     - 50 min, 3 threads
    * - pk_mon, DEPTH 32
      - 31,146
      - 5
@@ -603,7 +603,7 @@ test range_search_48.
      - 256 ONUs
      - 48 ONUs
      - ``VERILOG_DEFINES = -D PK_UNIT_ONUS=48``
-     - TBD
+     - 35,328
    * - pk_mon
      - 64 list entries
      - 32 entries

@@ -119,10 +119,20 @@ Verification gaps
   counters. Its SVA twin in the checker covers all 31, in simulation only.
   The handshake proof covers safety only and does not show that a request is
   eventually taken.
-- The population applies a change of drift only to maps delivered after the
-  change. drift_window therefore moves an ONU out of its window from the next
-  delivered map on, and no test moves an arrival while the bursts of a map
-  already sent are still due.
+- The population works out every arrival when the map of its burst is
+  delivered. drift_midburst sets an arrival step before the maps it reaches
+  are delivered, so the step lands while bursts of maps already sent are
+  still due, but a change of ``drift_bits`` or ``drift_rate`` still applies
+  only to maps delivered after it. No test moves an arrival beyond its lock
+  window in mid-map.
+- The specification does not say how soon a suspension reaches report
+  validation. The model suspends an ONU in the cycle of the missing decision
+  and drops its later reports as inactive. In a scratch copy of
+  drift_midburst with the ONU 1,400 bits late, and so suspended for missing
+  bursts, the block accepted one report that the model dropped (RPT_ACCEPTED
+  62 against 61), and the first map after the ONU's return granted 300 words
+  against the model's 58. By the burst layout that report arrives about two
+  cycles after the missing decision. The suite has no such case.
 - The queue bound of the arrival monitor (Event queues in the specification)
   is argued, not proved. mon_dense runs the densest spacing that the commit
   check admits, a delimiter every 11 words, but without ops of pk_range on

@@ -104,7 +104,7 @@ scoreboard still compares every record and strobe with the model.
        range_split, range_frame_end, range_slip
    * - Suspension, missing bursts, unmatched delimiters and rogue energy
      - drift_window, rogue_early
-     - drift_window, mon_dense
+     - drift_window, drift_midburst, mon_dense
    * - Swaps with CUTOFF 0 and with moved allocations
      - swap_move, swap_keep
      - swap_deadline, swap_move, swap_keep, swap_all, commit_cutoff
@@ -506,6 +506,22 @@ from what the block saw.
        delimiter, rogue energy (exactly the 10 injected words in their frame),
        and a new preset that brings the ONU back (full build in the CI list,
        both builds in the long list)
+   * - drift_midburst
+     - four preset ONUs, ONU 0 at -512 and ONU 2 at +512 bits (the edges of
+       the drift window) and ONU 3 at -200. ONU 1 moves from +480 to +600 bits
+       between its burst of a frame and its pinned burst at word 50,000, and
+       after a new
+       preset from -480 to -600 bits inside its pinned burst, 32 words ahead
+       of its delimiter. Both moves come while the map of the next frame is
+       already delivered. Each burst that arrives outside the window counts
+       one suspension with cause 1 (MON_SUSPEND against the bursts in the
+       maps, MON_ONU, SUSPEND). The map planned at the next cutoff leaves the
+       ONU out, and the one before keeps its burst and strobes. No burst goes
+       missing or unmatched, the neighbours are never suspended, ROGUE_FRAME
+       and ROGUE_TOTAL hold exactly the late words beyond the margin, and
+       received words equal granted words. The min build has no pinned
+       bursts, so there the moves fall between frames and inside the only
+       burst (both builds, long list)
    * - rogue_early
      - four ONUs on a profile with RESET_LEAD equal to PREAMBLE and a
        DRIFT_WINDOW of 200 bits, ONU 0 arriving 200 bits early and ONU 1
