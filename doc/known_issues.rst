@@ -24,20 +24,6 @@ the pk_map checker gained ``a_row_write_open``.
 Missed targets and checks not run
 ---------------------------------
 
-RESULT PENDING: ``make synth`` (flat) on the release RTL, for the cells, the area and the worst setup and hold slack of both clocks at WC and BC.
-
-RESULT PENDING: ``make synth SYNTH_HIERARCHICAL=1`` on the release RTL, for the cells of each unit.
-
-RESULT PENDING: ``make gate`` (strobe_short, full build) on the netlist of ``make synth`` of the release RTL.
-
-RESULT PENDING: ``make xcheck-gate`` on the same netlist.
-
-RESULT PENDING: ``make test-long-both JOBS=2``, the long list of both builds on the release RTL (61 runs of ``dv/ci.list``).
-
-RESULT PENDING: ``make pnr UNIT=pk_range`` (48 ONUs) on the release RTL.
-
-RESULT PENDING: ``make pnr UNIT=pk_stat`` on the release RTL.
-
 RESULT PENDING: ``bash .ci/run`` on a clean clone of the release, for its result and its wall time against the half hour aimed at.
 
 RESULT PENDING: ``make mutants JOBS=8``, the whole mutant table on the release RTL, the first since ``a_row_write_open`` was added to the pk_map checker to kill M80.
@@ -48,12 +34,15 @@ RESULT PENDING: ``make mutants JOBS=8``, the whole mutant table on the release R
   holds a pk_stat read of the same slot), so in pk_top a path runs from
   pk_plan's record register through pk_map into the read request of pk_stat.
   The read address of pk_stat reaches the address pins of the four record
-  macros through the same arbitration. Until ``make synth`` has run on the
-  release RTL, both are timed only by the unit layout of pk_map, against the
-  assumed port budgets.
+  macros through the same arbitration. ``make synth`` times both in pk_top
+  with ideal wires (worst ``clk`` setup slack of the block +253.3 ps at WC),
+  and the unit layout of pk_map times them only against the assumed port
+  budgets, so no layout has timed them with real wires.
 - The layouts of pk_dba and the reduced pk_mon were not run on the release
-  RTL. They were made from an older RTL of these units, which Yosys proved
-  equivalent to the release RTL (Layout in the implementation notes).
+  RTL, for lack of time. They were made from sources of these units that
+  differ from the release only in the write-mask option of the RAM wrappers,
+  and ``scripts/equiv_rev.sh`` proves both units equivalent to the release
+  (Layout in the implementation notes).
 - Layout run times come from a machine running simulations, synthesis and
   other layouts at the same time, not from a quiet one. pk_tbase took 31 min
   with 2 threads beside them, against about 5 min on an idle machine.
@@ -82,8 +71,10 @@ RESULT PENDING: ``make mutants JOBS=8``, the whole mutant table on the release R
   their compares, which a head window cannot replace (Arrival monitor in the
   specification).
 - ``make synth`` times hold before placement with ideal clocks and no wires,
-  so write pins of register files driven straight from flops come out a few
-  picoseconds short at BC. They are left to the hold repair of the layout,
+  so write data and address pins of register files driven straight from
+  flops come out short at BC, by 2.3 ps at worst (81 endpoints in ``make
+  synth``, 84 in ``make synth SYNTH_HIERARCHICAL=1``, in the monitor's payload
+  file and the discovery log). They are left to the hold repair of the layout,
   and every unit layout of the implementation notes has positive hold slack
   at both corners. The fake macros have one liberty view, used at both
   corners.
