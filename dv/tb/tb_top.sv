@@ -1078,6 +1078,7 @@ module tb_top;
 `include "realign_twice.sv"
 `include "realign_deadline.sv"
 `include "range_slip.sv"
+`include "range_slip_realign.sv"
 `include "cutoff_drain.sv"
 `include "admission_pinned.sv"
 `include "cutoff_swap.sv"
@@ -1099,7 +1100,7 @@ module tb_top;
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
                            "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
                            "realign_deadline", "range_slip", "cutoff_drain", "admission_pinned",
-                           "cutoff_swap"};
+                           "cutoff_swap", "range_slip_realign"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1169,6 +1170,7 @@ module tb_top;
   `PK_TEST(cutoff_drain)
   `PK_TEST(admission_pinned)
   `PK_TEST(cutoff_swap)
+  `PK_TEST(range_slip_realign)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
