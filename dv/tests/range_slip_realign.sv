@@ -1,6 +1,4 @@
-  // A realign at CUTOFF 1 brings the cutoff of its new frame in frame cycle 1, which is the
-  // cycle in which the slip takes effect. That slip belongs to the time before the cutoff, so
-  // the window decided there must stay.
+  // WINDOWS AND PASS KINDS
   localparam int REALIGNED_EQD_MAX = 320000;
   localparam int REALIGNED_RESP = 12;
   localparam int REALIGNED_SPREAD = 200;
@@ -91,8 +89,8 @@
     longint unsigned cancelled = sb.model.n_cancelled;
     longint disc_answers = pop.disc_answers_sent;
     int mismatches = sb.errors;
-    string where = $sformatf("pass %0d, %s%s:", p, kind == REALIGNED_FIRST ? "first" : kind == REALIGNED_RETRY ?
-                             "retry" : "discovery", twice ? ", two strobes" : "");
+    string name = "first";
+    string where;
     bit [31:0] range_fail, value;
     bit [127:0] entry;
     bit update;
@@ -102,6 +100,10 @@
     longint s;
     string unsent;
 
+    if (disc) name = "discovery";
+    else if (kind == REALIGNED_RETRY) name = "retry";
+    where = $sformatf("pass %0d, %s:", p, name);
+    if (twice) where = $sformatf("pass %0d, %s, two strobes:", p, name);
     reg_read(REG_CNT_RANGE_FAIL, range_fail);
     if (disc) begin
       // DISCOVERY REQUEST
@@ -158,6 +160,7 @@
     if (tb_frame != f || cycle > s - 2000)
       abort_test($sformatf("%s slip for frame %0d cycle %0d set only in frame %0d cycle %0d", where, f,
                            fcycle, tb_frame, tb_fcycle));
+    if (sb.model.ref_cutoff() != 1) fail($sformatf("%s CUTOFF %0d in force, expected 1", where, sb.model.ref_cutoff()));
     realigned_strobes(s, twice);
     realigned_slips += twice ? 2 : 1;
     g = f + (twice ? 2 : 1);
@@ -188,8 +191,8 @@
           ready_cycles = int'(edges[1] - edges[0]);
         end
         if (edges.size() != 2 || ready_from != 1 || ready_cycles != (twice ? 33 : 32))
-          fail($sformatf("%s s_ntc_tready changed %0d times, low from cycle %0d after the strobe for %0d cycles, expected from 1 for %0d",
-                         where, edges.size(), ready_from, ready_cycles, twice ? 33 : 32));
+          fail($sformatf("%s s_ntc_tready low from cycle %0d after the strobe for %0d cycles in %0d edges, expected %s",
+                         where, ready_from, ready_cycles, edges.size(), twice ? "1, 33 and 2" : "1, 32 and 2"));
       end
     end
 
@@ -238,10 +241,9 @@
     flag_expect(FL_RANGE_FAIL, 1'b0, "RANGE_FAIL");
     flag_expect(FL_SLIP, 1'b1, "SLIP");
     if (sb.errors != mismatches) fail($sformatf("%s %0d scoreboard mismatches", where, sb.errors - mismatches));
-    $display("%4d  %-9s  %7d  %5d  %9d  %11d  %10d  %7d  %-22s  %10d  %10d  %5d  %8d", p, disc ? "discovery" :
-             kind == REALIGNED_RETRY ? "retry" : "first", twice ? 2 : 1, f, g, strobe_fcycle, ready_from,
-             ready_cycles, unsent, window_frame, update_frame, disc ? -1 : int'(entry[26:24]),
-             disc ? -1 : int'(entry[21:0]));
+    $display("%4d  %-9s  %7d  %5d  %9d  %11d  %10d  %7d  %-22s  %10d  %10d  %5d  %8d", p, name, twice ? 2 : 1, f,
+             g, strobe_fcycle, ready_from, ready_cycles, unsent, window_frame, update_frame,
+             disc ? -1 : int'(entry[26:24]), disc ? -1 : int'(entry[21:0]));
     reg_write(REG_FLAGS, (1 << FL_RANGED) | (1 << FL_RANGE_FAIL) | (1 << FL_SLIP));
   endtask
 
@@ -269,9 +271,11 @@
     flag_expect(FL_DEADLINE, 1'b0, "DEADLINE");
   endtask
 
-  // Ranging and discovery windows decided at a realigned cutoff whose own slip comes in its
-  // cycle. At RANGE_RETRY 1 a first window counted as an attempt would fail the ONU at once,
-  // and a retry window comes after one failed attempt at RANGE_RETRY 2.
+  // A realign at CUTOFF 1 brings the cutoff of its new frame in frame cycle 1, the cycle in
+  // which its slip takes effect. That slip belongs to the time before the cutoff, so the
+  // ranging or discovery window decided there must stay. At RANGE_RETRY 1 a first window
+  // counted as an attempt would fail the ONU at once, and a retry window comes after one
+  // failed attempt at RANGE_RETRY 2.
   task automatic test_range_slip_realign();
     realigned_start();
     realigned_pass(0, REALIGNED_FIRST, 1'b0, 20000, 123457);
