@@ -1079,6 +1079,7 @@ module tb_top;
 `include "realign_deadline.sv"
 `include "range_slip.sv"
 `include "range_slip_realign.sv"
+`include "range_slip_twice.sv"
 `include "cutoff_drain.sv"
 `include "admission_pinned.sv"
 `include "cutoff_swap.sv"
@@ -1100,7 +1101,7 @@ module tb_top;
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
                            "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
                            "realign_deadline", "range_slip", "cutoff_drain", "admission_pinned",
-                           "cutoff_swap", "range_slip_realign"};
+                           "cutoff_swap", "range_slip_realign", "range_slip_twice"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1171,6 +1172,7 @@ module tb_top;
   `PK_TEST(admission_pinned)
   `PK_TEST(cutoff_swap)
   `PK_TEST(range_slip_realign)
+  `PK_TEST(range_slip_twice)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
