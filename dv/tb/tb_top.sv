@@ -1079,6 +1079,8 @@ module tb_top;
 `include "realign_twice.sv"
 `include "realign_deadline.sv"
 `include "range_slip.sv"
+`include "range_slip_realign.sv"
+`include "range_slip_twice.sv"
 `include "cutoff_drain.sv"
 `include "admission_pinned.sv"
 `include "cutoff_swap.sv"
@@ -1100,7 +1102,7 @@ module tb_top;
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
                            "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
                            "realign_deadline", "range_slip", "cutoff_drain", "admission_pinned",
-                           "cutoff_swap", "drift_midburst"};
+                           "cutoff_swap", "drift_midburst", "range_slip_realign", "range_slip_twice"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1171,6 +1173,8 @@ module tb_top;
   `PK_TEST(admission_pinned)
   `PK_TEST(cutoff_swap)
   `PK_TEST(drift_midburst)
+  `PK_TEST(range_slip_realign)
+  `PK_TEST(range_slip_twice)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
