@@ -166,10 +166,9 @@ Verification gaps
   (STALE_FRAMES 64), so these slips meet short runs of polls, whose maps end
   well before those of a backlogged run. realign_backlog turns aging off and
   realigns at CUTOFF 1 against backlogged runs.
-- A slip in the cycle of a realigned cutoff, which must leave that cutoff's
-  window in place, is not tested, and its handling rests on reading the RTL.
-  range_slip meets first ranging windows at RANGE_RETRY 1 and retry windows
-  at RANGE_RETRY 2, and unit_range meets a discovery window.
+- range_slip_realign slips in the cycle of a realigned cutoff at CUTOFF 1
+  and finds that cutoff's first ranging, retry or discovery window left in
+  place. CUTOFF 0 and backlogged runs are not tested with it.
 
 Weaknesses
 ----------

@@ -101,7 +101,8 @@ scoreboard still compares every record and strobe with the model.
    * - Discovery, ranging and drift correction
      - range_short
      - range_drift, range_max, range_again, range_log, range_rst,
-       range_split, range_frame_end, range_slip
+       range_split, range_frame_end, range_slip, range_slip_realign,
+       range_slip_twice
    * - Suspension, missing bursts, unmatched delimiters and rogue energy
      - drift_window, rogue_early
      - drift_window, drift_midburst, mon_dense
@@ -598,6 +599,24 @@ from what the block saw.
        RANGE_FAIL unchanged, and the slip then meets the cutoff of frame F + 3
        that decides the retry window, with the same checks from there on
        (both builds, long list)
+   * - range_slip_realign
+     - four passes at CUTOFF 1 (a first window with an earlier one
+       outstanding, a retry at RANGE_RETRY 2, a discovery window, a first
+       window with EqD 0). A strobe out of place realigns, so the new
+       frame's cutoff falls in the cycle of its own slip. The strobe cycle
+       and, in the full build, the 32 low cycles of ``s_ntc_tready`` are
+       measured at the ports. The window decided at that cutoff must be the
+       only window record of maps g + 2 to g + 6, in map g + 2, with the EqD
+       update in map g + 6 and the context in service. RANGE_FAIL is
+       unchanged, and DISC_LOG and every record and strobe match the model
+       (both builds, long list)
+   * - range_slip_twice
+     - the same with a second strobe one cycle after the first, so that two
+       cutoffs come in consecutive cycles. The first realigned cutoff's
+       window is cancelled and the second's is left in place, with 33 low
+       cycles of ``s_ntc_tready``. It fails on the release RTL (Known
+       issues) and stands in ``dv/known_failures.list`` (both builds, long
+       list)
 
 Directed cases of the second review
 -----------------------------------
