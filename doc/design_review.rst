@@ -15,7 +15,7 @@ proofs are the folders under ``dv/formal`` and mutants the rows of
 ``dv/mutants.tsv``. We looked up every cover below on the release tree and
 read the RTL of each fix far enough to tell that its cover checks what the row
 says. No test was run for this check. The runs that have passed on the
-release RTL, and those still pending, are given in Known issues.
+release RTL are given in Known issues.
 
 Findings
 --------
@@ -538,8 +538,8 @@ of V12 is narrowed by V14.
        pk_map checker (one access a cycle per macro in ``a_rec_one_port`` and
        ``a_burst_one_port``, no read of a row not yet written in
        ``a_rd_written``, no row write to a closed slot in
-       ``a_row_write_open``), mutant rows M79 and M80 of unit_map (the
-       run of the whole table on the release RTL is pending),
+       ``a_row_write_open``), mutant rows M13, M79 and M80 of unit_map,
+       killed in ``make mutants`` of the release RTL,
        map_deadline (long list), ``make pnr UNIT=pk_map`` (Implementation
        notes)
    * - V24

@@ -666,8 +666,9 @@ CI time
 -------
 
 ``bash .ci/run`` installs what it needs and then runs the steps below. The
-times are from one run on a machine with 8 cores, except the mutant table,
-which was timed in a run of its own.
+times are those the script prints in one run on a clean clone with an empty
+``HOME``, on a machine with 8 cores. Two single-test simulations of other
+work ran beside it.
 
 .. list-table::
    :header-rows: 1
@@ -677,22 +678,24 @@ which was timed in a run of its own.
      - Wall time
    * - Lint, both builds
      - ``make lint BUILD=full``, ``make lint BUILD=min``
-     - 3 s and 2 s
+     - 3 s and 3 s
    * - Elaboration, both builds
      - ``make elab BUILD=full``, ``make elab BUILD=min``
      - 4 s and 3 s
    * - Proofs, 2 jobs
      - ``make formal FORMAL_JOBS=2``
-     - 101 s
+     - 89 s
    * - CI list of both builds with the coverage report, 8 jobs
      - ``make coverage JOBS=8``
-     - 627 s
+     - 807 s
    * - Start from X, RTL
      - ``make xcheck``
-     - 27 s
+     - 29 s
    * - Mutant table with its proofs, 8 jobs
      - ``make mutants JOBS=8``
-     - 663 s
+     - 812 s
 
-The steps add up to 1,430 s (24 min) without the package installs. A whole
-run of ``.ci/run`` has not been timed on the release RTL.
+The whole run took 1,750 s (29 min 10 s), against the half hour aimed at.
+The CI list runs only instrumented, in the coverage step, so lint,
+elaboration and the CI list took 829 s (13 min 49 s) against the ten minutes
+aimed at for them.

@@ -10,24 +10,31 @@ reported without failing it.
 Failing tests
 -------------
 
-No test of the CI list or the long list is known to fail, and
-``dv/known_failures.list`` holds no test. The CI list of both builds passed
-whole on the release RTL in ``make coverage JOBS=8`` (CI time in the
-implementation notes). The long list has not run whole on it (below). These
-runs passed on the release RTL one at a time, by name: smoke,
-map_backpressure, strobe_cross, commit_traffic, cutoff_drain,
-realign_deadline, map_deadline, rotation_512, strobe_short and realign_twice
-in both builds, saturate_64 (seed 7) in the full build, and admission_pinned
-and cutoff_swap (seeds 1 and 2) in both builds. All of these runs came before
-the pk_map checker gained ``a_row_write_open``.
+range_slip_twice fails in both builds (seeds 1 and 2) and stands in
+``dv/known_failures.list``. It puts two frame strobes out of place in
+consecutive cycles (s and s + 1) at CUTOFF 1, so that the two realigned
+cutoffs come in consecutive cycles. The windows of those cutoffs come out as
+specified, but ``a_no_overflow`` of the pk_mon list checker fires in the
+window frame. In a diagnostic run that did not stop at assertions, a later
+delivered frame got no strobes (``a_delivered_not_passed`` in pk_brx) and
+later maps carried ranging window records for an ONU already in service.
+This is a lost-strobe and map fault of the release RTL, so this revision is
+not a release. The cause has not been traced. pk_rpt and pk_plan both assume
+that two cutoffs never come in consecutive cycles (Weaknesses), which this
+stimulus breaks.
+
+@@LONGLIST
 
 Missed targets and checks not run
 ---------------------------------
 
-RESULT PENDING: ``bash .ci/run`` on a clean clone of the release, for its result and its wall time against the half hour aimed at.
-
-RESULT PENDING: ``make mutants JOBS=8``, the whole mutant table on the release RTL, the first since ``a_row_write_open`` was added to the pk_map checker to kill M80.
-
+- The CI run passed in 1,750 s (29 min 10 s) on a clean clone with an empty
+  ``HOME`` (CI time in the implementation notes), inside the half hour aimed
+  at for the whole run. The ten minutes aimed at for lint, elaboration and
+  the CI list are missed: the list runs only instrumented for coverage, and
+  these steps took 829 s, of which the instrumented list took 807 s. A run
+  of the list without coverage would repeat every simulation, so CI does not
+  make one.
 - Two paths of pk_map run between units without a register. The
   ``stat_ring_rd_gnt`` output depends on the ``rec_valid`` and ``map_close``
   inputs in the same cycle, through the ring port arbitration (a row write

@@ -733,7 +733,8 @@ behind the RTL, and ``scripts/mutant_apply.py`` then finds the line by its
 text, which must occur once in the file. A survivor gets a new test, a proof of equivalence or a written
 waiver in ``dv/mutants_waived.list``, which allows at most two. The table
 holds 52 rows.
-MUTANT RESULT PENDING.
+In ``make mutants JOBS=8`` of the release RTL, in ``bash .ci/run``, 42 rows
+were killed and the other ten proved equivalent.
 ``dv/mutants_equivalent.list`` names ten rows with their proofs (M11, M12,
 M16, M21, M42, M70, M71, M73, M74 and M78), and ``dv/mutants_waived.list`` and
 ``dv/mutants_open.list`` hold no row.

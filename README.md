@@ -103,13 +103,13 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 compared over 55 maps) | `make test` (strobe_cross) |
 | Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=3` (mon_dense) |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
-| CI list | every test passes | @@CILIST | `make coverage JOBS=8` (in `bash .ci/run`) |
+| CI list | every test passes | 50 of 50 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Long list, both builds | every run passes | 65 of 65: 61 in one run (2,571 s with 3 jobs), and admission_pinned and cutoff_swap of both builds, which joined the list after it, by name | `make test-long-both JOBS=3`, `make test-long TEST=<name> BUILD=<build>` |
-| Line and branch coverage, CI list of both builds | 90% | @@COV | `make coverage JOBS=8` (in `bash .ci/run`) |
-| Mutants | 30 faults, at most two waived | @@MUT | `make mutants JOBS=8` (in `bash .ci/run`) |
-| Proofs of the common cells, queues and event rules | every proof closed | @@FORMAL | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
-| Start from X, RTL in Icarus, every control output known after reset | | @@XCHECK | `make xcheck` (in `bash .ci/run`) |
-| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | @@CITIME | `bash .ci/run` |
+| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,909 of 3,914), 99.6% of branches (4,756 of 4,774), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
+| Mutants | 30 faults, at most two waived | 52 rows: 42 killed, 10 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
+| Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
+| Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
+| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 1,750 s (29 min 10 s). Lint, elab and the instrumented CI list took 829 s against the ten minutes aimed at for them (known issues) | `bash .ci/run` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +253.3 ps / +896.6 ps | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | | 0.0 ps / -2.3 ps on 81 register-file pins, which every unit layout repairs | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.7 ps / +100.2 ps | `make synth` |
