@@ -649,6 +649,10 @@ the same netlist and checks every valid, ready, strobe, irq and AXI response
 output in every cycle after reset. ``make xcheck`` runs that testbench on the
 RTL for 20,000 ``clk`` cycles in CI.
 
+The results below are of the netlist of ``make synth SYNTH_HIERARCHICAL=1``,
+given with ``NETLIST=build/synth/flow/results/asap7/pk_top/base/1_2_yosys.v``
+of that run.
+
 .. list-table::
    :header-rows: 1
 

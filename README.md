@@ -6,7 +6,9 @@ each 125 us frame of 100,000 upstream words, and fires the burst-receiver
 strobes on their words. Verilog-2005 RTL for a 533.33 MHz scheduler clock on
 ASAP7, with a 200 MHz AXI4-Lite control port.
 
-Version 1.0 (VERSION register 0x00010000).
+Version 1.0 (VERSION register 0x00010000). This revision is not a release:
+two frame strobes out of place in consecutive cycles at CUTOFF 1 lose
+strobes and corrupt later maps (range_slip_twice, `doc/known_issues.rst`).
 
 ```text
                   +--------------------------------------------------------------+
@@ -88,7 +90,8 @@ for software.
 
 ## Measured results
 
-Every figure is of this revision and names the make target that measured it.
+Every figure is of the RTL of this revision and names the make target that
+measured it.
 Synthesis and layout figures per unit are in `doc/implementation.rst`.
 
 | Figure | Target | Measured | Make target |
@@ -115,8 +118,8 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.7 ps / +100.2 ps | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, fast corner | 0 ps or more | +1,755.6 ps / +48.9 ps | `make synth` |
 | Standard cells and macros | | 281,801 cells (45,690 flops), 116 macros, 97,242 um2 (38,812 um2 of cells) | `make synth` |
-| Netlist under a top-level test | passes | strobe_short passes, 144 strobes on their words, 0 scoreboard errors | `make gate` |
-| Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles, pass | `make xcheck-gate` |
+| Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth SYNTH_HIERARCHICAL=1`, 144 strobes on their words, 0 scoreboard errors | `make gate` |
+| Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles on the same netlist, pass | `make xcheck-gate` |
 | Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | @@PNR | `make pnr UNIT=<unit>` |
 
 ## Known issues
