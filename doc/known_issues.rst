@@ -23,7 +23,9 @@ not a release. The cause has not been traced. pk_rpt and pk_plan both assume
 that two cutoffs never come in consecutive cycles (Weaknesses), which this
 stimulus breaks.
 
-@@LONGLIST
+Every other test passes. ``make test-long-both JOBS=4`` passed 70 of the 72
+runs of the long list in 1,416 s, and the CI list of both builds passed 50 of
+50 in ``make coverage JOBS=8`` within ``bash .ci/run``.
 
 Missed targets and checks not run
 ---------------------------------

@@ -123,11 +123,9 @@ scoreboard still compares every record and strobe with the model.
      - min_options, notice_short
      - min_options
 
-On the release RTL, ``make test-long-both JOBS=3`` passed 61 of 61 runs in
-2,571 s. admission_pinned and cutoff_swap joined the long list of both builds
-after that run and passed in each build with ``make test-long TEST=<name>``.
-The full-build run of min_options joined the long list at the same time and is
-not in that count.
+On the release RTL, ``make test-long-both JOBS=4`` passed 70 of the 72 runs
+of the long list in 1,416 s. range_slip_twice fails in both builds and stands
+in ``dv/known_failures.list`` (Known issues).
 
 The simulator build and each top-level test print their wall and CPU time,
 and the list run repeats them in its result lines. Most of the CI time is the

@@ -99,15 +99,15 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=7` |
 | Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
 | Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test-long-both JOBS=3` (share_1024) |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test-long-both JOBS=4` (share_1024) |
 | Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,656 | `make test-long TEST=map_deadline` |
 | Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test-long TEST=map_deadline` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared over 175 maps) | `make test TEST=range_drift` |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 compared over 55 maps) | `make test` (strobe_cross) |
-| Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=3` (mon_dense) |
+| Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=4` (mon_dense) |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
 | CI list | every test passes | 50 of 50 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
-| Long list, both builds | every run passes | 65 of 65: 61 in one run (2,571 s with 3 jobs), and admission_pinned and cutoff_swap of both builds, which joined the list after it, by name | `make test-long-both JOBS=3`, `make test-long TEST=<name> BUILD=<build>` |
+| Long list, both builds | every run passes | 70 of 72 passed in 1,416 s with 4 jobs. range_slip_twice fails in both builds (known issues) | `make test-long-both JOBS=4` |
 | Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,909 of 3,914), 99.6% of branches (4,756 of 4,774), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Mutants | 30 faults, at most two waived | 52 rows: 42 killed, 10 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
