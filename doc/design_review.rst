@@ -69,9 +69,8 @@ Findings
      - The loop is precompute and select: one subtract whose sign picks the
        result.
      - ``make pnr UNIT=pk_dba``: routed with no DRC violation, setup slack
-       +259.4 ps at WC and +858.9 ps at BC, hold slack +8.8 ps and +12.6 ps.
-       The layout was made from RTL that Yosys proved equivalent to the
-       release pk_dba (Layout in the implementation notes). ``make synth``:
+       +360.5 ps at WC and +904.1 ps at BC, hold slack +9.3 ps and +10.9 ps.
+       ``make synth``:
        the worst setup path into u_dba at WC has +400.9 ps
    * - R5
      - A 6-bit share lost up to W/64 words, so 1,024 saturated allocations

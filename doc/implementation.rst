@@ -528,16 +528,16 @@ number of threads of the run.
      - 0
      - 130 min, 4 threads
    * - pk_dba
-     - 27,968
+     - 27,596
      - 8
-     - 4,461 / 2,247
+     - 4,443 / 2,247
      - 42%
-     - +259.4 ps
-     - +8.8 ps
-     - +858.9 ps
-     - +12.6 ps
+     - +360.5 ps
+     - +9.3 ps
+     - +904.1 ps
+     - +10.9 ps
      - 0
-     - 92 min, 3 threads
+     - 38 min, 3 threads
    * - pk_range, 48 ONUs
      - 35,328
      - 1
@@ -575,10 +575,9 @@ number of threads of the run.
 ``scripts/equiv_rev.sh <revision> <unit> <build dir>`` proves with Yosys that
 a unit, elaborated as the synthesis step of the flow does and with its macros
 as black boxes, gives the same outputs and macro inputs at another revision
-as in the working tree, from equal register states. Two rows were not laid
-out from the release sources themselves. pk_dba and the reduced pk_mon were
-laid out before the write-mask option of the RAM wrappers, and this script
-proves both equivalent to the release.
+as in the working tree, from equal register states. The reduced pk_mon was
+laid out from sources before the write-mask option of the RAM wrappers, and
+this script proves it equivalent to the release.
 
 Reduced units
 -------------
