@@ -19,9 +19,15 @@ window frame. In a diagnostic run that did not stop at assertions, a later
 delivered frame got no strobes (``a_delivered_not_passed`` in pk_brx) and
 later maps carried ranging window records for an ONU already in service.
 This is a lost-strobe and map fault of the release RTL, so this revision is
-not a release. The cause has not been traced. pk_rpt and pk_plan both assume
-that two cutoffs never come in consecutive cycles (Weaknesses), which this
-stimulus breaks.
+not a release. A trace puts the cause in pk_map, which frees the ring slot of
+frame N - 2 only in frame cycle 0 of frame N. A frame entered by a realign
+has no frame cycle 0, so it frees no slot. Here the slot of a frame that the
+slip had marked dead kept its 3-bit tag, which is also that of the frame
+eight later, and pk_brx took that stale slot for the later frame, skipped it
+and came back to read the current map again every 9 cycles until the monitor
+list overflowed. The same stale slot arises in realign_twice, where the
+backlogged maps keep pk_brx behind and hide it. A fix must free the slots
+behind at every frame start, including one entered by a realign.
 
 Every other test passes. ``make test-long-both JOBS=4`` passed 70 of the 72
 runs of the long list in 1,416 s, and the CI list of both builds passed 50 of
