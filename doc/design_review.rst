@@ -567,6 +567,18 @@ of V12 is narrowed by V14.
        the framer and taken in or just before the DEADLINE cycle;
        map_late_none: no map opened), unit_map (every DEADLINE event
        against the undelivered frames)
+   * - V26
+     - Two frame strobes out of place in consecutive cycles at CUTOFF 1 give
+       two realigned cutoffs in consecutive cycles. pk_map frees the slot of
+       frame N - 2 only in frame cycle 0 of frame N, which a realigned frame
+       lacks, so a dead slot keeps a tag that pk_brx takes for the frame
+       eight later. Strobes are lost and the monitor list overflows.
+     - serious
+     - None in this revision (Known issues). The fix is to free the slots
+       two to four frames behind at every frame start, a realigned one
+       included.
+     - range_slip_twice (long list, both builds), which fails and stands in
+       ``dv/known_failures.list``
 
 
 Budgets checked by the review
