@@ -208,8 +208,8 @@ Findings from verification
 --------------------------
 
 Verification found the cases below in the design as built. Every fix below is
-in the release RTL except that of V10, whose RAM was replaced by V23. The fix
-of V12 is narrowed by V14.
+in the RTL of this revision except that of V10, whose RAM was replaced by
+V23, and V26, which has no fix yet. The fix of V12 is narrowed by V14.
 
 .. list-table::
    :header-rows: 1

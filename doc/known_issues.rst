@@ -4,7 +4,7 @@ Known issues
 Each entry is a target not met, a check not run, a test that fails or a
 weakness found by reasoning or by a probe, with its reason. Every entry is of
 version 1.0, the RTL with V1 to V25 of the design review (V26 has no fix yet). A failing test
-would also stand in ``dv/known_failures.list``, so that it runs in CI and is
+also stands in ``dv/known_failures.list``, so that it runs in CI and is
 reported without failing it.
 
 Failing tests
