@@ -550,16 +550,16 @@ number of threads of the run.
      - 0
      - 50 min, 3 threads
    * - pk_mon, DEPTH 32
-     - 31,146
+     - 30,752
      - 5
-     - 4,282 / 643
+     - 4,263 / 643
      - 41%
-     - +339.3 ps
-     - +13.7 ps
-     - +904.7 ps
-     - +13.9 ps
+     - +194.2 ps
+     - +10.8 ps
+     - +836.3 ps
+     - +11.3 ps
      - 0
-     - 74 min, 4 threads
+     - 35 min, 4 threads
    * - pk_csr, 4 slots
      - 47,410
      - 18
@@ -575,9 +575,7 @@ number of threads of the run.
 ``scripts/equiv_rev.sh <revision> <unit> <build dir>`` proves with Yosys that
 a unit, elaborated as the synthesis step of the flow does and with its macros
 as black boxes, gives the same outputs and macro inputs at another revision
-as in the working tree, from equal register states. The reduced pk_mon was
-laid out from sources before the write-mask option of the RAM wrappers, and
-this script proves it equivalent to the release.
+as in the working tree, from equal register states.
 
 Reduced units
 -------------
@@ -607,7 +605,7 @@ test range_search_48.
      - 64 list entries
      - 32 entries
      - ``VERILOG_TOP_PARAMS = DEPTH 32``
-     - 31,146
+     - 30,752
    * - pk_csr
      - 32 pinned slots
      - 4 slots

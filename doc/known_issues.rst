@@ -53,10 +53,6 @@ Missed targets and checks not run
   with ideal wires (worst ``clk`` setup slack of the block +253.3 ps at WC),
   and the unit layout of pk_map times them only against the assumed port
   budgets, so no layout has timed them with real wires.
-- The layout of the reduced pk_mon was not run on the release RTL, for lack
-  of time. It was made from sources that differ from the release only in the
-  write-mask option of the RAM wrappers, and ``scripts/equiv_rev.sh`` proves
-  the unit equivalent to the release (Layout in the implementation notes).
 - Layout run times come from a machine running simulations, synthesis and
   other layouts at the same time, not from a quiet one. pk_tbase took 31 min
   with 2 threads beside them, against about 5 min on an idle machine.

@@ -120,7 +120,7 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Standard cells and macros | | 281,801 cells (45,690 flops), 116 macros, 97,242 um2 (38,812 um2 of cells) | `make synth` |
 | Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth SYNTH_HIERARCHICAL=1`, 144 strobes on their words, 0 scoreboard errors | `make gate` |
 | Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles on the same netlist, pass | `make xcheck-gate` |
-| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | 12 of 12 routed with 0 DRC violations and no negative slack, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +58.6 ps (pk_map, WC), worst hold slack +3.7 ps (pk_ctx, WC). The reduced pk_mon was laid out from sources proved equivalent to this RTL (known issues) | `make pnr UNIT=<unit>` |
+| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | 12 of 12 routed with 0 DRC violations and no negative slack, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +58.6 ps (pk_map, WC), worst hold slack +3.7 ps (pk_ctx, WC). | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
