@@ -107,7 +107,8 @@ module pk_csr_axil (
   wire [`PK_AXIL_DW-1:0] wr_data = w_have_reg ? wdata_reg : s_axil_wdata;
   wire                   wr_strb_ok = w_have_reg ? wstrb_ok_reg : (s_axil_wstrb == 4'hF);
 
-  // Payload held from start until the next access; the clk side samples it at take.
+  // Payload held from start until the next access. The clk side samples it at take, which can
+  // come after s_axil_aresetn has fallen, so no payload register is reset.
   reg                    pl_write_reg;
   reg  [`PK_AXIL_AW-1:0] pl_addr_reg;
   reg  [`PK_AXIL_DW-1:0] pl_wdata_reg;
@@ -120,26 +121,23 @@ module pk_csr_axil (
 
   always @(posedge s_axil_aclk) begin
     if (arst) begin
-      state_reg    <= X_IDLE;
-      aw_have_reg  <= 1'b0;
-      w_have_reg   <= 1'b0;
-      bvalid_reg   <= 1'b0;
-      rvalid_reg   <= 1'b0;
-      bresp_reg    <= RESP_OKAY;
-      rresp_reg    <= RESP_OKAY;
-      pl_write_reg <= 1'b0;
+      state_reg   <= X_IDLE;
+      aw_have_reg <= 1'b0;
+      w_have_reg  <= 1'b0;
+      bvalid_reg  <= 1'b0;
+      rvalid_reg  <= 1'b0;
+      bresp_reg   <= RESP_OKAY;
+      rresp_reg   <= RESP_OKAY;
     end else begin
       case (state_reg)
         X_IDLE: begin
           if (ar_take) begin
-            pl_write_reg <= 1'b0;
-            state_reg    <= X_START;
+            state_reg <= X_START;
           end else if (wr_go) begin
             aw_have_reg <= 1'b0;
             w_have_reg  <= 1'b0;
             if (wr_strb_ok) begin
-              pl_write_reg <= 1'b1;
-              state_reg    <= X_START;
+              state_reg <= X_START;
             end else begin
               bresp_reg  <= RESP_SLVERR;
               bvalid_reg <= 1'b1;
@@ -186,8 +184,11 @@ module pk_csr_axil (
       wdata_reg    <= s_axil_wdata;
       wstrb_ok_reg <= (s_axil_wstrb == 4'hF);
     end
-    if ((state_reg == X_IDLE) && ar_take) pl_addr_reg <= s_axil_araddr;
-    else if ((state_reg == X_IDLE) && wr_go) begin
+    if ((state_reg == X_IDLE) && ar_take) begin
+      pl_write_reg <= 1'b0;
+      pl_addr_reg  <= s_axil_araddr;
+    end else if ((state_reg == X_IDLE) && wr_go) begin
+      pl_write_reg <= 1'b1;
       pl_addr_reg  <= wr_addr;
       pl_wdata_reg <= wr_data;
     end

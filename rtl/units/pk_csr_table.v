@@ -89,6 +89,18 @@ module pk_csr_table (
 
   wire is_tbl_data = (reg_word[9:2] == 8'h31);
   wire win_sh = (win_state_reg == W_SH) && !chk_busy;
+  wire win_sh_gnt = win_sh && (sla_sh_gnt || onu_sh_gnt);
+
+  // The commit check reads through the same shadow ports and read pipeline, so the window
+  // tracks its own read and takes the data only in the cycle that read returns.
+  reg [2:0] win_sh_pipe_reg;
+  wire win_sh_valid = win_sh_pipe_reg[2];
+
+  always @(posedge clk) begin
+    if (rst) win_sh_pipe_reg <= 3'd0;
+    else win_sh_pipe_reg <= {win_sh_pipe_reg[1:0], win_sh_gnt && !win_write_reg};
+  end
+
   wire sla_sh_en = chk_busy ? chk_sla_rd_en : (win_sh && (win_table_reg == 3'd0));
   wire onu_sh_en = chk_busy ? chk_onu_rd_en : (win_sh && (win_table_reg == 3'd1));
   wire sla_win_rd = (win_state_reg == W_ACT) && !win_table_reg[0];
@@ -145,11 +157,10 @@ module pk_csr_table (
           end else if (onu_win_valid) win_state_reg <= W_DONE;
         end
         W_SH: begin
-          if (win_write_reg && (sla_sh_gnt || onu_sh_gnt)) win_state_reg <= W_DONE;
-          else if (sla_sh_gnt || onu_sh_gnt) win_state_reg <= W_SH_WAIT;
+          if (win_sh_gnt) win_state_reg <= win_write_reg ? W_DONE : W_SH_WAIT;
         end
         W_SH_WAIT: begin
-          if (sla_sh_rd_valid || onu_sh_rd_valid) win_state_reg <= W_DONE;
+          if (win_sh_valid) win_state_reg <= W_DONE;
         end
         W_DBG: begin
           if (dbg_ack) begin
@@ -176,8 +187,9 @@ module pk_csr_table (
       if ((win_state_reg == W_ACT_WAIT) && onu_win_valid && !win_write_reg) begin
         tbl_data_reg <= {64'd0, onu_rd_data};
       end
-      if ((win_state_reg == W_SH_WAIT) && sla_sh_rd_valid) tbl_data_reg <= sla_sh_rd_data;
-      if ((win_state_reg == W_SH_WAIT) && onu_sh_rd_valid) tbl_data_reg <= {64'd0, onu_sh_rd_data};
+      if ((win_state_reg == W_SH_WAIT) && win_sh_valid) begin
+        tbl_data_reg <= win_table_reg[0] ? {64'd0, onu_sh_rd_data} : sla_sh_rd_data;
+      end
       if ((win_state_reg == W_DBG) && dbg_ack) begin
         tbl_data_reg <= win_table_reg[0] ? {64'd0, dbg_rdata[63:0]} : dbg_rdata;
       end
