@@ -749,7 +749,6 @@ module pk_top #(
       .rst(rst),
       .sys_ready(sys_ready),
       .tb_frame(tb_frame),
-      .tb_fcyc(tb_fcyc),
       .tb_l0_tag(tb_l0_tag),
       .tb_l0_word(tb_l0_word),
       .tb_deadline(tb_deadline),

@@ -6,7 +6,6 @@ module pk_map (
     input  wire                    rst,
     input  wire                    sys_ready,
     input  wire [ `PK_FRAME_W-1:0] tb_frame,
-    input  wire [  `PK_FCYC_W-1:0] tb_fcyc,
     input  wire [   `PK_TAG_W-1:0] tb_l0_tag,
     input  wire [  `PK_WORD_W-1:0] tb_l0_word,
     input  wire                    tb_deadline,
@@ -112,7 +111,6 @@ module pk_map (
   reg ev_sent_reg;
   reg ev_abort_reg;
   reg ev_deadline_reg;
-  reg fcyc_zero_reg;
 
   // ABORT POINT OF THE QUEUE HEAD
   reg [1:0] hit_slot_reg;
@@ -353,9 +351,19 @@ module pk_map (
   end
 
   // SLOT TABLE
-  wire fstart = (tb_fcyc == {`PK_FCYC_W{1'b0}}) && !fcyc_zero_reg;
-  wire [1:0] free_slot = tb_frame[1:0] + 2'd2;
-  wire [`PK_TAG_W-1:0] free_tag = tb_frame[`PK_TAG_W-1:0] - 3'd2;
+  // A slot two to four frames behind tb_frame and out of the send queue is
+  // freed in every cycle, not only at a frame start, because a frame entered
+  // by a realign has no cycle 0 and a map can leave the queue after its frame
+  // has begun. A slot left with its tag would be taken for the frame eight later.
+  wire [3:0] stale;
+
+  genvar t;
+  generate
+    for (t = 0; t < 4; t = t + 1) begin : g_stale
+      wire [`PK_TAG_W-1:0] behind = tb_frame[`PK_TAG_W-1:0] - tag_reg[t];
+      assign stale[t] = (behind >= 3'd2) && (behind <= 3'd4);
+    end
+  endgenerate
   wire [1:0] dl_slot = tb_frame[1:0] + 2'd2;
   wire [`PK_TAG_W-1:0] dl_tag = tb_frame[`PK_TAG_W-1:0] + 3'd2;
   wire abort_start = (ser_state_reg == T_IDLE) && head_ready && head_abort;
@@ -381,20 +389,14 @@ module pk_map (
       end
       closed_reg <= 4'd0;
       queued_reg <= 4'd0;
-      fcyc_zero_reg <= 1'b0;
     end else begin
-      fcyc_zero_reg <= (tb_fcyc == {`PK_FCYC_W{1'b0}});
-
-      // Free a slot two frames after its own, unless it still waits to be sent.
-      if (fstart && (tag_reg[free_slot] == free_tag) && !queued_reg[free_slot]) begin
-        state_reg[free_slot] <= SL_EMPTY;
-      end
-
-      if (tb_slip) begin
-        for (s = 0; s < 4; s = s + 1) begin
-          if (state_reg[s] == SL_PLANNED || state_reg[s] == SL_SENT) begin
-            state_reg[s] <= SL_DEAD;
-          end
+      // Free after the slip marking, so a slip cycle frees as well.
+      for (s = 0; s < 4; s = s + 1) begin
+        if (tb_slip && (state_reg[s] == SL_PLANNED || state_reg[s] == SL_SENT)) begin
+          state_reg[s] <= SL_DEAD;
+        end
+        if (stale[s] && !queued_reg[s]) begin
+          state_reg[s] <= SL_EMPTY;
         end
       end
 
