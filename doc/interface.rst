@@ -127,11 +127,15 @@ then:
 - ``m_map_tvalid`` is 0 and every strobe output is 0;
 - the AXI slave accepts no access (AWREADY, WREADY and ARREADY stay 0).
 
-While ``rst`` is high the same holds from the first ``clk`` edge of the reset on. The AXI slave learns of the end of the
-sweep through a synchronizer, so it starts accepting a few ``s_axil_aclk``
-cycles after the stream ports open (at most 24 ``clk`` cycles later). After the sweep every table and context
-reads as zero, so every ONU and allocation is disabled and the block sends empty
-maps (header and trailer only) for each frame it plans.
+While ``rst`` is high the same holds from the first ``clk`` edge of the reset
+on, except for the AXI slave. The slave learns of ``rst`` through the
+synchronizer that carries READY, so it can still accept an access at any of the
+first three rising edges of ``s_axil_aclk`` after that ``clk`` edge, but at
+none later. Such an access is not applied. In the same way the slave starts
+accepting a few ``s_axil_aclk`` cycles after the stream ports open at the end
+of the sweep (at most 24 ``clk`` cycles later). After the sweep every table and
+context reads as zero, so every ONU and allocation is disabled and the block
+sends empty maps (header and trailer only) for each frame it plans.
 
 No flop or RAM needs a power-up value. After ``rst`` has been high and
 ``s_axil_aresetn`` low for a few cycles of their clocks, every valid, ready and
@@ -233,11 +237,14 @@ cycle after the strobe on, time is exactly as if word 0 had been placed in the
 given lane of the strobe cycle.
 
 - The first strobe after reset or after a slip aligns the time base: word 0 is
-  placed in the given lane of that cycle, and the frame number steps. A strobe
-  in lane 1 means phase B. A strobe in lane 0 is taken as phase A.
+  placed in the given lane of that cycle, and the frame number is set one above
+  the flywheel's. When the flywheel reached word 0 in the strobe cycle or in the
+  cycle after it, the flywheel's number stands instead. A strobe in lane 1
+  means phase B. A strobe in lane 0 is taken as phase A.
 - Each later strobe is compared with the flywheel. A strobe in the expected
   cycle and lane is **in place**. Lock (STATUS.LOCKED and the LOCK flag) is
-  declared when two consecutive strobes have been in place.
+  declared when two consecutive strobes have been in place. A missing strobe
+  neither loses lock nor breaks the count of consecutive strobes in place.
 - A strobe that is not in place is a **slip**: the time base realigns to it as
   for a first strobe, lock is lost, the SLIP flag is set and the SLIP counter
   counts. A phase C frame aligned as phase A is corrected by the next strobe in
@@ -250,10 +257,10 @@ The alignment, the in-place check and its outcome (the slip with every discard
 it causes, lock, or a missing strobe) take effect in the cycle after the strobe,
 or after the flywheel's word 0 when no strobe came. That cycle is the first of
 the new time, and a strobe in it is judged against the realigned time. An
-in-place strobe changes nothing. When a realign steps the frame number, the step
-is seen in the cycle after the strobe, which is frame cycle 1 of the new frame,
-so that frame has no frame cycle 0. A CUTOFF or DEADLINE of 0 then takes effect
-in frame cycle 1, so the frame still gets its cutoff and deadline.
+in-place strobe changes nothing. When the frame number steps at a realign, the
+step is seen in the cycle after the strobe, which is frame cycle 1 of the new
+frame, so that frame has no frame cycle 0. A CUTOFF or DEADLINE of 0 then
+takes effect in frame cycle 1, so the frame still gets its cutoff and deadline.
 
 A slip discards every frame planned before it: maps not yet fully sent are
 closed with an abort mark, no strobes fire for those frames, and the next DBA
@@ -265,8 +272,8 @@ record count of 0, which counts in MAP_ABORT. For a slip after a cutoff and
 before its map is sent, the outcome depends on how far the run has gone. The
 DEADLINE flag is not
 raised for a discarded frame. Before the first strobe the time base runs
-free from frame 0 in phase A, starting with word 0 in the first cycle after
-``rst`` falls, and maps are planned against it.
+free from frame 0 in phase A, with word 0 in the cycle after the last ``clk``
+edge at which ``rst`` is high, and maps are planned against it.
 
 Reading TIME_FRAME returns the current frame number and stores the lane-0 word
 and the frame cycle of the same cycle. TIME_WORD and TIME_CYCLE return the
@@ -284,7 +291,8 @@ During frame N the block plans frame N+2.
      - Event
    * - 0
      - Frame start. At a superframe start (frame number a multiple of 8) a
-       passed commit is swapped in.
+       passed commit is swapped in. A superframe start entered by a realign
+       swaps it like any other, and that frame is the swap frame.
    * - CUTOFF (50,000)
      - Report cutoff. The frame number N, the active tables and the
        grant-enable vector are latched for the run.
@@ -858,10 +866,10 @@ An ONU is **waiting for ranging** when its MODE is 1 and it is unranged
 (state 1), or suspended (state 4). A discovery request becomes pending when
 RANGE_CMD.DISC_NOW is written with 1, and when DISC_PERIOD is not 0 and
 at least DISC_PERIOD cutoffs have been counted since reset or since the period
-last ran out, at which point the count starts again from 0.
-There is at most one pending request, and it is cleared when its window is
-decided. The window lengths use the active values at the cutoff (EQD_MAX,
-RESP_TIME, DISC_SPREAD, QW_ALLOW, profile 0).
+last ran out, at which point the count starts again from 0. Cutoffs are
+counted only while DISC_PERIOD is not 0. There is at most one pending request,
+and it is cleared when its window is decided. The window lengths use the active
+values at the cutoff (EQD_MAX, RESP_TIME, DISC_SPREAD, QW_ALLOW, profile 0).
 
 **Placement.** The window opens at word W of frame T and its grant starts at
 word ``G = W + EW``, in frame T when G is below 100,000 and at word G - 100,000
@@ -973,9 +981,11 @@ the next window decision (candidate 1 above).
 A window is **cancelled** when a slip comes while it is outstanding, when the
 map of frame T or (with two parts) of frame T + 1 is not sent, or when a swap
 changes the table entry of its ONU. A cancelled window gives no result, counts
-no attempt and logs nothing more. After a slip or an unsent map the ONU stays
-waiting, and after a swap it follows its new entry. A cancelled discovery is
-not repeated.
+no attempt and logs nothing more. A window cancelled by a slip or an unsent
+map stops being outstanding at once. One cancelled by a swap stays outstanding
+until its result would have been taken. After a slip or an unsent map the ONU
+stays waiting, and after a swap it follows its new entry. A cancelled discovery
+is not repeated.
 
 **Drift corrections and suspension.** The arrival monitor can suspend an ONU
 (state 4, out of service from the next cutoff on) and can queue a drift
@@ -1412,7 +1422,8 @@ The **lock window** of an expected burst is the words O to C, both included.
 Its **extent** is the words R to the later of C and L. Times are compared
 with their frames, so a window may cross a frame boundary. A slip drops every
 expected burst known at that time, and only frames planned after the slip are
-monitored again.
+monitored again. A measurement given in the strobe cycle of a slip or later
+finds no burst of the frames that the slip discards, and is unmatched.
 
 For every table that the commit check accepts, each expected burst is known to
 the monitor before its word O and at least
@@ -1431,8 +1442,10 @@ to 31) the position of that bit in the word. ``phy_meas_lane`` is not used,
 because the word gives its own lane. The PHY reports a delimiter 0 to 256
 cycles after the cycle holding its word, so A lies in the frame of that cycle
 when A is at or before the cycle's last word, and in the frame before
-otherwise. The monitor takes one measurement in every cycle and never stalls
-the PHY.
+otherwise. The PHY must report delimiters in the order of their words. One
+that reorders them makes honest ONUs count unmatched delimiters and missing
+bursts, and they can be suspended at MISS_LIMIT. The monitor takes one
+measurement in every cycle and never stalls the PHY.
 
 A measurement is **matched** to the earliest expected burst (by O) whose lock
 window holds A and which can still take it. A burst takes one delimiter, its
@@ -1463,27 +1476,32 @@ count and a hold bit, all 0 after reset. With ``k`` = DRIFT_THRESH[19:16]
 
 - A drift sample of an ONU that is not held adds ``err`` to its sum and 1 to
   its count. A sample of a held ONU is discarded.
-- The sample that brings the count to N closes a block. Its mean is
-  ``m = floor(sum / N)``, and sum and count start again from 0. Samples are thus averaged in consecutive blocks
-  of N, in the order the measurements arrive.
+- The sample that brings the count to N closes a block with the mean
+  ``m = floor(sum / N)`` and holds the ONU. Samples are thus averaged in
+  blocks of N, in the order the measurements arrive.
 - If ``m > T`` or ``m < -T``, with T = DRIFT_THRESH[15:0], a **correction**
   is made. The ONU's EqD E (as held in the ONU context when the block
   closed) is replaced by ``E - m``, limited to 0 to 4,194,303, and this value
   is queued as an EqD update exactly as for ranging. It goes out in the next
-  map with room and applies from that map's frame on. The ONU is then held.
-- The hold ends, and sum and count return to 0, when the frame of a
-  delivered map carrying an EqD update for that ONU begins. This
-  happens for any EqD update of the ONU (correction, ranging or preset), held
-  or not.
+  map with room and applies from that map's frame on.
+- The accumulator restarts (sum and count 0, hold ended) a few cycles after
+  the close when no correction is made. After a correction it restarts when
+  the frame of a delivered map carrying an EqD update for that ONU begins.
+  Any EqD update of the ONU (correction, ranging or preset) restarts it in
+  this way, held or not.
 
 The sum cannot wrap when ``DRIFT_WINDOW x 2^k`` stays below 32,768, which
-firmware must ensure (the reset values give 8,192). A correction that finds
-four corrections already waiting for the update queue is dropped, the ONU is
-not held, and its accumulator goes on with the next block.
+firmware must ensure (the reset values give 8,192). Firmware must not lower k
+while an ONU is in service, because a block that already holds the new N
+samples or more closes only when its 8-bit count wraps, and its sum can wrap.
+A correction that finds four corrections already waiting for the update queue
+is dropped, and the accumulator restarts as when no correction is made.
 
 The ONU context (table 5 of the table window) shows the sum in bits 47:32,
 the missing run in 55:48, the sample count in 63:56 and the hold bit in bit
-31.
+31. From the close of a block until the accumulator restarts, the sum holds
+the block's mean with a count of 0, so a read during the hold after a
+correction shows the mean that made it.
 
 Missing bursts
 ~~~~~~~~~~~~~~
@@ -2107,10 +2125,11 @@ Resets of one domain
 
 ``rst`` alone resets the whole ``clk`` domain as described under Reset and the
 RAM sweep. Tables, contexts, flags, counters and the time base return to zero
-or their reset values and lock must be acquired again. An AXI access already
-accepted when ``rst`` rises completes with SLVERR (a read returns 0). No new
-access is accepted until the ``clk`` side has left reset and its sweep has
-ended.
+or their reset values and lock must be acquired again. An AXI access that the
+``clk`` side has not answered when ``rst`` rises completes with SLVERR (a read
+returns 0), and so does an access accepted before the slave has seen ``rst``.
+No other access is accepted until the ``clk`` side has left reset and its
+sweep has ended.
 
 ``s_axil_aresetn`` alone resets only the AXI slave and its half of the
 handshake. Registers, tables and scheduling carry on. An access in flight is
@@ -2140,6 +2159,9 @@ Meeting requests
        the swap
      - validated with the SLA entry and ONU state in force when it leaves the
        FIFO, and its H follows the frame of acceptance (Backlog estimate)
+   * - A report accepted during a run, for an ONU that enters service when the
+       map of that run is delivered
+     - validated before or after the delivery (the order is free)
    * - A report accepted exactly at the cutoff cycle
      - it is held and counts in the next frame's run
    * - A shadow write while a commit is pending
