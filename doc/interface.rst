@@ -1895,6 +1895,9 @@ write command to a read-only table answer SLVERR and do nothing. A read of the
 allocation context waits for a gap between DBA passes, so it can take up to
 about 1,500 ``clk`` cycles.
 
+A read of a shadow table given while the commit check runs waits for the check
+to end, so it can take up to about 2,000 ``clk`` cycles.
+
 A read of an active table, and a write of a shadow table, which reads the
 active entry first, wait for a cycle in which the DBA does not read that table.
 A read of an active table also waits for copy-back to end. During a run the DBA reads at most 16 SLA entries in a row (one ONU's
