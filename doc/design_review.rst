@@ -209,7 +209,7 @@ Findings from verification
 
 Verification found the cases below in the design as built. Every fix below is
 in the RTL of this revision except that of V10, whose RAM was replaced by
-V23, and V26, which has no fix yet. The fix of V12 is narrowed by V14.
+V23. The fix of V12 is narrowed by V14.
 
 .. list-table::
    :header-rows: 1
@@ -568,17 +568,52 @@ V23, and V26, which has no fix yet. The fix of V12 is narrowed by V14.
        map_late_none: no map opened), unit_map (every DEADLINE event
        against the undelivered frames)
    * - V26
-     - Two frame strobes out of place in consecutive cycles at CUTOFF 1 give
-       two realigned cutoffs in consecutive cycles. pk_map frees the slot of
-       frame N - 2 only in frame cycle 0 of frame N, which a realigned frame
-       lacks, so a dead slot keeps a tag that pk_brx takes for the frame
-       eight later. Strobes are lost and the monitor list overflows.
+     - A ring slot was freed only in frame cycle 0 of the frame two after its
+       own. A frame entered by a realign has no frame cycle 0, a slip's dead
+       marking overrode the free in the slip cycle, and a map still queued at
+       that frame start was never freed after it was sent. The slot kept its
+       3-bit tag, and pk_brx took it for the frame eight later and fired none
+       of its strobes. Three strobes out of place 400 cycles apart lost every
+       strobe of a later frame, and two in consecutive cycles at CUTOFF 1
+       also overflowed the monitor list.
      - serious
-     - None in this revision (Known issues). The fix is to free the slots
-       two to four frames behind at every frame start, a realigned one
-       included.
-     - range_slip_twice (long list, both builds), which fails and stands in
-       ``dv/known_failures.list``
+     - In every cycle pk_map frees each slot that is out of the send queue
+       and whose tag is two to four frames behind the frame number, after
+       the slip marking.
+     - slip_burst (three realigns, a slip at a frame step, a map held at the
+       framer across the frame start that frees it, each followed past the
+       tag wrap), range_slip_twice (long list, both builds), the pk_map
+       checker (``a_slot_freed``)
+   * - V27
+     - A read of a shadow table through the table window during a commit
+       check took the grant and the read data of the check's own reads on
+       the shared shadow port, so it answered OKAY with another entry (zeros
+       in the first 1,700 or so cycles of the check).
+     - medium
+     - The window asks for the shadow port only while the check is idle,
+       advances on its own grant, and takes the data in the cycle its own
+       read returns, so a check read still in flight is never taken.
+     - commit_window_read (CI list, both builds), the pk_csr checker
+   * - V28
+     - At a swap that changed the EqD of queued ONUs, an update at the head
+       of the output buffer or in the fetch pipeline left the queue as
+       unwanted and was pushed again at the back when the swap scan reached
+       its ONU, so it went out after every other queued update.
+     - medium
+     - A queued update that a swap replaces keeps its place wherever it is
+       queued, and goes out with the new value.
+     - swap_update_order, unit_range, the pk_range checker
+   * - V29
+     - ``s_axil_aresetn`` cleared the write bit of the crossing payload,
+       which the ``clk`` side samples at the take, up to 5.6 ns after the
+       request. A write whose take came after the reset edge ran as a read
+       of its address (a write to DISC_LOG popped an entry, one to TIME_FRAME
+       took a snapshot), and a take in the setup and hold window of that edge
+       could sample a changing bit.
+     - medium
+     - No payload register of the crossing is reset. The write bit loads with
+       the address and data at the start of each access.
+     - reset_axi_write
 
 
 Budgets checked by the review
