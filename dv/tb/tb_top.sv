@@ -1085,6 +1085,7 @@ module tb_top;
 `include "admission_pinned.sv"
 `include "cutoff_swap.sv"
 `include "commit_window_read.sv"
+`include "swap_update_order.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1104,7 +1105,7 @@ module tb_top;
                            "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
                            "realign_deadline", "range_slip", "cutoff_drain", "admission_pinned",
                            "cutoff_swap", "drift_midburst", "range_slip_realign", "range_slip_twice",
-                           "commit_window_read"};
+                           "commit_window_read", "swap_update_order"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1178,6 +1179,7 @@ module tb_top;
   `PK_TEST(range_slip_realign)
   `PK_TEST(range_slip_twice)
   `PK_TEST(commit_window_read)
+  `PK_TEST(swap_update_order)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
