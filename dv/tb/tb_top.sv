@@ -21,7 +21,14 @@ module tb_top;
     #(CLK_HALF_HI) clk = 1'b0;
   end
 
-  always #(ACLK_HALF) aclk = ~aclk;
+  // A test moves the edges of aclk against clk by stretching one low phase by aclk_shift.
+  int aclk_shift = 0;  // ps, taken once
+
+  always begin
+    #(ACLK_HALF + aclk_shift) aclk = 1'b1;
+    aclk_shift = 0;
+    #(ACLK_HALF) aclk = 1'b0;
+  end
 
   // DUT PORTS
   logic [11:0] s_axil_awaddr;
@@ -952,6 +959,14 @@ module tb_top;
     pop.rtt_bits[o] = 32 * sh_teq - eqd_bits;
   endfunction
 
+  // ONUs 0 to count - 1 answer discovery, with their EqDs spread evenly from 0 to eqd_max.
+  function automatic void discovery_answers(int count, int eqd_max);
+    for (int o = 0; o < count; o++) begin
+      onu_delay(o, int'((longint'(o) * eqd_max) / (count - 1)));
+      pop.disc_answer[o] = 1'b1;
+    end
+  endfunction
+
   // ONUs 0 to onus - 1 in preset mode with one loaded allocation each, measured and lit.
   task automatic monitor_population(int onus, output int ready_frame);
     int sf;
@@ -974,6 +989,19 @@ module tb_top;
     if (sb.model.onu_state[o] != state)
       fail($sformatf("ONU %0d not %s within %0d frames (model state %0d)", o, what, frames,
                      sb.model.onu_state[o]));
+  endtask
+
+  // Reads count entries of the discovery log against the model, then the empty log.
+  task automatic disc_log_expect(int count, string what);
+    bit [31:0] value;
+    bit [31:0] want;
+    for (int i = 0; i < count; i++) begin
+      want = sb.model.ref_disc_log_read();
+      reg_read(REG_DISC_LOG, value);
+      if (value != want) fail($sformatf("DISC_LOG entry %0d %s reads 0x%08h, expected 0x%08h", i, what, value, want));
+    end
+    reg_expect(REG_DISC_LOG_LEVEL, 0, 32'h3F, {"DISC_LOG_LEVEL ", what});
+    reg_expect(REG_DISC_LOG, 32'h0, 32'hFFFF_FFFF, {"DISC_LOG ", what, ", when empty"});
   endtask
 
   // Reads the ONU context and compares its EqD and state with the model.
@@ -1034,6 +1062,7 @@ module tb_top;
 `include "reset_rst.sv"
 `include "reset_axi.sv"
 `include "reset_axi_inflight.sv"
+`include "reset_axi_write.sv"
 `include "report_full.sv"
 `include "report_drop.sv"
 `include "map_backpressure.sv"
@@ -1089,6 +1118,7 @@ module tb_top;
   bit test_go = 1'b0;
   string test_names[$] = '{"saturate_64", "strobe_cross", "map_deadline", "commit_traffic",
                            "commit_flag_clear", "reset_rst", "reset_axi", "reset_axi_inflight",
+                           "reset_axi_write",
                            "report_full", "report_drop", "map_backpressure", "poll_zero",
                            "rotation_512", "surplus_capped", "share_1024", "smoke",
                            "regs_reset", "stat_counts", "min_options", "commit_records",
@@ -1121,6 +1151,7 @@ module tb_top;
   `PK_TEST(reset_rst)
   `PK_TEST(reset_axi)
   `PK_TEST(reset_axi_inflight)
+  `PK_TEST(reset_axi_write)
   `PK_TEST(report_full)
   `PK_TEST(report_drop)
   `PK_TEST(map_backpressure)

@@ -13,10 +13,7 @@
     start_up();
     eqd_max = 32 * sh_teq;
     window_config(eqd_max, 40, 12000, SPREAD, 3);
-    for (int o = 0; o < ONUS; o++) begin
-      onu_delay(o, int'((longint'(o) * eqd_max) / (ONUS - 1)));
-      pop.disc_answer[o] = 1'b1;
-    end
+    discovery_answers(ONUS, eqd_max);
     pop.meas_on = 1'b1;
     commit_ok();
     reg_write(REG_IRQ_EN, 32'h1 << FL_DISC_OVF);
@@ -86,14 +83,7 @@
     reg_count_expect(REG_CNT_DISC_OVF, 0, "DISC_OVF after the second window");
     flag_expect(FL_DISC_OVF, 1'b0, "DISC_OVF after the second window");
     if (irq !== 1'b0) fail("irq high after the second window");
-    for (int i = 0; i < FEW; i++) begin
-      want = sb.model.ref_disc_log_read();
-      reg_read(REG_DISC_LOG, value);
-      if (value != want) fail($sformatf("DISC_LOG entry %0d of the second window reads 0x%08h, expected 0x%08h", i,
-                                        value, want));
-    end
-    reg_expect(REG_DISC_LOG_LEVEL, 0, 32'h3F, "DISC_LOG_LEVEL after the second read-out");
-    reg_expect(REG_DISC_LOG, 32'h0, 32'hFFFF_FFFF, "DISC_LOG when empty again");
+    disc_log_expect(FEW, "of the second window");
 
     reg_count_expect(REG_CNT_RANGE_FAIL, sb.model.n_range_fail, "RANGE_FAIL");
     reg_count_expect(REG_CNT_MON_UNMATCHED, sb.model.n_unmatched, "MON_UNMATCHED");
