@@ -869,6 +869,18 @@ the ONU's MODE, or its PRESET while MODE is preset. A change of PROFILE, FIRST
 or COUNT alone leaves the bit clear, so an ONU in service is never put back
 through its preset by an unrelated commit.
 
+EqD updates wait as ONU numbers in two FIFOs, one for ranging results and one
+for the others. Each is followed by a two-cycle fetch of the value and an output
+buffer of four entries. The values are kept in a RAM, and every write to it is
+carried into a fetch or buffer entry of the same ONU, so a newer value for a
+queued ONU takes the place of the old one. A swap that changes a queued ONU
+holds that ONU (``hold_reg``) until the scan has read its new entry. A held
+entry is fetched as usual but is neither sent nor dropped at the buffer head,
+so it and every entry behind it wait there. The read then releases it with the
+new PRESET, or withdraws it when the new MODE is not preset. The maps of a
+swap frame open after its cutoff, when the scan has ended, so a held head does
+not shorten a map.
+
 Quiet windows
 ~~~~~~~~~~~~~
 

@@ -222,12 +222,16 @@ Unit tests
        moved block of any ONU drop the history
    * - unit_range
      - preset-mode entry, delivery and abort of the EqD map, an unchanged
-       preset ONU across a later swap, grant enables sampled at the cutoff
+       preset ONU across a later swap, grant enables sampled at the cutoff,
+       and a swap that replaces queued updates at the buffer head, in the
+       buffer, in the fetch pipeline and in the FIFO, which must keep their
+       places
    * - unit_range (EqD updates)
      - pk_range_upd alone against a model of the EqD values: writes to four
        busy ONUs that meet their queued updates in the fetch pipeline and in
        the output buffers, the map window and ``eqd_ready`` stalling the
-       output, and updates dropped when their ONU is no longer wanted
+       output, updates dropped when their ONU is no longer wanted, and held
+       updates that stay at the head
    * - unit_range (window search)
      - the two candidate searches of pk_range_win against the lowest waiting
        ONU from the start pointer and over all, with one to four ONUs waiting

@@ -38,7 +38,16 @@ module pk_range_chk (
     input logic [ 16:0] qw_allow,
     input logic         qw_head,
     input logic         win_take,
-    input logic         win_out
+    input logic         win_out,
+    input logic         cfg_swap,
+    input logic [255:0] cfg_onu_changed,
+    input logic [255:0] want,
+    input logic         resp,
+    input logic [  7:0] resp_onu,
+    input logic         head_leave,
+    input logic [  7:0] head_onu,
+    input logic         fetch_drop,
+    input logic [  7:0] fetch_onu
 );
 
   // TABLE READ
@@ -105,6 +114,30 @@ module pk_range_chk (
   a_grant_at_cutoff :
   assert property (@(posedge clk) disable iff (rst) !tb_cutoff |=> $stable(grant_en));
 
+  // REPLACED UPDATES
+  // A swap that changes an ONU with an update still queued replaces that update
+  // in its place. Until the table read of the swap is back, no entry of the ONU
+  // may leave, whether sent or dropped. An update sent in the swap cycle itself
+  // went out before the swap.
+  logic [255:0] replaced_reg;
+
+  always_ff @(posedge clk) begin
+    logic [255:0] next;
+    next = replaced_reg;
+    if (resp) next[resp_onu] = 1'b0;
+    if (cfg_swap) begin
+      next = next | (cfg_onu_changed & want);
+      if (send) next[head_onu] = 1'b0;
+    end
+    replaced_reg <= rst ? '0 : next;
+  end
+
+  a_replaced_head_stays :
+  assert property (@(posedge clk) disable iff (rst) head_leave |-> !replaced_reg[head_onu]);
+
+  a_replaced_fetch_stays :
+  assert property (@(posedge clk) disable iff (rst) fetch_drop |-> !replaced_reg[fetch_onu]);
+
 
   // COVERAGE
   c_range_ok :
@@ -153,5 +186,14 @@ bind pk_range pk_range_chk u_pk_range_chk (
     .qw_allow    (cfg_qw_allow),
     .qw_head     (qw_info[`PK_QWI_HEAD]),
     .win_take    (u_win.take),
-    .win_out     (u_win.out_reg)
+    .win_out     (u_win.out_reg),
+    .cfg_swap    (cfg_swap),
+    .cfg_onu_changed(cfg_onu_changed),
+    .want        (want_reg),
+    .resp        (resp),
+    .resp_onu    (resp_onu),
+    .head_leave  (head_leave),
+    .head_onu    (head_onu),
+    .fetch_drop  (fetch_drop),
+    .fetch_onu   (fetch_onu)
 );

@@ -88,6 +88,7 @@ module pk_range (
   reg  [  N-1:0] active_reg;
   reg  [  N-1:0] grant_en_reg;
   reg  [  N-1:0] changed_reg;  // swapped in and not yet read
+  reg  [  N-1:0] hold_reg;  // swapped in and not yet applied
   reg  [  N-1:0] want_reg;  // update waiting to be sent
   reg  [  N-1:0] queued_reg;  // ONU number in the queue or the output buffer
   reg  [  N-1:0] pqueued_reg;  // same for the ranging queue
@@ -283,6 +284,7 @@ module pk_range (
       .pq_push_onu(pq_push_onu),
       .pq_in_ready(pq_in_ready),
       .want       (want_reg),
+      .sendable   (want_reg & ~hold_reg),
       .fetch_drop (fetch_drop),
       .fetch_rng  (fetch_rng),
       .fetch_onu  (fetch_onu),
@@ -425,8 +427,14 @@ module pk_range (
   // STATE UPDATES
   // Statement order sets the winner when two events meet on one ONU. The swap
   // comes last because it cancels whatever the others started.
+  //
+  // The swap leaves want alone and holds the ONU until its new entry is read,
+  // so that a queued update keeps its place in the queue, the fetch and the
+  // buffers. A held entry is neither sent nor dropped, and the read then
+  // either refreshes its value in place or withdraws it.
   reg [  N-1:0] active_next;
   reg [  N-1:0] changed_next;
+  reg [  N-1:0] hold_next;
   reg [  N-1:0] want_next;
   reg [  N-1:0] queued_next;
   reg [  N-1:0] pqueued_next;
@@ -440,6 +448,7 @@ module pk_range (
   always @(*) begin
     active_next     = active_reg;
     changed_next    = changed_reg;
+    hold_next       = hold_reg;
     want_next       = want_reg;
     queued_next     = queued_reg;
     pqueued_next    = pqueued_reg;
@@ -474,12 +483,13 @@ module pk_range (
     end
 
     if (resp) begin
+      hold_next[resp_onu]       = 1'b0;
+      want_next[resp_onu]       = resp_preset;
       mode_range_next[resp_onu] = resp_range;
       wait_next[resp_onu]       = resp_range;
       enter_next[resp_onu]      = resp_preset;
       ranged_next[resp_onu]     = 1'b0;
     end
-    if (resp_preset) want_next[resp_onu] = 1'b1;
 
     if (rng_ok) begin
       want_next[res_onu]   = 1'b1;
@@ -499,8 +509,8 @@ module pk_range (
 
     if (cfg_swap) begin
       changed_next    = changed_next | cfg_onu_changed;
+      hold_next       = hold_next | cfg_onu_changed;
       active_next     = active_next & ~cfg_onu_changed;
-      want_next       = want_next & ~cfg_onu_changed;
       sent_next       = sent_next & ~cfg_onu_changed;
       mode_range_next = mode_range_next & ~cfg_onu_changed;
       wait_next       = wait_next & ~cfg_onu_changed;
@@ -514,6 +524,7 @@ module pk_range (
       active_reg     <= {N{1'b0}};
       grant_en_reg   <= {N{1'b0}};
       changed_reg    <= {N{1'b0}};
+      hold_reg       <= {N{1'b0}};
       want_reg       <= {N{1'b0}};
       queued_reg     <= {N{1'b0}};
       pqueued_reg    <= {N{1'b0}};
@@ -527,6 +538,7 @@ module pk_range (
     end else begin
       active_reg     <= active_next;
       changed_reg    <= changed_next;
+      hold_reg       <= hold_next;
       want_reg       <= want_next;
       queued_reg     <= queued_next;
       pqueued_reg    <= pqueued_next;

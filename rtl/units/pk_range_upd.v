@@ -14,6 +14,7 @@ module pk_range_upd (
     input  wire [  `PK_ONU_W-1:0] pq_push_onu,
     output wire                   pq_in_ready,
     input  wire [`PK_NUM_ONU-1:0] want,
+    input  wire [`PK_NUM_ONU-1:0] sendable,
     output wire                   fetch_drop,
     output wire                   fetch_rng,
     output wire [  `PK_ONU_W-1:0] fetch_onu,
@@ -159,11 +160,13 @@ module pk_range_upd (
   wire [2:0] head_slot = {head_sel, head_rd};
   wire       head_here = head_sel || (buf_count_reg[2:0] != 3'd0);
   wire       head_want = want[head_onu];
+  wire       head_sendable = sendable[head_onu];
 
+  // A wanted head that may not be sent yet stays, and so does all behind it.
   assign head_sel   = buf_count_reg[5:3] != 3'd0;
   assign head_onu   = buf_onu_reg[head_slot];
-  assign send       = head_here && head_want && !map_open && eqd_ready;
-  assign head_leave = head_here && (!head_want || (!map_open && eqd_ready));
+  assign send       = head_here && head_sendable && !map_open && eqd_ready;
+  assign head_leave = send || (head_here && !head_want);
   wire [1:0] f2_wr = f2_rng_reg ? buf_wr_reg[3:2] : buf_wr_reg[1:0];
 
   wire [1:0] buf_in = {f2_valid_reg && f2_rng_reg, f2_valid_reg && !f2_rng_reg};
@@ -194,7 +197,7 @@ module pk_range_upd (
     end
   end
 
-  assign eqd_valid = head_here && head_want && !map_open;
+  assign eqd_valid = head_here && head_sendable && !map_open;
   assign eqd_onu   = head_onu;
   assign eqd_value = buf_val_reg[head_slot];
 

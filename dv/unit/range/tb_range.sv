@@ -215,6 +215,7 @@ module tb_range;
   bit cut_req = 0;
   logic [NONU-1:0] active_at_cut;
   bit check_grant = 0;
+  bit pull_direct = 0;  // eqd_ready driven by the sequence
 
   // PER-CYCLE MODEL
   always @(posedge clk) begin
@@ -275,8 +276,10 @@ module tb_range;
     end
 
     ctx_op_ready <= ($urandom_range(0, 9) < 7);
-    eqd_ready <= pull_on && (pull_count < 8) && ($urandom_range(0, 3) != 0);
-    if (pull_on && pull_count >= 8) eqd_ready <= 1'b0;
+    if (!pull_direct) begin
+      eqd_ready <= pull_on && (pull_count < 8) && ($urandom_range(0, 3) != 0);
+      if (pull_on && pull_count >= 8) eqd_ready <= 1'b0;
+    end
 
     tb_cutoff <= 1'b0;
     if (cut_req) begin
@@ -286,6 +289,14 @@ module tb_range;
   end
 
   // SEQUENCE HELPERS
+  task automatic pulse_swap(logic [NONU-1:0] changed);
+    cfg_swap <= 1'b1;
+    cfg_onu_changed <= changed;
+    @(posedge clk);
+    cfg_swap <= 1'b0;
+    cfg_onu_changed <= '0;
+  endtask
+
   task automatic swap(logic [NONU-1:0] changed, int mode_pick);
     // new table entries for the changed ONUs, swapped in at one cycle
     @(posedge clk);
@@ -306,11 +317,7 @@ module tb_range;
         model_swap(o, e);
       end
     end
-    cfg_swap <= 1'b1;
-    cfg_onu_changed <= changed;
-    @(posedge clk);
-    cfg_swap <= 1'b0;
-    cfg_onu_changed <= '0;
+    pulse_swap(changed);
   endtask
 
   task automatic settle(int cycles);
@@ -338,10 +345,7 @@ module tb_range;
     repeat (3) @(posedge clk);
   endtask
 
-  // One map: open, pull for a while, then its done after a delay
-  task automatic one_map(bit aborted, int unsigned delay, int swap_sent);
-    int unsigned t0;
-    logic [NONU-1:0] ch;
+  task automatic open_map();
     @(posedge clk);
     map_open <= 1'b1;
     map_tag  <= 3'(cur_tag);
@@ -350,6 +354,13 @@ module tb_range;
     pull_on = 1;
     pull_count = 0;
     map_list.delete();
+  endtask
+
+  // One map: open, pull for a while, then its done after a delay
+  task automatic one_map(bit aborted, int unsigned delay, int swap_sent);
+    int unsigned t0;
+    logic [NONU-1:0] ch;
+    open_map();
     t0 = cyc;
     while (pull_count < 8 && cyc - t0 < 60) @(posedge clk);
     pull_on = 0;
@@ -369,6 +380,11 @@ module tb_range;
       n_resent++;
       settle(600);
     end
+    close_map(aborted, delay);
+  endtask
+
+  // The done after a delay, then the frame of the map begins
+  task automatic close_map(bit aborted, int unsigned delay);
     repeat (delay) @(posedge clk);
     cutoff();
     done_valid <= 1'b1;
@@ -848,20 +864,11 @@ module tb_range;
     model_mode1[o] = 1;
     e_req[o] = e;
     @(posedge clk);
-    cfg_swap <= 1'b1;
-    cfg_onu_changed <= ch;
-    @(posedge clk);
-    cfg_swap <= 1'b0;
-    cfg_onu_changed <= '0;
+    pulse_swap(ch);
     repeat (20) @(posedge clk);
   endtask
 
-  initial begin
-    int unsigned seed;
-    int a, b, c, d, e5;
-    logic [NONU-1:0] ch;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+  function automatic void clear_model();
     for (int o = 0; o < NONU; o++) begin
       tbl[o] = '0;
       ocx[o] = '0;
@@ -871,7 +878,106 @@ module tb_range;
       pending[o] = 0;
       sent_in[o] = -1;
       ops_on[o] = 0;
+      model_wait[o] = 0;
+      model_mode1[o] = 0;
+      rng_in_q[o] = 0;
+      enter_m[o] = 0;
     end
+    exp_q.delete();
+  endfunction
+
+  task automatic restart();
+    rst <= 1'b1;
+    repeat (5) @(posedge clk);
+    rst <= 1'b0;
+    clear_model();
+    repeat (5) @(posedge clk);
+  endtask
+
+  // REPLACED UPDATES
+  // Forty preset ONUs are queued and two of them go out. In the next cycle a
+  // swap gives new presets to the ONUs at the buffer head, behind it in the
+  // buffer, in the fetch pipeline and in the FIFO, and turns off the one whose
+  // fetch starts in that cycle. Every replaced update must keep its place.
+  task automatic replaced_in_place();
+    const int FIRST = 20;
+    int renewed[4] = '{FIRST + 2, FIRST + 3, FIRST + 4, FIRST + 7};
+    logic [NONU-1:0] ch;
+    logic [63:0] ent;
+    int expected[8];
+    int t0;
+
+    restart();
+    ch = '0;
+    for (int o = FIRST; o < FIRST + 40; o++) begin
+      ent = '0;
+      ent[33:32] = 2'd2;
+      ent[21:0] = 22'(100 + o);
+      tbl[o] = ent;
+      model_swap(o, ent);
+      ch[o] = 1'b1;
+    end
+    @(posedge clk);
+    pulse_swap(ch);
+    settle(1500);
+    check_state("before the replacing swap");
+
+    // two updates out, eqd_ready low from the swap on
+    pull_direct = 1;
+    eqd_ready <= 1'b0;
+    open_map();
+    eqd_ready <= 1'b1;
+    repeat (2) @(posedge clk);
+    eqd_ready <= 1'b0;
+    ch = '0;
+    foreach (renewed[k]) begin
+      ent = '0;
+      ent[33:32] = 2'd2;
+      ent[21:0] = 22'(7000 + renewed[k]);
+      tbl[renewed[k]] = ent;
+      model_swap(renewed[k], ent);
+      ch[renewed[k]] = 1'b1;
+    end
+    tbl[FIRST+5] = '0;
+    model_swap(FIRST + 5, '0);
+    ch[FIRST+5] = 1'b1;
+    pulse_swap(ch);
+    if (pull_count != 2 || dut.head_onu != 8'(FIRST + 2) || dut.u_upd.buf_count_reg != 6'd2 ||
+        !dut.u_upd.f1_valid_reg || dut.u_upd.f1_onu_reg != 8'(FIRST + 4) ||
+        !dut.u_upd.q_pop || dut.u_upd.q_onu != 8'(FIRST + 5))
+      fail("replacing swap missed the head, buffer and fetch positions");
+
+    // the rest of the map once the swap has been read
+    settle(600);
+    pull_direct = 0;
+    t0 = cyc;
+    while (pull_count < 8 && cyc - t0 < 60) @(posedge clk);
+    pull_on = 0;
+    @(posedge clk);
+    expected = '{FIRST, FIRST + 1, FIRST + 2, FIRST + 3, FIRST + 4, FIRST + 6, FIRST + 7, FIRST + 8};
+    if (map_list.size() != 8) fail($sformatf("map with %0d updates after the swap", map_list.size()));
+    foreach (expected[k]) begin
+      if (map_list[k] != expected[k])
+        fail($sformatf("update %0d of the map for ONU %0d, expected ONU %0d", k, map_list[k],
+                       expected[k]));
+    end
+    close_map(0, 20);
+    cutoff();
+    while (exp_q.size() != 0) begin
+      one_map(0, 20, 0);
+      cutoff();
+    end
+    settle(100);
+    check_state("after the replaced updates");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int a, b, c, d, e5;
+    logic [NONU-1:0] ch;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    clear_model();
 
     repeat (5) @(posedge clk);
     rst <= 1'b0;
@@ -960,27 +1066,12 @@ module tb_range;
            ));
     $display("range: updates pulled %0d, served %0d, requeued %0d, grant checks %0d", n_pulled,
              n_served, n_requeued, n_grant_checks);
+    replaced_in_place();
+
     // WINDOW PHASE
     // Reset in the middle, then range, discover and re-range with the time
     // base running.
-    rst <= 1'b1;
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    for (int o = 0; o < NONU; o++) begin
-      tbl[o] = '0;
-      ocx[o] = '0;
-      exp_state[o] = `PK_OST_OFF;
-      exp_eqd[o] = '0;
-      exp_active[o] = 0;
-      pending[o] = 0;
-      sent_in[o] = -1;
-      model_wait[o] = 0;
-      model_mode1[o] = 0;
-      rng_in_q[o] = 0;
-      enter_m[o] = 0;
-    end
-    exp_q.delete();
-    repeat (5) @(posedge clk);
+    restart();
     cfg_qw_allow  = 17'd60000;
     cfg_resp_time = 16'd20;
     cfg_eqd_max   = 22'd1600000;

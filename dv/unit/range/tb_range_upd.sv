@@ -23,6 +23,7 @@ module tb_range_upd;
   logic [ `PK_ONU_W-1:0] pq_push_onu = '0;
   logic                  pq_in_ready;
   logic [      NONU-1:0] want = '1;
+  logic [      NONU-1:0] hold = '0;  // wanted but not to be sent yet
   logic                  fetch_drop;
   logic                  fetch_rng;
   logic [ `PK_ONU_W-1:0] fetch_onu;
@@ -49,6 +50,7 @@ module tb_range_upd;
       .pq_push_onu(pq_push_onu),
       .pq_in_ready(pq_in_ready),
       .want       (want),
+      .sendable   (want & ~hold),
       .fetch_drop (fetch_drop),
       .fetch_rng  (fetch_rng),
       .fetch_onu  (fetch_onu),
@@ -74,6 +76,7 @@ module tb_range_upd;
   int                   sent = 0;
   int                   dropped = 0;
   int                   fwd_sent = 0;
+  int                   held_cycles = 0;
 
   task automatic error(input string text);
     errors++;
@@ -84,6 +87,8 @@ module tb_range_upd;
     if (!rst) begin
       if (eqd_valid && map_open) error("eqd_valid while the map is open");
       if (eqd_valid && !want[eqd_onu]) error($sformatf("ONU %0d offered but not wanted", eqd_onu));
+      if (eqd_valid && hold[eqd_onu]) error($sformatf("ONU %0d offered while held", eqd_onu));
+      if (dut.head_here && want[head_onu] && hold[head_onu]) held_cycles++;
       if (send != (eqd_valid && eqd_ready)) error("send differs from the handshake");
       if (send) begin
         sent++;
@@ -156,6 +161,8 @@ module tb_range_upd;
       eqd_ready <= ($urandom_range(0, 3) != 0);
       if ($urandom_range(0, 499) == 0) want[$urandom_range(0, HOT - 1)] <= 1'b0;
       if ($urandom_range(0, 99) == 0) want[$urandom_range(0, HOT - 1)] <= 1'b1;
+      if ($urandom_range(0, 199) == 0) hold[$urandom_range(0, HOT - 1)] <= 1'b1;
+      if ($urandom_range(0, 29) == 0) hold[$urandom_range(0, HOT - 1)] <= 1'b0;
     end
 
     // DRAIN
@@ -166,10 +173,12 @@ module tb_range_upd;
     map_open  <= 1'b0;
     eqd_ready <= 1'b1;
     want      <= '1;
+    hold      <= '0;
     repeat (2 * NONU + 20) @(posedge clk);
     foreach (pending[k]) if (pending[k] != 0) error($sformatf("ONU %0d has %0d updates left", k, pending[k]));
     if (sent < 1000) error($sformatf("only %0d updates sent", sent));
     if (fwd_sent == 0) error("no write met a fetch in flight");
+    if (held_cycles == 0) error("no held update reached the head");
     $display("sent %0d, dropped %0d, carried along with the fetch %0d", sent, dropped, fwd_sent);
     if (errors == 0) $display("PASS range_upd");
     else $display("FAIL range_upd: %0d errors", errors);
