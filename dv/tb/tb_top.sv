@@ -1084,6 +1084,7 @@ module tb_top;
 `include "cutoff_drain.sv"
 `include "admission_pinned.sv"
 `include "cutoff_swap.sv"
+`include "slip_burst.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1102,7 +1103,8 @@ module tb_top;
                            "swap_deadline", "swap_move", "rogue_early", "swap_keep",
                            "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
                            "realign_deadline", "range_slip", "cutoff_drain", "admission_pinned",
-                           "cutoff_swap", "drift_midburst", "range_slip_realign", "range_slip_twice"};
+                           "cutoff_swap", "drift_midburst", "range_slip_realign", "range_slip_twice",
+                           "slip_burst"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1175,6 +1177,7 @@ module tb_top;
   `PK_TEST(drift_midburst)
   `PK_TEST(range_slip_realign)
   `PK_TEST(range_slip_twice)
+  `PK_TEST(slip_burst)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
