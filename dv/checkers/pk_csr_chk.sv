@@ -1,53 +1,63 @@
 module pk_csr_chk (
-    input logic        clk,
-    input logic        rst,
-    input logic        aclk,
-    input logic        aresetn,
-    input logic        awready,
-    input logic        wready,
-    input logic        arready,
-    input logic        bvalid,
-    input logic        bready,
-    input logic [ 1:0] bresp,
-    input logic        rvalid,
-    input logic        rready,
-    input logic [ 1:0] rresp,
-    input logic [31:0] rdata,
-    input logic        hs_req,
-    input logic        req_write,
-    input logic [11:0] req_addr,
-    input logic [31:0] req_wdata,
-    input logic        sys_ready,
-    input logic        tb_sf_start,
-    input logic        cfg_swap,
-    input logic        dba_sla_rd_en,
-    input logic        rpt_sla_rd_en,
-    input logic        rpt_sla_rd_gnt,
-    input logic        sla_rd_valid_dba,
-    input logic        sla_rd_valid_rpt,
-    input logic        dba_onu_rd_en,
-    input logic        range_onu_rd_en,
-    input logic        range_onu_rd_gnt,
-    input logic        onu_rd_valid_dba,
-    input logic        onu_rd_valid_range,
-    input logic        dbg_req,
-    input logic        dbg_sel,
-    input logic [ 9:0] dbg_addr,
-    input logic        dbg_ack,
-    input logic        stat_req,
-    input logic [ 1:0] stat_op,
-    input logic [ 9:0] stat_index,
-    input logic        stat_sel,
-    input logic        stat_ack,
-    input logic        disc_log_pop,
-    input logic        disc_log_valid,
-    input logic        chk_busy,
-    input logic        chk_sla_rd_en,
-    input logic        chk_onu_rd_en,
-    input logic        sla_sh_gnt,
-    input logic        onu_sh_gnt,
-    input logic        commit_pending
+    input logic         clk,
+    input logic         rst,
+    input logic         aclk,
+    input logic         aresetn,
+    input logic         awready,
+    input logic         wready,
+    input logic         arready,
+    input logic         bvalid,
+    input logic         bready,
+    input logic [  1:0] bresp,
+    input logic         rvalid,
+    input logic         rready,
+    input logic [  1:0] rresp,
+    input logic [ 31:0] rdata,
+    input logic         hs_req,
+    input logic         req_write,
+    input logic [ 11:0] req_addr,
+    input logic [ 31:0] req_wdata,
+    input logic         sys_ready,
+    input logic         tb_sf_start,
+    input logic         cfg_swap,
+    input logic         dba_sla_rd_en,
+    input logic         rpt_sla_rd_en,
+    input logic         rpt_sla_rd_gnt,
+    input logic         sla_rd_valid_dba,
+    input logic         sla_rd_valid_rpt,
+    input logic         dba_onu_rd_en,
+    input logic         range_onu_rd_en,
+    input logic         range_onu_rd_gnt,
+    input logic         onu_rd_valid_dba,
+    input logic         onu_rd_valid_range,
+    input logic         dbg_req,
+    input logic         dbg_sel,
+    input logic [  9:0] dbg_addr,
+    input logic         dbg_ack,
+    input logic         stat_req,
+    input logic [  1:0] stat_op,
+    input logic [  9:0] stat_index,
+    input logic         stat_sel,
+    input logic         stat_ack,
+    input logic         disc_log_pop,
+    input logic         disc_log_valid,
+    input logic         chk_busy,
+    input logic         chk_sla_rd_en,
+    input logic         chk_onu_rd_en,
+    input logic         sla_sh_gnt,
+    input logic         onu_sh_gnt,
+    input logic         commit_pending,
+    input logic [  2:0] win_state,
+    input logic [  2:0] win_table,
+    input logic         win_write,
+    input logic         tbl_write,
+    input logic [127:0] tbl_data,
+    input logic [127:0] sla_sh_rd_data,
+    input logic [ 63:0] onu_sh_rd_data
 );
+
+  localparam logic [2:0] W_SH = 3'd3;
+  localparam logic [2:0] W_SH_WAIT = 3'd4;
 
   // AXI RESPONSES
   a_bvalid_hold :
@@ -163,6 +173,39 @@ module pk_csr_chk (
   a_ready_before_access :
   assert property (@(posedge clk) disable iff (rst) cfg_swap |-> sys_ready);
 
+  // TABLE WINDOW ON THE SHADOW PORTS
+  // The commit check shares these ports and their read pipeline, so a grant or
+  // read data seen while the window waits may belong to the check.
+  wire win_own_gnt = (win_state == W_SH) && !chk_busy && (win_table[0] ? onu_sh_gnt : sla_sh_gnt);
+  wire [127:0] win_sh_data = win_table[0] ? {64'd0, onu_sh_rd_data} : sla_sh_rd_data;
+
+  logic [2:0] win_own_pipe;  // window reads in flight
+  always_ff @(posedge clk) begin
+    if (rst) win_own_pipe <= 3'd0;
+    else win_own_pipe <= {win_own_pipe[1:0], win_own_gnt && !win_write};
+  end
+  wire win_own_back = win_own_pipe[2];
+
+  a_win_sh_own_gnt :
+  assert property (@(posedge clk) disable iff (rst)
+                   (win_state == W_SH) && !win_own_gnt |=> win_state == W_SH);
+
+  a_win_wait_hold :
+  assert property (@(posedge clk) disable iff (rst)
+                   (win_state == W_SH_WAIT) && !win_own_back |=> win_state == W_SH_WAIT);
+
+  a_win_wait_data :
+  assert property (@(posedge clk) disable iff (rst)
+                   (win_state == W_SH_WAIT) && !win_own_back && !tbl_write |=> $stable(
+      tbl_data
+  ));
+
+  a_win_wait_load :
+  assert property (@(posedge clk) disable iff (rst)
+                   (win_state == W_SH_WAIT) && win_own_back |=> tbl_data == $past(
+      win_sh_data
+  ));
+
 
   // COVERAGE
   c_csr_swap :
@@ -221,7 +264,14 @@ bind pk_csr pk_csr_chk u_pk_csr_chk (
     .chk_onu_rd_en     (chk_onu_rd_en),
     .sla_sh_gnt        (u_table.sla_sh_gnt),
     .onu_sh_gnt        (u_table.onu_sh_gnt),
-    .commit_pending    (commit_pending)
+    .commit_pending    (commit_pending),
+    .win_state         (u_table.win_state_reg),
+    .win_table         (u_table.win_table_reg),
+    .win_write         (u_table.win_write_reg),
+    .tbl_write         (u_table.reg_wr && u_table.is_tbl_data),
+    .tbl_data          (u_table.tbl_data_reg),
+    .sla_sh_rd_data    (sla_sh_rd_data),
+    .onu_sh_rd_data    (onu_sh_rd_data)
 );
 
 module pk_csr_check_chk #(

@@ -5,6 +5,7 @@ module pk_map_chk (
     input logic        clk,
     input logic        rst,
     input logic        sys_ready,
+    input logic [ 2:0] tb_tag,
     input logic        m_map_tvalid,
     input logic        m_map_tready,
     input logic [63:0] m_map_tdata,
@@ -31,6 +32,7 @@ module pk_map_chk (
     input logic [ 8:0] ring_rd_index,
     input logic [39:0] slot_bursts,
     input logic [ 7:0] slot_state,
+    input logic [11:0] slot_tag,
     input logic [ 1:0] ring_rd_slot,
     input logic        stat_ring_rd_en,
     input logic [ 1:0] stat_ring_rd_slot,
@@ -83,6 +85,23 @@ module pk_map_chk (
   a_rd_written: assert property (@(posedge clk) disable iff (rst)
       rd_issue && !closed[rd_slot] |-> wr_slot == rd_slot && 11'(rd_row) < (wr_rec >> 2));
 
+  // SLOT RELEASE
+  // A stale slot keeps its 3-bit tag and would be taken for the frame eight
+  // later, so it must be empty one cycle after it falls two to four frames
+  // behind, whether or not that frame began with cycle 0.
+  logic [3:0] free_due;
+  logic [3:0] slot_empty;
+
+  for (genvar s = 0; s < 4; s++) begin : g_release
+    wire [2:0] behind = tb_tag - slot_tag[3*s+:3];
+    assign free_due[s] = !queued[s] && behind >= 3'd2 && behind <= 3'd4 &&
+        !(map_open && open_slot == 2'(s));
+    assign slot_empty[s] = slot_state[2*s+:2] == 2'd0;
+  end
+
+  a_slot_freed: assert property (@(posedge clk) disable iff (rst)
+      free_due != 4'd0 |=> (slot_empty & $past(free_due)) == $past(free_due));
+
 
   // COVERAGE
   c_map_stall: cover property (@(posedge clk) disable iff (rst) m_map_tvalid && !m_map_tready);
@@ -95,6 +114,7 @@ bind pk_map pk_map_chk u_pk_map_chk (
     .clk(clk),
     .rst(rst),
     .sys_ready(sys_ready),
+    .tb_tag(tb_frame[2:0]),
     .m_map_tvalid(m_map_tvalid),
     .m_map_tready(m_map_tready),
     .m_map_tdata(m_map_tdata),
@@ -121,6 +141,7 @@ bind pk_map pk_map_chk u_pk_map_chk (
     .ring_rd_index(ring_rd_index),
     .slot_bursts(slot_bursts),
     .slot_state(slot_state),
+    .slot_tag(slot_tag),
     .ring_rd_slot(ring_rd_slot),
     .stat_ring_rd_en(stat_ring_rd_en),
     .stat_ring_rd_slot(stat_ring_rd_slot),
