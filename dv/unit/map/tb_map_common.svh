@@ -10,7 +10,6 @@
   logic        rst = 1'b1;
   logic        sys_ready = 1'b0;
   logic [31:0] tb_frame = '0;
-  logic [16:0] tb_fcyc = '0;
   logic [ 2:0] tb_l0_tag = '0;
   logic [16:0] tb_l0_word = '0;
   logic        tb_deadline = 1'b0;
@@ -157,8 +156,18 @@
     return int'(last_word / FRAME) != cur_frame;
   endfunction
 
+  // A realign moves the time base ahead by whole frames in the middle of a
+  // frame, so the frame it enters has no cycle 0. The bench holds frame_jump
+  // for one cycle.
+  int frame_jump = 0;
+
   always @(posedge clk) begin
-    if (!rst) begin
+    if (!rst && frame_jump != 0) begin
+      two_word <= !two_word;
+      abs_word <= abs_word + (two_word ? 2 : 1) + longint'(frame_jump) * FRAME;
+      cur_frame <= cur_frame + frame_jump;
+      fcyc <= fcyc + 1;
+    end else if (!rst) begin
       two_word <= !two_word;
       abs_word <= abs_word + (two_word ? 2 : 1);
       if (steps_next()) begin
@@ -173,7 +182,6 @@
 
   always @(*) begin
     tb_frame = 32'(cur_frame);
-    tb_fcyc = 17'(fcyc);
     tb_l0_tag = 3'(abs_word / FRAME);
     tb_l0_word = 17'(abs_word % FRAME);
     tb_deadline = !rst && (fcyc == DEADLINE);

@@ -272,6 +272,50 @@ module tb_map_late;
     expect_deadline(9, 0);
   endtask
 
+  // Slots freed without a frame cycle 0. A slip in cycle 0 of frame 4 must
+  // still free the slot of map 2, a realign from frame 4 into frame 5 must free
+  // the slot of map 3, and the slot of map 7, held at the framer into frame 9,
+  // must be freed as soon as its trailer is taken.
+  function automatic void expect_free(int t, string when);
+    if (state_of(t) != 2'd0)
+      error($sformatf("slot of map %0d state %0d %s, expected empty", t, state_of(t), when));
+  endfunction
+
+  task automatic case_free();
+    for (int t = 2; t <= 5; t++) plan_on_time(t);
+
+    // Slip
+    wait_cycle(4, 0);
+    tb_slip = 1'b1;
+    @(negedge clk);
+    tb_slip = 1'b0;
+    @(negedge clk);
+    expect_free(2, "after a slip in frame cycle 0");
+    for (int t = 3; t <= 5; t++)
+      if (state_of(t) != 2'd3) error($sformatf("slot of map %0d not dead after the slip", t));
+
+    // Realign
+    wait_cycle(4, 20000);
+    frame_jump = 1;
+    @(negedge clk);
+    frame_jump = 0;
+    if (cur_frame != 5 || fcyc == 0) error("the realign did not enter frame 5 in mid-frame");
+    @(negedge clk);
+    expect_free(3, "after the realign into frame 5");
+    if (!holds(4) || state_of(4) != 2'd3) error("slot of map 4 changed by the realign");
+
+    // Map queued at the start of its frame plus two
+    hold_frame[7] = 9;
+    hold_cycle[7] = 1000;
+    plan_on_time(7);
+    wait_cycle(9, 500);
+    if (!holds(7) || state_of(7) != 2'd1) error("slot of map 7 freed while still queued");
+    wait_cycle(9, 1005);
+    expect_delivered(7);
+    expect_free(7, "after its trailer left in frame 9");
+    for (int t = 2; t <= 5; t++) expect_delivered(t);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "map_late_open";
     seed_random();
@@ -281,6 +325,7 @@ module tb_map_late;
       "map_late_open": case_open();
       "map_late_deadline": case_deadline();
       "map_late_none": case_none();
+      "map_late_free": case_free();
       default: error($sformatf("no case %s", test_name));
     endcase
     if (in_map || m_map_tvalid) error("a map is still at the framer");
