@@ -681,11 +681,14 @@ Frame ring
 pk_map keeps four slots, slot ``T mod 4`` for frame T. ``slot_state`` has two
 bits per slot: 0 empty, 1 planned and not yet delivered, 2 delivered (strobes
 may fire), 3 dead (aborted or discarded by a slip). ``slot_tag`` has the frame
-tag and ``slot_bursts`` the burst count of each slot. A slot is freed when frame
-T + 2 begins. pk_brx reads burst descriptor ``ring_rd_index`` of slot
-``ring_rd_slot`` on ``ring_rd_data`` exactly 2 cycles after ``ring_rd_en``, and
-the data is held until the next read. pk_brx reads delivered slots only.
-``done_valid`` pulses once per map with ``done_tag`` and ``done_aborted``.
+tag and ``slot_bursts`` the burst count of each slot. A slot is freed once its
+map has left the send queue and ``tb_frame`` is two to four frames past its tag
+(modulo 8). The rule is applied in every cycle, so a slip cycle, a frame entered
+by a realign and a map sent late all free their slot. pk_brx reads burst
+descriptor ``ring_rd_index`` of slot ``ring_rd_slot`` on ``ring_rd_data``
+exactly 2 cycles after ``ring_rd_en``, and the data is held until the next
+read. pk_brx reads delivered slots only. ``done_valid`` pulses once per map
+with ``done_tag`` and ``done_aborted``.
 
 The record half of the ring has a second read port for pk_stat. pk_stat holds
 ``stat_ring_rd_en`` with ``stat_ring_rd_slot`` and ``stat_ring_rd_index`` until
