@@ -1124,8 +1124,9 @@ An ONU **in service** is active for report validation. The **grant-enable
 vector** is the set of ONUs in service, sampled at the cutoff; only those ONUs
 are visited by the run. An EqD update whose map is aborted is queued again at
 the back. The update queue holds one entry per ONU, and a newer update for the
-same ONU replaces a queued one in its place. Updates from one swap are queued in
-increasing ONU number. The ONU context holds PRESET as its EqD from the swap on,
+same ONU replaces a queued one in its place. A swap that changes the MODE of an
+ONU with a queued update to 0 or 1 withdraws that update. Updates from one swap
+are queued in increasing ONU number. The ONU context holds PRESET as its EqD from the swap on,
 with the state EqD pending until the map is delivered.
 
 Commit check
