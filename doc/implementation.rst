@@ -495,16 +495,16 @@ number of threads of the run.
      - 0
      - 30 min, 3 threads
    * - pk_map
-     - 27,400
+     - 26,881
      - 8
-     - 2,380 / 22,344
+     - 2,311 / 22,344
      - 41%
-     - +58.6 ps
-     - +88.3 ps
-     - +629.6 ps
-     - +19.0 ps
+     - +76.5 ps
+     - +65.2 ps
+     - +626.3 ps
+     - +27.0 ps
      - 0
-     - 34 min, 4 threads
+     - 68 min, 3 threads
    * - pk_plan
      - 17,705
      - 10

@@ -3,35 +3,14 @@ Known issues
 
 Each entry is a target not met, a check not run, a test that fails or a
 weakness found by reasoning or by a probe, with its reason. Every entry is of
-version 1.0, the RTL with V1 to V25 of the design review (V26 has no fix yet). A failing test
+version 1.0, the RTL with V1 to V29 of the design review. A failing test
 also stands in ``dv/known_failures.list``, so that it runs in CI and is
 reported without failing it.
 
 Failing tests
 -------------
 
-range_slip_twice fails in both builds (seeds 1 and 2) and stands in
-``dv/known_failures.list``. It puts two frame strobes out of place in
-consecutive cycles (s and s + 1) at CUTOFF 1, so that the two realigned
-cutoffs come in consecutive cycles. The windows of those cutoffs come out as
-specified, but ``a_no_overflow`` of the pk_mon list checker fires in the
-window frame. In a diagnostic run that did not stop at assertions, a later
-delivered frame got no strobes (``a_delivered_not_passed`` in pk_brx) and
-later maps carried ranging window records for an ONU already in service.
-This is a lost-strobe and map fault of the release RTL, so this revision is
-not a release. A trace puts the cause in pk_map, which frees the ring slot of
-frame N - 2 only in frame cycle 0 of frame N. A frame entered by a realign
-has no frame cycle 0, so it frees no slot. Here the slot of a frame that the
-slip had marked dead kept its 3-bit tag, which is also that of the frame
-eight later, and pk_brx took that stale slot for the later frame, skipped it
-and came back to read the current map again every 9 cycles until the monitor
-list overflowed. The same stale slot arises in realign_twice, where the
-backlogged maps keep pk_brx behind and hide it. A fix must free the slots
-behind at every frame start, including one entered by a realign.
-
-Every other test passes. ``make test-long-both JOBS=4`` passed 70 of the 72
-runs of the long list in 1,416 s, and the CI list of both builds passed 50 of
-50 in ``make coverage JOBS=8`` within ``bash .ci/run``.
+FAILING_TESTS
 
 Missed targets and checks not run
 ---------------------------------
@@ -179,6 +158,21 @@ Verification gaps
 - range_slip_realign slips in the cycle of a realigned cutoff at CUTOFF 1
   and finds that cutoff's first ranging, retry or discovery window left in
   place. CUTOFF 0 and backlogged runs are not tested with it.
+- commit_window_read aims shadow reads across the end of a commit check, but
+  a read given during the check waits until the check has ended, so no read
+  of the test returns while a read of the check is still in flight. The rule
+  that the window takes only its own read data is held by the assertions of
+  the pk_csr checker (``a_win_sh_own_gnt``, ``a_win_wait_data``) in every
+  test, and unit_csr fails on ``a_win_sh_own_gnt`` with the window of the
+  RTL before V27.
+- slip_burst holds a record of a map at the framer into the frame two on, but
+  not its trailer, because the framer sink and the scoreboard fail a trailer
+  taken after the abort point, so they cannot check the map that the
+  specification delivers without strobes in that case.
+- The model clears the drift sum when a block closes, while the
+  specification keeps the block's mean there with a count of 0 until the
+  accumulator restarts. No test reads table 5 during a hold, so the two are
+  never compared there.
 
 Weaknesses
 ----------
@@ -243,16 +237,22 @@ Weaknesses
   reads only from a run still in progress at the swap, for example that of a
   kept cutoff after a realign. This comes from reading the RTL, and the wait
   has not been measured.
+- pk_range keeps one queued bit per ONU for each update queue. An ONU with an
+  entry in both queues whose entry in one is sent keeps the other marked as
+  queued until it drains, so a preset that a later swap gives it replaces
+  that older entry in its place rather than joining the back of the queue.
+  This comes from reading the RTL, and no test makes the case.
 - The last grant frame is kept in 16 bits, so an allocation that gets no grant
   for 65,536 frames can wait up to POLL_PERIOD frames longer for its poll.
 - A request of the AXI crossing can be taken a second time after a reset of
   the ``clk`` side alone. The second take is answered SLVERR while the sweep
   runs and is not applied. The handshake proof allows one take for each
   reset of the destination.
-- The text of mutant M23 occurs twice in ``pk_csr_bank.v``, and that of M78
-  twice in ``pk_csr_check_profile.v``, so the mutant runner finds each by its
-  line number alone. If such a line moves, its row drops out as gone and
-  needs a new draw.
+- The text of mutant M23 occurs twice in ``pk_csr_bank.v``, that of M73
+  twice in ``pk_map.v`` and that of M78 twice in ``pk_csr_check_profile.v``,
+  so the mutant runner finds each by its
+  line number alone. If such a line moves, its row must be given its new
+  line number by hand.
 - pk_plan counts the cutoffs that pk_rpt has neither started nor dropped, to
   tell which cutoff a run belongs to (V19). The count repeats pk_rpt's own
   rule (at most one kept cutoff, never two cutoffs in consecutive cycles), so
@@ -321,4 +321,7 @@ Weaknesses
   holds the trailer of map 8 from frame 6 to frame 10, cycle 59,990) that is
   not in the suite, and the effect of ``done_tag`` comes from reading the RTL.
   A fix needs pk_map to keep the end of a map with its own tag, or to refuse a
-  new map while its slot is held.
+  new map while its slot is held. A map that is still in the send queue when
+  its frame is more than four frames past is also never freed, because pk_map
+  frees only slots two to four frames behind, and its tag comes round again
+  eight frames after its own.

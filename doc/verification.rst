@@ -89,14 +89,15 @@ scoreboard still compares every record and strobe with the model.
      - strobe_cross
      - strobe_short
    * - Slips and realigns
-     - strobe_passed (first alignments after ``rst`` only)
+     - strobe_passed (first alignments after ``rst`` only), slip_burst
      - strobe_realign, strobe_passed, realign_busy, realign_backlog,
-       realign_twice, realign_deadline, cutoff_drain
+       realign_twice, realign_deadline, cutoff_drain, slip_burst
    * - Commits and the commit check
-     - commit_traffic, commit_range_fit, commit_index, commit_profile_index
+     - commit_traffic, commit_range_fit, commit_index, commit_profile_index,
+       commit_window_read
      - commit_flag_clear, commit_records, admission_pinned, cutoff_swap
    * - Resets of either domain
-     - reset_rst, reset_axi, reset_axi_inflight
+     - reset_rst, reset_axi, reset_axi_inflight, reset_axi_write
      - range_rst, notice_reset
    * - Discovery, ranging and drift correction
      - range_short
@@ -108,7 +109,8 @@ scoreboard still compares every record and strobe with the model.
      - drift_window, drift_midburst, mon_dense
    * - Swaps with CUTOFF 0 and with moved allocations
      - swap_move, swap_keep
-     - swap_deadline, swap_move, swap_keep, swap_all, commit_cutoff
+     - swap_deadline, swap_move, swap_keep, swap_all, commit_cutoff,
+       swap_update_order
    * - Notices and pinned grants
      - notice_short (both builds)
      - notice_load, notice_late, notice_corner, notice_reset, notice_qw,
@@ -123,9 +125,7 @@ scoreboard still compares every record and strobe with the model.
      - min_options, notice_short
      - min_options
 
-On the release RTL, ``make test-long-both JOBS=4`` passed 70 of the 72 runs
-of the long list in 1,416 s. range_slip_twice fails in both builds and stands
-in ``dv/known_failures.list`` (Known issues).
+LONGLIST_RESULT
 
 The simulator build and each top-level test print their wall and CPU time,
 and the list run repeats them in its result lines. Most of the CI time is the
@@ -277,7 +277,10 @@ Unit tests
        from frame cycle 0 of T - 1 is dead (header and aborted trailer,
        MAP_ABORT, slot dead), and DEADLINE events for maps opened after
        DEADLINE, held at the framer, taken in the DEADLINE cycle or the cycle
-       before, and never opened
+       before, and never opened. In map_late_free the time base slips in frame
+       cycle 0, steps a frame in mid-frame as a realign does, and a trailer is
+       held into frame T + 2, and every slot two to four frames behind must
+       be empty once it is out of the send queue
    * - unit_tbase
      - the three frame phases, lock, missing strobe, slip and realign in the
        cycle after the strobe, strobes in consecutive cycles and one cycle ahead
@@ -407,6 +410,16 @@ runs in the CI list and in the full build only (``dv/ci.list``).
        write in flight, after which the register reads the old or the new
        value and the same again, and then with a read in flight, after which
        a read of another register gets OKAY and its own value
+   * - reset_axi_write
+     - writes of TIME_FRAME and then DISC_LOG with ``s_axil_aresetn`` low at
+       the first or second ``s_axil_aclk`` edge after the write handshake.
+       Between passes the ``s_axil_aclk`` edges move against ``clk`` in steps
+       of 25 ps, so the ``clk`` side takes the payload at every point from
+       3.75 to 5.6 ns after the request, and the test fails if a 125 ps step
+       of that span is left uncovered. After each pass the TIME_WORD and
+       TIME_CYCLE snapshot of the last TIME_FRAME read must be unchanged and
+       DISC_LOG_LEVEL must not fall, and the eight logged entries are read
+       back against the model at the end (both builds)
    * - report_full
      - 1,500 reports back to back from two cycles before the cutoff, while
        the run is busy. TREADY must fall, and only once 512 reports wait.
@@ -616,9 +629,7 @@ from what the block saw.
      - the same with a second strobe one cycle after the first, so that two
        cutoffs come in consecutive cycles. The first realigned cutoff's
        window is cancelled and the second's is left in place, with 33 low
-       cycles of ``s_ntc_tready``. It fails on the release RTL (Known
-       issues) and stands in ``dv/known_failures.list`` (both builds, long
-       list)
+       cycles of ``s_ntc_tready`` (both builds, long list)
 
 Directed cases of the second review
 -----------------------------------
@@ -735,10 +746,9 @@ behind the RTL, and ``scripts/mutant_apply.py`` then finds the line by its
 text, which must occur once in the file. A survivor gets a new test, a proof of equivalence or a written
 waiver in ``dv/mutants_waived.list``, which allows at most two. The table
 holds 52 rows.
-In ``make mutants JOBS=8`` of the release RTL, in ``bash .ci/run``, 42 rows
-were killed and the other ten proved equivalent.
-``dv/mutants_equivalent.list`` names ten rows with their proofs (M11, M12,
-M16, M21, M42, M70, M71, M73, M74 and M78), and ``dv/mutants_waived.list`` and
+MUTANT_RESULT
+``dv/mutants_equivalent.list`` names nine rows with their proofs (M11, M12,
+M21, M42, M70, M71, M73, M74 and M78), and ``dv/mutants_waived.list`` and
 ``dv/mutants_open.list`` hold no row.
 
 A mutant is killed when its unit test fails in simulation, by a check, an
@@ -751,7 +761,7 @@ A survivor that is equivalent to the design is proved so, and the proof named
 in ``dv/mutants_equivalent.list`` runs again in every mutant run. A proof
 counts only when eqy or sby ends with PASS, so a failed, undecided, timed-out
 or broken proof fails its row. Mutants that change the reset value of a
-register (M12, M16) are proved by ``dv/formal/eqy/reset_value.sh``. Both
+register (M12) are proved by ``dv/formal/eqy/reset_value.sh``. Both
 copies start in the state that one reset cycle leaves, the register and the
 state machine that decides when it is read are left unmatched, and the abc pdr
 engine finds the invariant that the copies agree wherever the register is
@@ -941,6 +951,11 @@ the register file was split into, and M19 took the indent of its branch.
    * - M15
      - it does not build (above)
      - replaced by M73
+   * - M16
+     - pk_map frees its ring slots from the frame number in every cycle, so
+       the frame cycle 0 register ``fcyc_zero_reg`` is gone, and M90 was
+       drawn from pk_map in its place
+     - no line does its job
    * - M17
      - pk_tbase no longer forms an L1 word for the realign cycle, because
        ``tb_l1_valid`` is low in that cycle, so no line does its job
@@ -1300,6 +1315,15 @@ each swap or realign with the model.
        pairs, with nested blocks at one FIRST and with a block past the end,
        and for PIN_OVERLAP with two bursts inside a long one and two at one
        OFFSET (both builds)
+   * - commit_window_read
+     - SLA and ONU shadow entries with distinct contents in every word are
+       read through the table window back to back from the COMMIT write
+       through a passing check, and again just after COMMIT falls after
+       copy-back. A read is then aimed across the end of 26 refused checks,
+       from 51 cycles before the end to 45 after it, 8 cycles later on each
+       pass. Every read must return the entry as written. Shadow writes
+       during a check must answer SLVERR, set SHADOW_WR and leave the entry
+       and TBL_CMD unchanged (both builds)
    * - commit_profile_index
      - REFUSE.REASON and REFUSE.INDEX against the model for PROFILE with a
        lead spread fault on profile 1 and an overhead of 3 on profile 2, the
@@ -1349,6 +1373,16 @@ each swap or realign with the model.
        queued by frame t - 2, the newest report that the run planning t can
        have seen. The largest excess is printed with its map (both builds in
        the long list, full build in the CI list)
+   * - swap_update_order
+     - eighty ONUs without allocations in preset mode. A swap replaces the
+       queued updates of ONUs 64, 70 and 72 while ONU 64's is at the head of
+       the update queue. Later swaps, each with 64 new updates queued behind,
+       replace the update at one place from 1 to 6, then at places 0 to 6 and
+       40 together, then at places 1, 3 and 40 while the head keeps its
+       PRESET under a new PROFILE. The EqD records of every map until the
+       queue is empty are compared with the model and with the queue that the
+       replace-in-place rule gives, so every replaced update must go out in
+       its own place with its new value (both builds, long list)
    * - swap_all
      - 1,024 backlogged allocations on 256 ONUs with CUTOFF 0 and DEADLINE
        8,048, then one commit that changes every ONU. By ONU number mod 4 it
@@ -1406,6 +1440,20 @@ each swap or realign with the model.
        a delivered map must be compared with the model, have passed or still
        be due, with none missing (full build in the CI list, both builds in
        the long list)
+   * - slip_burst
+     - eight silent ONUs in preset mode, each with two allocations of FIXED
+       300 words and polling off, swapped in at frame 8. Three strobes out of
+       place at frame cycles 100, 500 and 900 of frame 10, in lanes 0, 1 and
+       0, enter frames 11 to 13 by realigns. A second pass holds a record of
+       one map into the frame two on and then slips, slips once in the
+       flywheel's word 0 cycle and once in the cycle before it, and follows
+       each event by a skipped cutoff, so that no map opens in the ring slot
+       again before its frame tag comes round. Strobes are counted by the
+       frame of their word and must be three per burst of every map delivered
+       whole, and none for a discarded frame, up to eight frames after each
+       event. Every record and strobe is compared with the model, and
+       BRX_LATE and its flag must not change after the slips (full build in
+       the CI list, both builds in the long list)
    * - realign_twice
      - the population of map_deadline (1,024 allocations on 256 ONUs) with
        silent ONUs, STALE_FRAMES 0 and one report of a saturated queue from
