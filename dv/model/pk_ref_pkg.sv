@@ -327,6 +327,7 @@ package pk_ref_pkg;
     extern function void swap_banks();
     extern function void apply_report(bit [63:0] beat);
     extern function void queue_update(int o, bit [21:0] value, int seq);
+    extern function void withdraw_update(int o);
     extern function int take(int o, int a, int want);
     extern function int ntc_slot(int alloc);
     extern function void ntc_readout(int unsigned t, output ref_pin_t found[$]);
@@ -830,6 +831,15 @@ package pk_ref_pkg;
     eqd_queue.push_back('{onu: o, eqd: value, seq: seq, ranging: 0});
   endfunction
 
+  function void pk_ref_model::withdraw_update(int o);
+    foreach (eqd_queue[i]) begin
+      if (eqd_queue[i].onu == o) begin
+        eqd_queue.delete(i);
+        return;
+      end
+    end
+  endfunction
+
   function void pk_ref_model::swap_banks();
     // An allocation keeps its history only when it stays enabled on the same ONU and that
     // ONU keeps FIRST and COUNT. A dropped entry keeps its grant and tag for the read-back,
@@ -849,6 +859,7 @@ package pk_ref_pkg;
       bit [1:0] new_mode = onu_shadow[o][33:32];
       bit [21:0] old_preset = onu_active[o][21:0];
       bit [21:0] new_preset = onu_shadow[o][21:0];
+      if (new_mode != old_mode && new_mode <= 2'd1) withdraw_update(o);
       if (new_mode == 2'd2) begin
         if (old_mode != 2'd2 || old_preset != new_preset) begin
           onu_state[o] = REF_OST_EQD_PEND;

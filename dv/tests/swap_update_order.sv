@@ -1,5 +1,6 @@
   // Swaps that replace queued EqD updates at chosen places of the update queue, which must
-  // keep their place (ONU modes). The ONUs have no allocations, so the maps hold only updates.
+  // keep their place, or withdraw them by a change to MODE 0 or 1 (ONU modes). The ONUs have
+  // no allocations, so the maps hold only updates and the windows of the ONU being ranged.
 
   localparam int ORDER_RING = 16;
 
@@ -12,6 +13,7 @@
     int swap;
     int onu;
     int eqd;
+    bit withdraw;
   } order_change_t;
 
   bit order_on = 1'b0;
@@ -25,9 +27,15 @@
   int order_records;
   int order_replaced;  // replacements written for an ONU with an update queued at the swap
   int order_replaced_kept;  // changes that met a queued update of their ONU
+  int order_withdrawn;  // changes to MODE 0 or 1 written for an ONU with an update queued
+  int order_withdrawn_kept;  // withdrawals that met a queued update of their ONU
+  int order_withdrawn_value[int];  // PRESET of each withdrawn update, by ONU
+  int order_ranging[$];  // ONUs moved to MODE 1 whose ranging result is still due
+  int order_ranged;
   int order_model_frame[ORDER_RING];
   int order_model_count[ORDER_RING];
   order_entry_t order_model_updates[ORDER_RING][8];
+  bit order_model_ranging[ORDER_RING][8];
 
   // MODEL PLANS
   function automatic void order_capture();
@@ -37,23 +45,49 @@
       if (order_model_frame[slot] == int'(m.frame)) continue;
       order_model_frame[slot] = m.frame;
       order_model_count[slot] = m.updates.size();
-      foreach (m.updates[k]) if (k < 8) order_model_updates[slot][k] = '{m.updates[k].onu, m.updates[k].eqd};
+      foreach (m.updates[k])
+        if (k < 8) begin
+          order_model_updates[slot][k] = '{m.updates[k].onu, m.updates[k].eqd};
+          order_model_ranging[slot][k] = m.updates[k].ranging;
+        end
     end
   endfunction
 
   // RULE
   function automatic void order_apply(ref order_entry_t queue[$], input int swap, input bit count);
     foreach (order_changes[i]) begin
-      bit found = 1'b0;
+      int at = -1;
       if (order_changes[i].swap != swap) continue;
-      foreach (queue[k])
-        if (queue[k].onu == order_changes[i].onu) begin
-          queue[k].eqd = order_changes[i].eqd;
-          found = 1'b1;
+      foreach (queue[k]) if (queue[k].onu == order_changes[i].onu) at = k;
+      if (order_changes[i].withdraw) begin
+        if (at >= 0) begin
+          queue.delete(at);
+          if (count) order_withdrawn_kept++;
         end
-      if (!found) queue.push_back('{order_changes[i].onu, order_changes[i].eqd});
-      else if (count) order_replaced_kept++;
+      end else if (at < 0) begin
+        queue.push_back('{order_changes[i].onu, order_changes[i].eqd});
+      end else begin
+        queue[at].eqd = order_changes[i].eqd;
+        if (count) order_replaced_kept++;
+      end
     end
+  endfunction
+
+  // The model decides when a ranging result is queued, and the result must carry the
+  // required EqD of the ONU. It goes ahead of the updates that are not ranging results.
+  function automatic void order_ranging_result(int o, ref order_entry_t want[$]);
+    foreach (order_ranging[i])
+      if (order_ranging[i] == o) begin
+        foreach (order_queue[k])
+          if (order_queue[k].onu == o) begin
+            order_queue.delete(k);
+            break;
+          end
+        want.push_back('{o, pop.eqd_req[o]});
+        order_ranging.delete(i);
+        order_ranged++;
+        return;
+      end
   endfunction
 
   // Queue at the given swap, after the maps planned before it have taken their updates.
@@ -86,6 +120,9 @@
     order_entry_t seen[$];
 
     order_apply(order_queue, t - 2, 1'b1);
+    if (order_model_frame[model_slot] == t)
+      for (int k = 0; k < order_model_count[model_slot] && k < 8 && order_model_ranging[model_slot][k]; k++)
+        order_ranging_result(order_model_updates[model_slot][k].onu, want);
     while (want.size() < 8 && order_queue.size() != 0) want.push_back(order_queue.pop_front());
 
     if (sink.map_frame[slot] != t) begin
@@ -94,6 +131,9 @@
     end
     if (sink.map_aborted[slot]) fail($sformatf("map %0d aborted", t));
     for (int k = 0; k < sink.map_neqd[slot]; k++) seen.push_back('{sink.eqd_onu[slot][k], sink.eqd_value[slot][k]});
+    foreach (seen[k])
+      if (order_withdrawn_value.exists(seen[k].onu) && order_withdrawn_value[seen[k].onu] == seen[k].eqd)
+        fail($sformatf("map %0d sends the withdrawn PRESET %0d of ONU %0d", t, seen[k].eqd, seen[k].onu));
 
     if (order_model_frame[model_slot] != t) fail($sformatf("no model plan for map %0d", t));
     else begin
@@ -156,6 +196,22 @@
     note($sformatf("ONU %0d at place %0d of the queue, PRESET %0d kept, PROFILE 1", o, position, e.preset));
   endtask
 
+  // The ONU at the given place of the queue at the next swap leaves preset mode for MODE 0
+  // or 1, which withdraws its queued update. An ONU for ranging gets a required EqD of its own.
+  task automatic order_withdraw(int position, int mode);
+    int o = order_onu_at(position);
+    onu_t e;
+    if (o < 0) return;
+    e = sh_onu[o];
+    e.mode = mode;
+    if (mode == MODE_RANGE) onu_delay(o, 250000 + o);
+    onu_write(o, e);
+    order_withdrawn++;
+    order_withdrawn_value[o] = order_active[o].preset;
+    note($sformatf("ONU %0d at place %0d of the queue, PRESET %0d withdrawn, MODE %0d", o, position,
+                   order_active[o].preset, mode));
+  endtask
+
   // New updates for the next ONUs in turn, which must have none queued.
   task automatic order_fill(int count);
     order_entry_t queue[$];
@@ -178,7 +234,11 @@
     for (int o = 0; o < 256; o++)
       if (sh_onu[o].mode == MODE_PRESET &&
           (order_active[o].mode != MODE_PRESET || order_active[o].preset != sh_onu[o].preset))
-        order_changes.push_back('{sf, o, sh_onu[o].preset});
+        order_changes.push_back('{sf, o, sh_onu[o].preset, 1'b0});
+      else if (sh_onu[o].mode != order_active[o].mode && sh_onu[o].mode inside {MODE_OFF, MODE_RANGE})
+        order_changes.push_back('{sf, o, 0, 1'b1});
+    for (int o = 0; o < 256; o++)
+      if (sh_onu[o].mode == MODE_RANGE && order_active[o].mode != MODE_RANGE) order_ranging.push_back(o);
     order_active = sh_onu;
     order_pass++;
     commit_finish();
@@ -202,6 +262,11 @@
     order_records = 0;
     order_replaced = 0;
     order_replaced_kept = 0;
+    order_withdrawn = 0;
+    order_withdrawn_kept = 0;
+    order_withdrawn_value.delete();
+    order_ranging.delete();
+    order_ranged = 0;
     wait_frame(2);
     order_through = sink.last_frame;
     first = order_through + 1;
@@ -242,9 +307,20 @@
     order_replace(40);
     order_swap("same PRESET at place 0, places 1, 3 and 40 replaced");
 
+    // WITHDRAWN BY MODE 0 AND 1
+    order_fill(112);
+    order_swap("112 new updates");
+    window_config(32 * sh_teq, 40, 12000, 0, 3);
+    order_withdraw(1, MODE_OFF);
+    order_withdraw(5, MODE_RANGE);
+    order_withdraw(30, MODE_OFF);
+    order_replace(12);
+    order_swap("places 1 and 30 to MODE 0, place 5 to MODE 1, place 12 replaced");
+
     // DRAIN
     last = commit_sf + 2;
-    while ((order_through < last || order_queue.size() != 0) && tb_frame < last + 12) @(posedge clk);
+    while ((order_through < last || order_queue.size() != 0 || order_ranging.size() != 0) && tb_frame < last + 12)
+      @(posedge clk);
     wait_frame(tb_frame + 2);
     order_on = 1'b0;
     if (order_queue.size() != 0) fail($sformatf("%0d updates still queued by frame %0d", order_queue.size(), tb_frame));
@@ -253,4 +329,18 @@
     if (order_replaced_kept != order_replaced)
       fail($sformatf("%0d replacements met a queued update at their swap, %0d written", order_replaced_kept,
                      order_replaced));
+
+    // WITHDRAWN ONUS
+    note($sformatf("%0d withdrawals of a queued update, %0d ranging results", order_withdrawn_kept, order_ranged));
+    if (order_withdrawn_kept != order_withdrawn)
+      fail($sformatf("%0d withdrawals met a queued update at their swap, %0d written", order_withdrawn_kept,
+                     order_withdrawn));
+    foreach (order_ranging[i])
+      fail($sformatf("no ranging result for ONU %0d by frame %0d", order_ranging[i], tb_frame));
+    foreach (order_withdrawn_value[o]) begin
+      if (sh_onu[o].mode == MODE_RANGE && sb.model.onu_state[o] != OST_SERVICE)
+        fail($sformatf("ONU %0d in model state %0d after its ranging, expected in service", o,
+                       sb.model.onu_state[o]));
+      onu_ctx_expect(o);
+    end
   endtask
