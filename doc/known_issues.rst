@@ -169,6 +169,12 @@ Verification gaps
   not its trailer, because the framer sink and the scoreboard fail a trailer
   taken after the abort point, so they cannot check the map that the
   specification delivers without strobes in that case.
+- A swap that takes an ONU out of preset mode withdraws its queued update
+  (ONU modes in the specification). An update of that ONU that is already in
+  a planned map when the swap comes, and whose map is then aborted, is queued
+  again at the back by the model, and the specification does not say whether
+  it must be. No test makes that case, and none withdraws a queued ranging
+  result by a swap from MODE 1 to 0.
 - The model clears the drift sum when a block closes, while the
   specification keeps the block's mean there with a count of 0 until the
   accumulator restarts. No test reads table 5 during a hold, so the two are

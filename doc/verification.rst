@@ -1382,7 +1382,12 @@ each swap or realign with the model.
        PRESET under a new PROFILE. The EqD records of every map until the
        queue is empty are compared with the model and with the queue that the
        replace-in-place rule gives, so every replaced update must go out in
-       its own place with its new value (both builds, long list)
+       its own place with its new value. A further pass moves the ONUs queued
+       at places 1, 5 and 30 to MODE 0, 1 and 0 at one swap while the ONU at
+       place 12 gets a new PRESET. Every later map must drop the withdrawn
+       updates, keep the others in their places and send the MODE 1 ONU's
+       ranging result, with its required EqD, ahead of them (both builds,
+       long list)
    * - swap_all
      - 1,024 backlogged allocations on 256 ONUs with CUTOFF 0 and DEADLINE
        8,048, then one commit that changes every ONU. By ONU number mod 4 it

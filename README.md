@@ -6,9 +6,7 @@ each 125 us frame of 100,000 upstream words, and fires the burst-receiver
 strobes on their words. Verilog-2005 RTL for a 533.33 MHz scheduler clock on
 ASAP7, with a 200 MHz AXI4-Lite control port.
 
-Version 1.0 (VERSION register 0x00010000). This revision is not a release:
-two frame strobes out of place in consecutive cycles at CUTOFF 1 lose
-strobes and corrupt later maps (range_slip_twice, `doc/known_issues.rst`).
+Version 1.0 (VERSION register 0x00010000).
 
 ```text
                   +--------------------------------------------------------------+
