@@ -600,9 +600,12 @@ V23. The fix of V12 is narrowed by V14.
        unwanted and was pushed again at the back when the swap scan reached
        its ONU, so it went out after every other queued update.
      - medium
-     - A queued update that a swap replaces keeps its place wherever it is
-       queued, and goes out with the new value.
-     - swap_update_order, unit_range, the pk_range checker
+     - The swap holds each changed ONU's entry in place, in the queue, the
+       fetch and the output buffers, until the scan has read its new table
+       entry. A new PRESET is then carried into the held entry, and a MODE
+       of 0 or 1 withdraws it.
+     - swap_update_order (long list, both builds), unit_range, the pk_range
+       checker (``a_replaced_head_stays``, ``a_replaced_fetch_stays``)
    * - V29
      - ``s_axil_aresetn`` cleared the write bit of the crossing payload,
        which the ``clk`` side samples at the take, up to 5.6 ns after the
@@ -613,7 +616,7 @@ V23. The fix of V12 is narrowed by V14.
      - medium
      - No payload register of the crossing is reset. The write bit loads with
        the address and data at the start of each access.
-     - reset_axi_write
+     - reset_axi_write (CI list, both builds)
 
 
 Budgets checked by the review

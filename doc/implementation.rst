@@ -130,31 +130,35 @@ fake macros have one liberty view, which serves both corners, and no GDS.
 
    * - Figure
      - ``make synth``
-     - ``make synth SYNTH_HIERARCHICAL=1``
+     - ``make synth SYNTH_HIERARCHICAL=1``, RTL of commit 5902ac7
    * - Standard cells (flops)
-     - 281,801 (45,690)
+     - 283,295 (45,948)
      - 294,645 (46,379)
    * - Macros
      - 116
      - 116
    * - Area, standard cells and macros
-     - 38,812 and 58,430 um2
+     - 38,948 and 58,430 um2
      - 40,456 and 58,430 um2
    * - Worst setup slack, ``clk``, WC / BC
-     - +253.3 / +896.6 ps
+     - +162.1 / +896.7 ps
      - +235.4 / +1,028.9 ps
    * - Worst hold slack, ``clk``, WC / BC
-     - 0.0 / -2.3 ps (81 endpoints)
+     - 0.0 / -2.3 ps (82 endpoints)
      - 0.0 / -2.3 ps (84 endpoints)
    * - Worst setup slack, ``s_axil_aclk``, WC / BC
-     - +1,624.7 / +1,755.6 ps
+     - +1,624.6 / +1,755.6 ps
      - +1,599.5 / +1,744.0 ps
    * - Worst hold slack, ``s_axil_aclk``, WC / BC
      - +100.2 / +48.9 ps
      - +100.2 / +48.9 ps
    * - Wall time
-     - 9 min 29 s
+     - 12 min 18 s, beside a layout and the long test list
      - 7 min 58 s
+
+The worst ``clk`` path of ``make synth`` ends on the CRC register of the pk_map
+serializer. The hierarchical run and the cells of each unit below were not
+repeated on this revision, so they are of the RTL before V26 to V29.
 
 The cells of each unit from ``make synth SYNTH_HIERARCHICAL=1`` are listed
 below. The top row holds the logic of pk_top itself together with the modules
@@ -571,6 +575,16 @@ number of threads of the run.
      - +9.6 ps
      - 0
      - 124 min, 2 threads
+
+The RTL of pk_csr_table, pk_csr_axil, pk_map, pk_range and pk_range_upd
+changed with V26 to V29 of the design review, and no other unit changed. The
+rows of pk_map and pk_range are of this revision. The pk_csr row is of the RTL
+before V27 and V29 (commit 5902ac7). The layout of this revision's pk_csr
+(4 slots, 2 threads) was placed, got its clock tree and was globally routed
+with a worst setup slack of +364.4 ps and a worst hold slack of +5.5 ps at WC.
+Its detailed routing held 21.6 GB and was stopped after 70 min in its second
+iteration with 10,062 violations left, so that layout has no result (known
+issues).
 
 ``scripts/equiv_rev.sh <revision> <unit> <build dir>`` proves with Yosys that
 a unit, elaborated as the synthesis step of the flow does and with its macros

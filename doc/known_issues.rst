@@ -15,6 +15,15 @@ FAILING_TESTS
 Missed targets and checks not run
 ---------------------------------
 
+- pk_csr has no finished layout of this revision. Its RTL changed with V27
+  and V29 of the design review. One run of ``make pnr UNIT=pk_csr`` placed
+  the reduced unit, built its clock tree and routed it globally with a worst
+  setup slack of +364.4 ps and a worst hold slack of +5.5 ps at WC, and its
+  detailed routing with 2 threads held 21.6 GB of the machine's 24 GB. It was
+  stopped after about 70 min, in its second iteration with 10,062 violations
+  left, so that the other layouts and the checks of the revision could run.
+  The layout of pk_csr in the implementation notes is of the RTL before V27
+  and V29 (commit 5902ac7).
 - The CI run passed in 1,750 s (29 min 10 s) on a clean clone with an empty
   ``HOME`` (CI time in the implementation notes), inside the half hour aimed
   at for the whole run. The ten minutes aimed at for lint, elaboration and
