@@ -543,16 +543,16 @@ number of threads of the run.
      - 0
      - 38 min, 3 threads
    * - pk_range, 48 ONUs
-     - 35,328
+     - 35,455
      - 1
-     - 5,019 / 102
+     - 5,057 / 102
      - 42%
-     - +79.4 ps
-     - +78.6 ps
-     - +735.8 ps
-     - +35.6 ps
+     - +41.6 ps
+     - +84.9 ps
+     - +734.0 ps
+     - +33.7 ps
      - 0
-     - 50 min, 3 threads
+     - 118 min, 3 threads
    * - pk_mon, DEPTH 32
      - 30,752
      - 5
@@ -578,7 +578,9 @@ number of threads of the run.
 
 The RTL of pk_csr_table, pk_csr_axil, pk_map, pk_range and pk_range_upd
 changed with V26 to V29 of the design review, and no other unit changed. The
-rows of pk_map and pk_range are of this revision. The pk_csr row is of the RTL
+rows of pk_map and pk_range are of this revision. Only one detailed route ran
+at a time, so the detailed routing of pk_range waited 54 min of its 118 min
+while pk_csr routed, and both ran beside simulations. The pk_csr row is of the RTL
 before V27 and V29 (commit 5902ac7). The layout of this revision's pk_csr
 (4 slots, 2 threads) was placed, got its clock tree and was globally routed
 with a worst setup slack of +364.4 ps and a worst hold slack of +5.5 ps at WC.
@@ -614,7 +616,7 @@ test range_search_48.
      - 256 ONUs
      - 48 ONUs
      - ``VERILOG_DEFINES = -D PK_UNIT_ONUS=48``
-     - 35,328
+     - 35,455
    * - pk_mon
      - 64 list entries
      - 32 entries
@@ -660,9 +662,8 @@ the same netlist and checks every valid, ready, strobe, irq and AXI response
 output in every cycle after reset. ``make xcheck`` runs that testbench on the
 RTL for 20,000 ``clk`` cycles in CI.
 
-The results below are of the netlist of ``make synth SYNTH_HIERARCHICAL=1``,
-given with ``NETLIST=build/synth/flow/results/asap7/pk_top/base/1_2_yosys.v``
-of that run.
+The results below are of the netlist of ``make synth`` of this revision,
+given with ``NETLIST`` set to its ``1_2_yosys.v``.
 
 .. list-table::
    :header-rows: 1
@@ -672,18 +673,18 @@ of that run.
      - Result
    * - Netlist under strobe_short
      - ``make gate``
-     - pass: 144 strobes of 48 bursts on their words, 18 maps and 242 records against the model, 0 errors, 13 min 28 s
+     - pass: 144 strobes of 48 bursts on their words, 18 maps and 242 records against the model, 0 errors, 32 min 46 s beside other runs
    * - Start from X, netlist, 4,000 ``clk`` cycles
      - ``make xcheck-gate``
-     - pass: 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles after reset, 16 min 38 s
+     - pass: 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles after reset, 14 min 48 s beside other runs
 
 CI time
 -------
 
 ``bash .ci/run`` installs what it needs and then runs the steps below. The
 times are those the script prints in one run on a clean clone with an empty
-``HOME``, on a machine with 8 cores. Two single-test simulations of other
-work ran beside it.
+``HOME``, on a machine with 8 cores. The long test list (4 jobs) and the
+gate-level checks ran beside it.
 
 .. list-table::
    :header-rows: 1
@@ -693,24 +694,24 @@ work ran beside it.
      - Wall time
    * - Lint, both builds
      - ``make lint BUILD=full``, ``make lint BUILD=min``
-     - 3 s and 3 s
+     - 6 s and 7 s
    * - Elaboration, both builds
      - ``make elab BUILD=full``, ``make elab BUILD=min``
-     - 4 s and 3 s
+     - 8 s and 5 s
    * - Proofs, 2 jobs
      - ``make formal FORMAL_JOBS=2``
-     - 89 s
+     - 127 s
    * - CI list of both builds with the coverage report, 8 jobs
      - ``make coverage JOBS=8``
-     - 807 s
+     - 1,061 s
    * - Start from X, RTL
      - ``make xcheck``
-     - 29 s
+     - 39 s
    * - Mutant table with its proofs, 8 jobs
      - ``make mutants JOBS=8``
-     - 812 s
+     - 777 s
 
-The whole run took 1,750 s (29 min 10 s), against the half hour aimed at.
+The whole run took 2,045 s (34 min 5 s), over the half hour aimed at.
 The CI list runs only instrumented, in the coverage step, so lint,
-elaboration and the CI list took 829 s (13 min 49 s) against the ten minutes
-aimed at for them.
+elaboration and the CI list took 1,087 s (18 min 7 s) against the ten
+minutes aimed at for them.

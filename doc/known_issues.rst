@@ -10,7 +10,10 @@ reported without failing it.
 Failing tests
 -------------
 
-FAILING_TESTS
+No test fails. ``make test-long-both JOBS=4`` passed 76 of 76 runs of the
+long list in 3,233 s, beside a layout, synthesis and the gate-level checks,
+and the CI list of both builds passed 55 of 55 in ``make coverage JOBS=8``
+within ``bash .ci/run``.
 
 Missed targets and checks not run
 ---------------------------------
@@ -24,11 +27,11 @@ Missed targets and checks not run
   left, so that the other layouts and the checks of the revision could run.
   The layout of pk_csr in the implementation notes is of the RTL before V27
   and V29 (commit 5902ac7).
-- The CI run passed in 1,750 s (29 min 10 s) on a clean clone with an empty
-  ``HOME`` (CI time in the implementation notes), inside the half hour aimed
-  at for the whole run. The ten minutes aimed at for lint, elaboration and
+- The CI run passed in 2,045 s (34 min 5 s) on a clean clone with an empty
+  ``HOME`` (CI time in the implementation notes), beside the long list and
+  the gate-level checks, over the half hour aimed at for the whole run. The ten minutes aimed at for lint, elaboration and
   the CI list are missed: the list runs only instrumented for coverage, and
-  these steps took 829 s, of which the instrumented list took 807 s. A run
+  these steps took 1,087 s, of which the instrumented list took 1,061 s. A run
   of the list without coverage would repeat every simulation, so CI does not
   make one.
 - Two paths of pk_map run between units without a register. The

@@ -125,7 +125,8 @@ scoreboard still compares every record and strobe with the model.
      - min_options, notice_short
      - min_options
 
-LONGLIST_RESULT
+``make test-long-both JOBS=4`` passed 76 of the 76 runs of the long list in
+3,233 s, beside a layout, synthesis and the gate-level checks.
 
 The simulator build and each top-level test print their wall and CPU time,
 and the list run repeats them in its result lines. Most of the CI time is the
@@ -746,7 +747,8 @@ behind the RTL, and ``scripts/mutant_apply.py`` then finds the line by its
 text, which must occur once in the file. A survivor gets a new test, a proof of equivalence or a written
 waiver in ``dv/mutants_waived.list``, which allows at most two. The table
 holds 52 rows.
-MUTANT_RESULT
+In ``make mutants JOBS=8`` of this revision, in ``bash .ci/run``, 43 rows
+were killed and the other nine proved equivalent.
 ``dv/mutants_equivalent.list`` names nine rows with their proofs (M11, M12,
 M21, M42, M70, M71, M73, M74 and M78), and ``dv/mutants_waived.list`` and
 ``dv/mutants_open.list`` hold no row.

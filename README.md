@@ -94,7 +94,7 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=7` |
+| Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% (RTL of commit 5902ac7; saturate_64 passes its checks on this revision) | `make test TEST=saturate_64 SEED=7` |
 | Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
 | Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
 | Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test-long-both JOBS=4` (share_1024) |
@@ -104,21 +104,21 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 compared over 55 maps) | `make test` (strobe_cross) |
 | Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=4` (mon_dense) |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
-| CI list | every test passes | 50 of 50 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
-| Long list, both builds | every run passes | 70 of 72 passed in 1,416 s with 4 jobs. range_slip_twice fails in both builds (known issues) | `make test-long-both JOBS=4` |
-| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,909 of 3,914), 99.6% of branches (4,756 of 4,774), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
-| Mutants | 30 faults, at most two waived | 52 rows: 42 killed, 10 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
+| CI list | every test passes | 55 of 55 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
+| Long list, both builds | every run passes | 76 of 76 passed in 3,233 s with 4 jobs, beside a layout and synthesis | `make test-long-both JOBS=4` |
+| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,912 of 3,917), 99.7% of branches (4,763 of 4,779), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
+| Mutants | 30 faults, at most two waived | 52 rows: 43 killed, 9 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
-| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 1,750 s (29 min 10 s). Lint, elab and the instrumented CI list took 829 s against the ten minutes aimed at for them (known issues) | `bash .ci/run` |
+| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 2,045 s (34 min 5 s), beside the long list and the gate-level checks, against the half hour aimed at. Lint, elab and the instrumented CI list took 1,087 s against the ten minutes aimed at for them (known issues) | `bash .ci/run` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +162.1 ps / +896.7 ps | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | | 0.0 ps / -2.3 ps on 82 register-file pins, which the unit layouts repair | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.6 ps / +100.2 ps | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, fast corner | 0 ps or more | +1,755.6 ps / +48.9 ps | `make synth` |
 | Standard cells and macros | | 283,295 cells (45,948 flops), 116 macros, 97,377 um2 (38,948 um2 of cells) | `make synth` |
-| Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth SYNTH_HIERARCHICAL=1`, 144 strobes on their words, 0 scoreboard errors | `make gate` |
+| Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth`, 144 strobes on their words, 18 maps and 242 records, 0 scoreboard errors | `make gate` |
 | Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles on the same netlist, pass | `make xcheck-gate` |
-| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | 12 of 12 routed with 0 DRC violations and no negative slack, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +58.6 ps (pk_map, WC), worst hold slack +3.7 ps (pk_ctx, WC). | `make pnr UNIT=<unit>` |
+| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | 11 of 12 units meet it on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +41.6 ps (pk_range, WC), worst hold slack +3.7 ps (pk_ctx, WC). The layout of this revision's pk_csr did not finish (known issues), and the pk_csr layout that passes is of commit 5902ac7, before V27 and V29 | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
