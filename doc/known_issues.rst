@@ -41,7 +41,7 @@ Missed targets and checks not run
   pk_plan's record register through pk_map into the read request of pk_stat.
   The read address of pk_stat reaches the address pins of the four record
   macros through the same arbitration. ``make synth`` times both in pk_top
-  with ideal wires (worst ``clk`` setup slack of the block +253.3 ps at WC),
+  with ideal wires (worst ``clk`` setup slack of the block +162.1 ps at WC),
   and the unit layout of pk_map times them only against the assumed port
   budgets, so no layout has timed them with real wires.
 - Layout run times come from a machine running simulations, synthesis and
