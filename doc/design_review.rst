@@ -303,9 +303,9 @@ V23. The fix of V12 is narrowed by V14.
        that RAM with four one-port macros per ring (V23), and no unit sets
        ``REQ_REG`` of ``pk_ram_1r1w`` any more. The serializer's row address
        now reaches one macro per slot.
-     - ``make synth``: worst setup slack of ``clk`` +253.3 ps at WC in the
+     - ``make synth``: worst setup slack of ``clk`` +162.1 ps at WC in the
        flat netlist, on a path into the CRC register of pk_map.
-       ``make pnr UNIT=pk_map``: +58.6 ps at WC, on a path ending at an
+       ``make pnr UNIT=pk_map``: +76.5 ps at WC. The layout before V26 had +58.6 ps on a path ending at an
        address pin of a record macro. The read address of pk_stat passes
        through the port arbitration of pk_map without a register, and the
        layout times it only against the assumed port budgets (Known issues).
