@@ -161,9 +161,9 @@ build only. The runs below are the ones we made.
      - 20,000 ``clk``, 7,499 ``s_axil_aclk``
      - pass
    * - ``make xcheck-gate``
-     - netlist of ``make synth SYNTH_HIERARCHICAL=1``
+     - netlist of ``make synth``
      - 4,000 ``clk``, 1,499 ``s_axil_aclk``
-     - pass, 16 min 38 s
+     - pass, 14 min 48 s
 
 The traffic covered register access, table writes and reads, a commit request,
 reports and notices (well formed and random) and the first frame strobes. It

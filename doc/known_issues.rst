@@ -73,8 +73,8 @@ Missed targets and checks not run
   specification).
 - ``make synth`` times hold before placement with ideal clocks and no wires,
   so write data and address pins of register files driven straight from
-  flops come out short at BC, by 2.3 ps at worst (81 endpoints in ``make
-  synth``, 84 in ``make synth SYNTH_HIERARCHICAL=1``, in the monitor's payload
+  flops come out short at BC, by 2.3 ps at worst (82 endpoints in ``make
+  synth``, 84 in ``make synth SYNTH_HIERARCHICAL=1`` of commit 5902ac7, in the monitor's payload
   file and the discovery log). They are left to the hold repair of the layout,
   and every unit layout of the implementation notes has positive hold slack
   at both corners. The fake macros have one liberty view, used at both

@@ -949,7 +949,7 @@ the register file was split into, and M19 took the indent of its branch.
        were drawn from pk_map in its place and in that of M13
      - M14's compare is now ``rec_last`` and has no row. M13's line, the
        reset of ``done_aborted_reg``, is still in pk_map, so M13 is back in
-       the table on line 469
+       the table
    * - M15
      - it does not build (above)
      - replaced by M73
@@ -1622,12 +1622,13 @@ the library give X. The RTL has no asynchronous set or reset and no clock
 gate, and the testbench drives the clocks, so this does not reach the
 start-from-X check.
 
-On the release RTL, ``make gate`` ran strobe_short on the netlist of
-``make synth SYNTH_HIERARCHICAL=1`` and passed in 13 min 28 s. The 144 strobes
-of 48 bursts fired on their words, 18 maps and 242 records matched the model,
-and the scoreboard counted 0 errors. ``make xcheck-gate`` passed in 16 min 38 s
-with 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles checked after reset. Other
-tests and the min build have not been run on a netlist of the release.
+``make gate`` ran strobe_short on the netlist of ``make synth`` of this
+revision and passed in 32 min 46 s beside other runs. The 144 strobes of 48
+bursts fired on their words, 18 maps and 242 records matched the model, and
+the scoreboard counted 0 errors. ``make xcheck-gate`` passed on the same
+netlist in 14 min 48 s with 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles
+checked after reset. Other tests and the min build have not been run on a
+netlist of this revision.
 
 The start-from-X check runs in Icarus Verilog 13, because it needs four-state
 values. ``dv/xcheck/tb_xcheck.v`` starts with every flop and RAM word at X,
@@ -1678,8 +1679,8 @@ port group in the SDC, measured from the clock pin of one of the unit's own
 flops (``-reference_pin``). The flop that drives or takes a unit port sits
 behind the same clock tree, so taken from the bare clock edge the 20 ps
 minimum left every input of pk_rpt 170 to 300 ps short of hold once the tree
-was built. Hold is repaired to a margin of 10 ps (50 ps in pk_rpt and
-pk_range, Layout in the implementation notes), because the routing after
+was built. Hold is repaired to a margin of 10 ps (50 ps in pk_rpt,
+pk_range and pk_map, Layout in the implementation notes), because the routing after
 repair can take a few picoseconds back and nothing repairs hold after it. A run passes when every net is routed, the router
 reports no DRC violation, and no setup or hold slack is negative at WC or BC.
 ``scripts/pnr_report.py`` prints one row per run from the flow's reports and

@@ -31,10 +31,11 @@ Version 1.0 (VERSION register 0x00010000).
   and a backlog estimate that subtracts the grants planned after the report's
   burst frame.
 - Three DBA passes per frame from a rotating start (fixed and polling, assured,
-  weighted surplus with an 18-bit share and 8-bit deficits), 512 grant records
-  at most, run in about 4,000 cycles after the cutoff.
+  weighted surplus with 18 fraction bits in the share and 8 in the deficits),
+  512 grant records at most, run in about 4,660 cycles after the cutoff with
+  1,024 backlogged allocations.
 - One burst per ONU with guard, preamble and delimiter from four profiles,
-  placed around pinned bursts and quiet windows, never across the frame end.
+  split around pinned bursts and quiet windows, never across the frame end.
 - A four-frame ring holding each map and the resolved strobe times, a map
   serializer with CRC-32, the deadline flag and the abort of late maps.
 - Receiver reset, lock window and profile strobes fired in the cycle holding
@@ -67,7 +68,7 @@ make test BUILD=full            # the CI list, ends with "N passed, N failed"
 make test TEST=saturate_64 SEED=7
 make test BUILD=min             # without the optional units
 make test-long-both             # the long list, both builds
-make formal                     # SymbiYosys proofs of the common cells and queues
+make formal                     # SymbiYosys proofs of the common cells, queues and event rules
 make coverage                   # instrumented CI list, line, branch and cover point report
 make mutants                    # the mutant table against its tests
 make xcheck                     # start from X in Icarus, RTL
@@ -98,14 +99,14 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
 | Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
 | Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test-long-both JOBS=4` (share_1024) |
-| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,656 | `make test-long TEST=map_deadline` |
-| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test-long TEST=map_deadline` |
+| Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,656 | `make test TEST=map_deadline` |
+| Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test TEST=map_deadline` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared over 175 maps) | `make test TEST=range_drift` |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 compared over 55 maps) | `make test` (strobe_cross) |
 | Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=4` (mon_dense) |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
 | CI list | every test passes | 55 of 55 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
-| Long list, both builds | every run passes | 76 of 76 passed in 3,233 s with 4 jobs, beside a layout and synthesis | `make test-long-both JOBS=4` |
+| Long list, both builds | every run passes | 76 of 76 passed in 3,233 s with 4 jobs, beside a layout, synthesis and the gate-level checks | `make test-long-both JOBS=4` |
 | Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,912 of 3,917), 99.7% of branches (4,763 of 4,779), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Mutants | 30 faults, at most two waived | 52 rows: 43 killed, 9 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
@@ -118,7 +119,7 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Standard cells and macros | | 283,295 cells (45,948 flops), 116 macros, 97,377 um2 (38,948 um2 of cells) | `make synth` |
 | Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth`, 144 strobes on their words, 18 maps and 242 records, 0 scoreboard errors | `make gate` |
 | Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles on the same netlist, pass | `make xcheck-gate` |
-| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | 11 of 12 units meet it on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +41.6 ps (pk_range, WC), worst hold slack +3.7 ps (pk_ctx, WC). The layout of this revision's pk_csr did not finish (known issues), and the pk_csr layout that passes is of commit 5902ac7, before V27 and V29 | `make pnr UNIT=<unit>` |
+| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | 11 of 12 units meet it on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +41.6 ps (pk_range, WC), worst hold slack +3.7 ps (pk_ctx, WC). The layout of this revision's pk_csr did not finish (known issues), and the pk_csr layout that passes is of commit 5902ac7, before V27 and V29 of the design review | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
