@@ -5,13 +5,14 @@ module pk_map_chk (
     input logic        clk,
     input logic        rst,
     input logic        sys_ready,
-    input logic [ 2:0] tb_tag,
+    input logic [31:0] tb_frame,
     input logic        m_map_tvalid,
     input logic        m_map_tready,
     input logic [63:0] m_map_tdata,
     input logic        m_map_tlast,
     input logic        map_open,
     input logic [ 1:0] open_slot,
+    input logic [31:0] map_frame,
     input logic [ 3:0] queued,
     input logic [ 2:0] q_count,
     input logic        rec_valid,
@@ -32,6 +33,7 @@ module pk_map_chk (
     input logic [ 8:0] ring_rd_index,
     input logic [39:0] slot_bursts,
     input logic [ 7:0] slot_state,
+    input logic [ 7:0] slot_state_int,
     input logic [11:0] slot_tag,
     input logic [ 1:0] ring_rd_slot,
     input logic        stat_ring_rd_en,
@@ -86,21 +88,35 @@ module pk_map_chk (
       rd_issue && !closed[rd_slot] |-> wr_slot == rd_slot && 11'(rd_row) < (wr_rec >> 2));
 
   // SLOT RELEASE
-  // A stale slot keeps its 3-bit tag and would be taken for the frame eight
-  // later, so it must be empty one cycle after it falls two to four frames
-  // behind, whether or not that frame began with cycle 0.
+  // A stale slot keeps its 3-bit tag and could be taken for the frame eight
+  // later. Counted in full from its open, a slot out of the send queue must be
+  // freed one cycle after its frame is two or more behind, however far the
+  // frame number has run, and from three behind the burst receiver must see it
+  // empty even while its map is queued.
+  logic [31:0] slot_frame[4];
   logic [3:0] free_due;
+  logic [3:0] hide_due;
   logic [3:0] slot_empty;
+  logic [3:0] slot_shown;
+  logic [3:0] opened;
+
+  always_ff @(posedge clk) begin
+    if (map_open) slot_frame[open_slot] <= map_frame;
+    for (int s = 0; s < 4; s++) opened[s] <= map_open && open_slot == 2'(s);
+  end
 
   for (genvar s = 0; s < 4; s++) begin : g_release
-    wire [2:0] behind = tb_tag - slot_tag[3*s+:3];
-    assign free_due[s] = !queued[s] && behind >= 3'd2 && behind <= 3'd4 &&
+    wire [31:0] behind = tb_frame - slot_frame[s];
+    assign slot_empty[s] = slot_state_int[2*s+:2] == 2'd0;
+    assign slot_shown[s] = slot_state[2*s+:2] != 2'd0;
+    assign free_due[s] = !slot_empty[s] && !queued[s] && $signed(behind) >= 2 &&
         !(map_open && open_slot == 2'(s));
-    assign slot_empty[s] = slot_state[2*s+:2] == 2'd0;
+    assign hide_due[s] = !slot_empty[s] && !opened[s] && $signed(behind) >= 3;
   end
 
   a_slot_freed: assert property (@(posedge clk) disable iff (rst)
       free_due != 4'd0 |=> (slot_empty & $past(free_due)) == $past(free_due));
+  a_slot_hidden: assert property (@(posedge clk) disable iff (rst) (hide_due & slot_shown) == 4'd0);
 
 
   // COVERAGE
@@ -114,13 +130,14 @@ bind pk_map pk_map_chk u_pk_map_chk (
     .clk(clk),
     .rst(rst),
     .sys_ready(sys_ready),
-    .tb_tag(tb_frame[2:0]),
+    .tb_frame(tb_frame),
     .m_map_tvalid(m_map_tvalid),
     .m_map_tready(m_map_tready),
     .m_map_tdata(m_map_tdata),
     .m_map_tlast(m_map_tlast),
     .map_open(map_open),
     .open_slot(open_slot),
+    .map_frame(map_frame),
     .queued(queued_reg),
     .q_count(q_count_reg),
     .rec_valid(rec_valid),
@@ -141,6 +158,7 @@ bind pk_map pk_map_chk u_pk_map_chk (
     .ring_rd_index(ring_rd_index),
     .slot_bursts(slot_bursts),
     .slot_state(slot_state),
+    .slot_state_int({state_reg[3], state_reg[2], state_reg[1], state_reg[0]}),
     .slot_tag(slot_tag),
     .ring_rd_slot(ring_rd_slot),
     .stat_ring_rd_en(stat_ring_rd_en),

@@ -68,6 +68,7 @@ module pk_map (
   reg [10:0] recs_reg[0:3];
   reg [3:0] closed_reg;
   reg [3:0] queued_reg;
+  reg [3:0] behind_reg;  // frame two or more behind tb_frame, one cycle late
   reg [`PK_TAG_W-1:0] abort_tag_reg[0:3];
   reg [`PK_WORD_W-1:0] abort_word_reg[0:3];
 
@@ -168,6 +169,10 @@ module pk_map (
   wire hdr_load = (ser_state_reg == T_HDR) && load_ok;
   wire trl_load = (ser_state_reg == T_TRL) && load_ok;
   wire finish = (ser_state_reg == T_LAST) && out_taken;
+
+  // A trailer taken in the cycle of a slip ends a frame that the slip discards.
+  wire end_dead = out_data_reg[`PK_REC_ABORT] || ser_dead || tb_slip;
+
   wire flush = (ser_state_reg == T_BODY) && abort_now;
 
   wire [63:0] hdr_beat = {`PK_RT_HEADER, 28'd0, frame_reg[ser_slot_reg]};
@@ -351,19 +356,26 @@ module pk_map (
   end
 
   // SLOT TABLE
-  // A slot two to four frames behind tb_frame and out of the send queue is
-  // freed in every cycle, not only at a frame start, because a frame entered
-  // by a realign has no cycle 0 and a map can leave the queue after its frame
-  // has begun. A slot left with its tag would be taken for the frame eight later.
+  // A slot out of the send queue is freed in any cycle in which its frame is
+  // two or more behind tb_frame, as a realign leaves a frame without cycle 0.
+  // A burst of slips can take tb_frame many frames past a queued or dead-opened
+  // map, which its 3-bit tag cannot tell from a map ahead, so the full frame
+  // numbers are compared, one cycle late. The tag covers the cycle in which the
+  // distance reaches 2, because tb_frame steps by one at most in a cycle.
   wire [3:0] stale;
+  wire [3:0] behind_next;
 
   genvar t;
   generate
     for (t = 0; t < 4; t = t + 1) begin : g_stale
-      wire [`PK_TAG_W-1:0] behind = tb_frame[`PK_TAG_W-1:0] - tag_reg[t];
-      assign stale[t] = (behind >= 3'd2) && (behind <= 3'd4);
+      wire [  `PK_TAG_W-1:0] tag_behind = tb_frame[`PK_TAG_W-1:0] - tag_reg[t];
+      wire [`PK_FRAME_W-1:0] frame_behind = tb_frame - frame_reg[t];
+      assign stale[t] = behind_reg[t] || (tag_behind == 3'd2);
+      assign behind_next[t] = (state_reg[t] != SL_EMPTY) && !frame_behind[`PK_FRAME_W-1] &&
+          (frame_behind[`PK_FRAME_W-2:0] >= 2);
     end
   endgenerate
+
   wire [1:0] dl_slot = tb_frame[1:0] + 2'd2;
   wire [`PK_TAG_W-1:0] dl_tag = tb_frame[`PK_TAG_W-1:0] + 3'd2;
   wire abort_start = (ser_state_reg == T_IDLE) && head_ready && head_abort;
@@ -389,7 +401,10 @@ module pk_map (
       end
       closed_reg <= 4'd0;
       queued_reg <= 4'd0;
+      behind_reg <= 4'd0;
     end else begin
+      behind_reg <= behind_next;
+
       // Free after the slip marking, so a slip cycle frees as well.
       for (s = 0; s < 4; s = s + 1) begin
         if (tb_slip && (state_reg[s] == SL_PLANNED || state_reg[s] == SL_SENT)) begin
@@ -406,7 +421,7 @@ module pk_map (
 
       if (finish) begin
         queued_reg[ser_slot_reg] <= 1'b0;
-        state_reg[ser_slot_reg]  <= (out_data_reg[`PK_REC_ABORT] || ser_dead) ? SL_DEAD : SL_SENT;
+        state_reg[ser_slot_reg]  <= end_dead ? SL_DEAD : SL_SENT;
       end
 
       if (burst_valid) begin
@@ -425,6 +440,7 @@ module pk_map (
         recs_reg[open_slot] <= 11'd0;
         closed_reg[open_slot] <= 1'b0;
         queued_reg[open_slot] <= 1'b1;
+        behind_reg[open_slot] <= 1'b0;
         abort_tag_reg[open_slot] <= abort_tag_next;
         abort_word_reg[open_slot] <= abort_word_next[`PK_WORD_W-1:0];
       end
@@ -531,9 +547,9 @@ module pk_map (
             out_last_reg <= 1'b0;
             done_valid_reg <= 1'b1;
             done_tag_reg <= tag_reg[ser_slot_reg];
-            done_aborted_reg <= out_data_reg[`PK_REC_ABORT] || ser_dead;
-            ev_sent_reg <= !(out_data_reg[`PK_REC_ABORT] || ser_dead);
-            ev_abort_reg <= out_data_reg[`PK_REC_ABORT] || ser_dead;
+            done_aborted_reg <= end_dead;
+            ev_sent_reg <= !end_dead;
+            ev_abort_reg <= end_dead;
             ser_state_reg <= T_IDLE;
           end
         end
@@ -593,19 +609,21 @@ module pk_map (
     end
   end
 
-  // Only the tag of the frame number matters here, and the abort word is
-  // below one frame.
-  wire unused_ok = ^{tb_frame[`PK_FRAME_W-1:`PK_TAG_W], abort_word_next[17]};
+  // The abort word is below one frame.
+  wire unused_ok = abort_word_next[17];
 
   // OUTPUTS
   assign m_map_tvalid = out_valid_reg;
   assign m_map_tdata  = out_data_reg;
   assign m_map_tlast  = out_last_reg;
 
+  // A slot whose frame is two or more behind shows as empty, also while its
+  // map is still queued, because its tag may then equal that of a frame the
+  // burst receiver seeks after a burst of slips.
   genvar g;
   generate
     for (g = 0; g < 4; g = g + 1) begin : g_slot
-      assign slot_state[2*g+:2] = state_reg[g];
+      assign slot_state[2*g+:2] = behind_reg[g] ? SL_EMPTY : state_reg[g];
       assign slot_tag[3*g+:3] = tag_reg[g];
       assign slot_bursts[10*g+:10] = bursts_reg[g];
     end

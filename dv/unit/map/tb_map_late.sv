@@ -110,21 +110,26 @@ module tb_map_late;
   end
 
   // DONE AND EVENTS
+  // A map in killed had its trailer at the framer when a slip came, so its
+  // frame is not sent although the trailer carries no abort bit.
   int done_sent[int], done_abort[int];
   bit [1:0] done_state[int];
+  bit killed[int];
 
   always @(posedge clk) begin
     if (!rst && done_valid) begin
       int t;
+      bit not_sent;
       t = -1;
       foreach (done_cycle[f]) if (done_cycle[f] == cycle - 1) t = f;
-      if (t < 0 || done_tag != 3'(t) || done_aborted != aborted.exists(t) ||
-          ev_sent != delivered.exists(t) || ev_abort != aborted.exists(t))
+      not_sent = aborted.exists(t) || killed.exists(t);
+      if (t < 0 || done_tag != 3'(t) || done_aborted != not_sent || ev_sent != !not_sent ||
+          ev_abort != not_sent)
         error($sformatf("done of map %0d: tag %0d aborted %0d sent %0d abort %0d", t, done_tag,
                         done_aborted, ev_sent, ev_abort));
       else if (ev_sent) done_sent[t]++;
       else done_abort[t]++;
-      if (t >= 0) done_state[t] = slot_state[2*(t%4)+:2];
+      if (t >= 0) done_state[t] = dut.state_reg[t%4];
     end else if (!rst && (ev_sent || ev_abort)) begin
       error("event without done");
     end
@@ -277,8 +282,8 @@ module tb_map_late;
   // the slot of map 3, and the slot of map 7, held at the framer into frame 9,
   // must be freed as soon as its trailer is taken.
   function automatic void expect_free(int t, string when);
-    if (state_of(t) != 2'd0)
-      error($sformatf("slot of map %0d state %0d %s, expected empty", t, state_of(t), when));
+    if (dut.state_reg[t%4] != 2'd0)
+      error($sformatf("slot of map %0d state %0d %s, expected empty", t, dut.state_reg[t%4], when));
   endfunction
 
   task automatic case_free();
@@ -309,11 +314,83 @@ module tb_map_late;
     hold_cycle[7] = 1000;
     plan_on_time(7);
     wait_cycle(9, 500);
-    if (!holds(7) || state_of(7) != 2'd1) error("slot of map 7 freed while still queued");
+    if (!holds(7) || dut.state_reg[7%4] != 2'd1) error("slot of map 7 freed while still queued");
+    if (state_of(7) != 2'd0) error("slot of map 7 not shown empty two frames after its own");
     wait_cycle(9, 1005);
     expect_delivered(7);
     expect_free(7, "after its trailer left in frame 9");
     for (int t = 2; t <= 5; t++) expect_delivered(t);
+  endtask
+
+  // A burst of seven slips while the trailer of map 5 is held at the framer
+  // takes the frame number six past it, beyond the reach of its 3-bit tag.
+  // Its slot must not stand for frame 13, which has the same tag, neither
+  // while the map is queued nor after the trailer is taken, when it must be
+  // freed.
+  task automatic case_far();
+    for (int t = 2; t <= 4; t++) plan_on_time(t);
+    hold_frame[5] = 11;
+    hold_cycle[5] = 3000;
+    plan_on_time(5);
+
+    // Slips
+    wait_cycle(4, 1000);
+    killed[5] = 1;
+    frame_jump = 1;
+    tb_slip = 1'b1;
+    repeat (7) @(negedge clk);
+    frame_jump = 0;
+    tb_slip = 1'b0;
+    if (cur_frame != 11) error($sformatf("the slips left frame %0d, expected 11", cur_frame));
+    wait_cycle(11, 2990);
+    if (!m_map_tvalid || !holds(5) || dut.state_reg[5%4] != 2'd3)
+      error("slot of map 5 not dead and kept while its trailer is held");
+    if (holds(13) && state_of(13) != 2'd0)
+      error($sformatf("slot of map 5 stands for frame 13 in state %0d while queued", state_of(13)));
+
+    // Trailer taken
+    wait_cycle(11, 3005);
+    expect_free(5, "after its trailer left in frame 11");
+    wait_cycle(13, 100);
+    if (holds(13) && state_of(13) != 2'd0)
+      error($sformatf("slot of map 5 stands for frame 13 in state %0d", state_of(13)));
+    for (int t = 2; t <= 4; t++) expect_delivered(t);
+    if (!done_abort.exists(5) || done_abort[5] != 1 || done_sent.exists(5))
+      error("map 5 not reported once as not sent");
+  endtask
+
+  // The trailer of map 4 is taken in the cycle of a slip, so its frame is not
+  // sent, and that of map 5 one cycle before a slip, so it is delivered.
+  task automatic slip_at(int frame, int frame_cycle);
+    wait_cycle(frame, frame_cycle);
+    tb_slip = 1'b1;
+    @(negedge clk);
+    tb_slip = 1'b0;
+  endtask
+
+  task automatic case_slip_end();
+    plan_on_time(2);
+    plan_on_time(3);
+    hold_frame[4] = 3;
+    hold_cycle[4] = 10000;
+    plan_on_time(4);
+    killed[4] = 1;
+    slip_at(3, 10000);
+    @(negedge clk);
+    if (!done_abort.exists(4) || done_sent.exists(4)) error("map 4 not reported as not sent");
+    if (dut.state_reg[4%4] != 2'd3) error("slot of map 4 not dead after a trailer taken in the slip cycle");
+
+    hold_frame[5] = 4;
+    hold_cycle[5] = 1000;
+    plan_on_time(5);
+    slip_at(4, 1001);
+    @(negedge clk);
+    if (!done_sent.exists(5) || done_state[5] != 2'd2) error("map 5 not delivered before the slip");
+    if (state_of(5) != 2'd3) error("slot of map 5 not dead after the slip");
+    expect_delivered(2);
+    expect_delivered(3);
+    wait_cycle(7, 100);
+    for (int t = 4; t <= 5; t++) expect_free(t, "in frame 7");
   endtask
 
   initial begin
@@ -326,6 +403,8 @@ module tb_map_late;
       "map_late_deadline": case_deadline();
       "map_late_none": case_none();
       "map_late_free": case_free();
+      "map_late_far": case_far();
+      "map_late_slip_end": case_slip_end();
       default: error($sformatf("no case %s", test_name));
     endcase
     if (in_map || m_map_tvalid) error("a map is still at the framer");
