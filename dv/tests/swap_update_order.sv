@@ -1,5 +1,5 @@
   // Swaps that replace queued EqD updates at chosen places of the update queue, which must
-  // keep their place, or withdraw them by a change to MODE 0 or 1 (ONU modes). The ONUs have
+  // keep their place, or withdraw them by a change to MODE 0 or 1. The ONUs have
   // no allocations, so the maps hold only updates and the windows of the ONU being ranged.
 
   localparam int ORDER_RING = 16;
@@ -277,7 +277,7 @@
     order_fill_next = 80;
     order_swap("ONUs 0 to 79 in preset mode");
 
-    // REPORTED CASE
+    // ONUS 64, 70 AND 72 AT PLACES 0, 6 AND 8
     if (order_onu_at(0) != 64) fail($sformatf("ONU %0d at the head of the queue, expected 64", order_onu_at(0)));
     order_preset(64, 7064);
     order_preset(70, 7070);

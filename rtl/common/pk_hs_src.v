@@ -1,7 +1,7 @@
 // Source half of the four-phase request and acknowledge crossing.
 
-// The payload is loaded only with start and the response is sampled only in
-// the done cycle, so neither side may reset those data registers.
+// The payload changes only while the source is ready and the response is
+// sampled only in the done cycle, so neither side may reset those data registers.
 module pk_hs_src #(
     parameter STAGES = 2,
     parameter RT_CYCLES = 8  // source cycles of a full round trip to a 200 MHz or faster destination

@@ -426,12 +426,12 @@ module pk_range (
 
   // STATE UPDATES
   // Statement order sets the winner when two events meet on one ONU. The swap
-  // comes last because it cancels whatever the others started.
+  // comes last because it cancels whatever the others started, except want.
   //
-  // The swap leaves want alone and holds the ONU until its new entry is read,
-  // so that a queued update keeps its place in the queue, the fetch and the
-  // buffers. A held entry is neither sent nor dropped, and the read then
-  // either refreshes its value in place or withdraws it.
+  // A changed ONU is held instead until its new entry is read, so that a
+  // queued update keeps its place in the queue, the fetch and the buffers. A
+  // held entry is neither sent nor dropped, and the read then either refreshes
+  // its value in place or withdraws it.
   reg [  N-1:0] active_next;
   reg [  N-1:0] changed_next;
   reg [  N-1:0] hold_next;

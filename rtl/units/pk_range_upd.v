@@ -162,9 +162,10 @@ module pk_range_upd (
   wire       head_want = want[head_onu];
   wire       head_sendable = sendable[head_onu];
 
-  // A wanted head that may not be sent yet stays, and so does all behind it.
   assign head_sel   = buf_count_reg[5:3] != 3'd0;
   assign head_onu   = buf_onu_reg[head_slot];
+
+  // A wanted head that may not be sent yet stays, and the entries behind it wait.
   assign send       = head_here && head_sendable && !map_open && eqd_ready;
   assign head_leave = send || (head_here && !head_want);
   wire [1:0] f2_wr = f2_rng_reg ? buf_wr_reg[3:2] : buf_wr_reg[1:0];
