@@ -159,6 +159,13 @@
     burst_late_mark();
   endtask
 
+  // BRX_LATE, SLIP and the scoreboard over a pass
+  task automatic burst_pass_end(string pass, string span, int slips, int mismatches);
+    burst_late_expect(span);
+    counter_expect(CNT_SLIP, burst_slips - slips, "SLIP");
+    if (sb.errors != mismatches) fail($sformatf("%s: %0d scoreboard mismatches", pass, sb.errors - mismatches));
+  endtask
+
   // PASS 2, A HELD MAP AND SLIPS ON A FRAME STEP
   // A slot left behind is harmless once the map four frames on opens in it, so each event here
   // is followed by a slip before the cutoff that would plan that map.
@@ -204,15 +211,53 @@
         sink.last_frame = -1;
       end
     join
-    burst_late_expect($sformatf("frames %0d to %0d", p + 15, p + 21));
-    counter_expect(CNT_SLIP, burst_slips - slips, "SLIP");
-    if (sb.errors != mismatches) fail($sformatf("pass 2: %0d scoreboard mismatches", sb.errors - mismatches));
+    burst_pass_end("pass 2", $sformatf("frames %0d to %0d", p + 15, p + 21), slips, mismatches);
+  endtask
+
+  // PASS 3, SLIPS WHILE A MAP IS HELD
+  // The framer holds a record of map p, and six strobes 40 cycles apart from frame cycle 30,000 of
+  // p + 1, before its cutoff, take the frame number to p + 7. Maps p + 1 and p + 2 wait behind map
+  // p with the tags of frames p + 9 and p + 10, and the receiver seeks p + 9 after the last slip.
+  // The framer takes the record 2,000 cycles later, well before the cutoff of p + 7. Frames p to
+  // p + 8 get no strobe, and the maps from p + 9 on are delivered whole.
+  task automatic burst_held_slips();
+    int p = tb_frame + 2;
+    int mismatches = sb.errors;
+    int slips = burst_slips;
+    longint s;
+
+    counters_clear();
+    reg_write(REG_FLAGS, 32'h7_FFFF);
+    burst_late_mark();
+    for (int t = p; t <= p + 8; t++) burst_dark[t] = 1'b1;
+    sink.hold_frame = p;
+    sink.hold_after_beats = 2;
+    sink.hold_release = frame_start(p + 3);
+    note($sformatf("map %0d held after 2 records through six slips", p));
+
+    fork
+      burst_watch(p, p + 12);
+      begin
+        wait_frame_cycle(p + 1, 29000);
+        if (!(sink.in_map && sink.frame == p)) fail($sformatf("map %0d not held in frame %0d", p, p + 1));
+        s = frame_start(p + 1) + 30000;
+        for (int k = 0; k < 6; k++) burst_slip(s + 40 * k, k % 2);
+        if (tb_frame != p + 7) fail($sformatf("frame %0d after the sixth slip, expected %0d", tb_frame, p + 7));
+        sink.hold_until = cycle + 2000;
+        wait_cycles(2000 + BURST_SETTLE);
+        if (sink.in_map) fail($sformatf("map %0d still at the framer after its release", sink.frame));
+        sink.last_frame = -1;
+        burst_late_mark();
+      end
+    join
+    burst_pass_end("pass 3", $sformatf("frames %0d to %0d", p + 7, p + 13), slips, mismatches);
   endtask
 
   task automatic test_slip_burst();
     start_up();
     burst_realigns();
     burst_held_and_stepped();
+    burst_held_slips();
 
     brx.print_summary();
     for (int k = 0; k < 3; k++)
