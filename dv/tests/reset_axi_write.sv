@@ -20,10 +20,13 @@
     for (int d = 0; d < 2; d++) for (int b = 0; b < CUT_BINS; b++) cut_bins[d][b] = 0;
   endfunction
 
-  // Takes s_axil_aresetn low after edge e1, one or two edges after the data handshake, so it
-  // is low at e2. The clk side takes the payload on the third clk edge after e1. The write
-  // starts on an aclk edge in one of the three 625 ps thirds of the clk period, so that with
-  // the shift of every pass the passes of one delay meet each 25 ps step of the phase once.
+  // Takes s_axil_aresetn low after edge e1, the data handshake or the edge after it, so it is
+  // low at e2. With e1 after the handshake the request rises at e1 and the clk side takes the
+  // payload on the third clk edge after it, which the phase sweep puts on both sides of e2.
+  // With e1 at the handshake the reset meets the edge that would raise the request, so the
+  // write must not be applied at all. The write starts on an aclk edge in one of the three
+  // 625 ps thirds of the clk period, so that with the shift of every pass the passes of one
+  // delay meet each 25 ps step of the phase once.
   task automatic write_cut(bit [11:0] addr, bit [31:0] data, int pass);
     int delay = pass % 2;
     int third = (pass / 2) % 3;
@@ -49,10 +52,10 @@
     repeat (3) @(posedge aclk);
     aresetn <= 1'b1;
 
-    // sample point after e1
+    // sample point after e1, a take only when the request rose at e1
     cut_passes++;
-    if (sample > 2 * CUT_PERIOD && sample <= 3 * CUT_PERIOD) cut_window++;
-    if (sample > 2 * ACLK_HALF) cut_late++;
+    if (delay == 1 && sample > 2 * CUT_PERIOD && sample <= 3 * CUT_PERIOD) cut_window++;
+    if (delay == 1 && sample > 2 * ACLK_HALF) cut_late++;
     bin = (sample - 2 * CUT_PERIOD - 1) * CUT_BINS / CUT_PERIOD;
     if (bin < 0) bin = 0;
     if (bin >= CUT_BINS) bin = CUT_BINS - 1;
@@ -62,8 +65,8 @@
   // Every phase bin must be hit for both delays, otherwise the sweep proved nothing.
   function automatic void cut_report(string what);
     string line;
-    note($sformatf("%s: %0d passes, %0d sampled 3.75 to 5.6 ns after e1, %0d of them after e2, %0d failed", what,
-                   cut_passes, cut_window, cut_late, cut_failed));
+    note($sformatf("%s: %0d passes, %0d took the payload 3.75 to 5.6 ns after the request at e1, %0d of them after e2, %0d failed",
+                   what, cut_passes, cut_window, cut_late, cut_failed));
     for (int d = 0; d < 2; d++) begin
       line = "";
       for (int b = 0; b < CUT_BINS; b++) begin
@@ -75,7 +78,7 @@
       note($sformatf("%s: e1 at handshake + %0d, passes in 125 ps steps of the sample point from 3.75 ns:%s", what, d,
                      line));
     end
-    if (cut_late == 0) fail($sformatf("%s: no pass sampled the payload after e2", what));
+    if (cut_late == 0) fail($sformatf("%s: no pass took the payload after e2", what));
   endfunction
 
   task automatic time_snapshot(output bit [31:0] word, output bit [31:0] fcycle);
