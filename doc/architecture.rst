@@ -363,7 +363,10 @@ the commit check reads the shadow bank alone and a check that also read the
 active bank would wait behind the DBA port. A write of the SLA or ONU shadow
 table first reads the active entry through the window port, which waits for
 a cycle without a DBA read, so a write during a run takes longer (Known
-issues).
+issues). The window then writes the shadow entry, or reads it for a read
+command, on the shadow port that the commit check also reads. While the check
+runs the window waits, and it counts its own read through the three-cycle
+read pipeline of the bank, so it takes only the data of that read.
 
 - An SLA write stores a moved bit for its allocation, set unless EN is 1 in
   both entries and the ONU fields are equal. The bit goes to the bank of the
@@ -682,9 +685,13 @@ pk_map keeps four slots, slot ``T mod 4`` for frame T. ``slot_state`` has two
 bits per slot: 0 empty, 1 planned and not yet delivered, 2 delivered (strobes
 may fire), 3 dead (aborted or discarded by a slip). ``slot_tag`` has the frame
 tag and ``slot_bursts`` the burst count of each slot. A slot is freed once its
-map has left the send queue and ``tb_frame`` is two to four frames past its tag
-(modulo 8). The rule is applied in every cycle, so a slip cycle, a frame entered
-by a realign and a map sent late all free their slot. pk_brx reads burst
+map has left the send queue and ``tb_frame`` is two or more frames past the
+slot's full frame number. The rule is applied in every cycle, so a slip cycle,
+a frame entered by a realign and a map sent late all free their slot. A burst
+of slips can take ``tb_frame`` many frames past a map still queued, whose tag
+may then equal that of a frame pk_brx seeks, so from two frames behind a slot
+shows as empty on ``slot_state`` even while its map is queued. A trailer taken
+in the cycle of a slip ends its map as dead. pk_brx reads burst
 descriptor ``ring_rd_index`` of slot ``ring_rd_slot`` on ``ring_rd_data``
 exactly 2 cycles after ``ring_rd_en``, and the data is held until the next
 read. pk_brx reads delivered slots only. ``done_valid`` pulses once per map
@@ -873,8 +880,8 @@ or COUNT alone leaves the bit clear, so an ONU in service is never put back
 through its preset by an unrelated commit.
 
 EqD updates wait as ONU numbers in two FIFOs, one for ranging results and one
-for the others. Each is followed by a two-cycle fetch of the value and an output
-buffer of four entries. The values are kept in a RAM, and every write to it is
+for the others. Both share a two-cycle fetch of the value, which takes the
+ranging FIFO first, and each has an output buffer of four entries. The values are kept in a RAM, and every write to it is
 carried into a fetch or buffer entry of the same ONU, so a newer value for a
 queued ONU takes the place of the old one. A swap that changes a queued ONU
 holds that ONU (``hold_reg``) until the scan has read its new entry. A held
@@ -1221,9 +1228,9 @@ external writes away from ops on the same entry.
      - op and modified entry, written in this cycle
 
 ``pk_hs_src`` and ``pk_hs_dst`` form the four-phase crossing of the AXI slave.
-The payload is loaded only with ``start`` and sampled only on ``take``, and the
-response is sampled only in the ``done`` cycle, so neither side resets those
-data registers. After a reset of the source side alone, the source accepts no
+The payload changes only while no request is in flight and is sampled only
+on ``take``, and the response is sampled only in the ``done`` cycle, so
+neither side resets those data registers. After a reset of the source side alone, the source accepts no
 new request until it has seen the synchronized busy and acknowledge levels low
 after a full round trip. After a reset of the destination side alone, the
 destination takes no request for 16 cycles, so a source that still saw the old

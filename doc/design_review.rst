@@ -303,9 +303,9 @@ V23. The fix of V12 is narrowed by V14.
        that RAM with four one-port macros per ring (V23), and no unit sets
        ``REQ_REG`` of ``pk_ram_1r1w`` any more. The serializer's row address
        now reaches one macro per slot.
-     - ``make synth``: worst setup slack of ``clk`` +162.1 ps at WC in the
-       flat netlist, on a path into the CRC register of pk_map.
-       ``make pnr UNIT=pk_map``: +76.5 ps at WC. The layout before V26 had +58.6 ps on a path ending at an
+     - ``make synth``: worst setup slack of ``clk`` +180.5 ps at WC into
+       pk_map in the flat netlist, on a path into its CRC register.
+       ``make pnr UNIT=pk_map`` (RTL of commit c9aa3e7): +76.5 ps at WC. The layout before V26 had +58.6 ps on a path ending at an
        address pin of a record macro. The read address of pk_stat passes
        through the port arbitration of pk_map without a register, and the
        layout times it only against the assumed port budgets (Known issues).
@@ -575,15 +575,19 @@ V23. The fix of V12 is narrowed by V14.
        3-bit tag, and pk_brx took it for the frame eight later and fired none
        of its strobes. Three strobes out of place 400 cycles apart lost every
        strobe of a later frame, and two in consecutive cycles at CUTOFF 1
-       also overflowed the monitor list.
+       also overflowed the monitor list. A burst of slips while a map waited
+       at the framer took the frame number five or more past the queued maps,
+       whose tags then stood for frames that pk_brx sought next.
      - serious
      - In every cycle pk_map frees each slot that is out of the send queue
-       and whose tag is two to four frames behind the frame number, after
-       the slip marking.
+       and whose frame, compared in full, is two or more behind the frame
+       number, after the slip marking. From two frames behind a slot shows as
+       empty to pk_brx, also while its map is still queued.
      - slip_burst (three realigns, a slip at a frame step, a map held at the
-       framer across the frame start that frees it, each followed past the
-       tag wrap), range_slip_twice (long list, both builds), the pk_map
-       checker (``a_slot_freed``)
+       framer across the frame start that frees it, six slips while a map is
+       held, each followed past the tag wrap), range_slip_twice (long list,
+       both builds), unit_map_late (map_late_free, map_late_far), the pk_map
+       checker (``a_slot_freed``, ``a_slot_hidden``)
    * - V27
      - A read of a shadow table through the table window during a commit
        check took the grant and the read data of the check's own reads on
@@ -617,6 +621,15 @@ V23. The fix of V12 is narrowed by V14.
      - No payload register of the crossing is reset. The write bit loads with
        the address and data at the start of each access.
      - reset_axi_write (CI list, both builds)
+   * - V30
+     - pk_map wrote the end of a map after the slip marking of the same
+       cycle, so a map whose trailer the framer took in the cycle of a slip
+       was marked delivered, and pk_range retired its EqD updates instead of
+       queuing them again.
+     - minor
+     - A trailer taken in the cycle of a slip ends its map as not sent.
+     - unit_map_late (map_late_slip_end, with a trailer one cycle before a
+       slip as the delivered case)
 
 
 Budgets checked by the review

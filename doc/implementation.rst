@@ -132,16 +132,16 @@ fake macros have one liberty view, which serves both corners, and no GDS.
      - ``make synth``
      - ``make synth SYNTH_HIERARCHICAL=1``, RTL of commit 5902ac7
    * - Standard cells (flops)
-     - 283,295 (45,948)
+     - 284,436 (45,952)
      - 294,645 (46,379)
    * - Macros
      - 116
      - 116
    * - Area, standard cells and macros
-     - 38,948 and 58,430 um2
+     - 39,078 and 58,430 um2
      - 40,456 and 58,430 um2
    * - Worst setup slack, ``clk``, WC / BC
-     - +162.1 / +896.7 ps
+     - +169.3 / +896.8 ps
      - +235.4 / +1,028.9 ps
    * - Worst hold slack, ``clk``, WC / BC
      - 0.0 / -2.3 ps (82 endpoints)
@@ -153,12 +153,14 @@ fake macros have one liberty view, which serves both corners, and no GDS.
      - +100.2 / +48.9 ps
      - +100.2 / +48.9 ps
    * - Wall time
-     - 12 min 18 s, beside a layout and the long test list
+     - about 11 min, beside simulations
      - 7 min 58 s
 
-The worst ``clk`` path of ``make synth`` ends on the CRC register of the pk_map
-serializer. The hierarchical run and the cells of each unit below were not
-repeated on this revision, so they are of the RTL before V26 to V29.
+The worst ``clk`` path of ``make synth`` runs in pk_range, from the index of
+its delivered-update walk to a queued bit of the update queue (+169.3 ps at
+WC), and the worst into pk_map ends on the CRC register of its serializer
+(+180.5 ps). The hierarchical run and the cells of each unit below were not
+repeated on this revision, so they are of the RTL before V26 to V30.
 
 The cells of each unit from ``make synth SYNTH_HIERARCHICAL=1`` are listed
 below. The top row holds the logic of pk_top itself together with the modules
@@ -565,28 +567,27 @@ number of threads of the run.
      - 0
      - 35 min, 4 threads
    * - pk_csr, 4 slots
-     - 47,410
+     - 47,642
      - 18
-     - 5,987 / 14,888
+     - 6,003 / 14,888
      - 41%
-     - +339.2 ps
-     - +39.8 ps
-     - +664.3 ps
-     - +9.6 ps
+     - +442.2 ps
+     - +45.5 ps
+     - +744.8 ps
+     - +5.3 ps
      - 0
-     - 124 min, 2 threads
+     - 134 min, 2 threads
 
 The RTL of pk_csr_table, pk_csr_axil, pk_map, pk_range and pk_range_upd
-changed with V26 to V29 of the design review, and no other unit changed. The
-rows of pk_map and pk_range are of this revision. Only one detailed route ran
-at a time, so the detailed routing of pk_range waited 54 min of its 118 min
-while pk_csr routed, and both ran beside simulations. The pk_csr row is of the RTL
-before V27 and V29 (commit 5902ac7). The layout of this revision's pk_csr
-(4 slots, 2 threads) was placed, got its clock tree and was globally routed
-with a worst setup slack of +364.4 ps and a worst hold slack of +5.5 ps at WC.
-Its detailed routing held 21.6 GB and was stopped after 70 min in its second
-iteration with 10,062 violations left, so that layout has no result (known
-issues).
+changed with V26 to V30 of the design review, and no other unit changed. The
+rows of pk_range and pk_csr are of this revision, in which pk_range,
+pk_range_upd and pk_hs_src differ from the RTL laid out in comments only. The
+pk_map row is of commit c9aa3e7, before pk_map compared the full frame number
+of its slots (V26) and ended a map whose trailer is taken in a slip cycle as
+not sent (V30), and this revision's pk_map has no layout (known issues). The
+detailed routing of pk_range waited 54 min of its 118 min while another
+layout routed, and it ran beside simulations. pk_csr ran alone, and the
+machine held at most 22.2 GB of its 24 GB during its detailed routing.
 
 ``scripts/equiv_rev.sh <revision> <unit> <build dir>`` proves with Yosys that
 a unit, elaborated as the synthesis step of the flow does and with its macros
@@ -662,8 +663,10 @@ the same netlist and checks every valid, ready, strobe, irq and AXI response
 output in every cycle after reset. ``make xcheck`` runs that testbench on the
 RTL for 20,000 ``clk`` cycles in CI.
 
-The results below are of the netlist of ``make synth`` of this revision,
-given with ``NETLIST`` set to its ``1_2_yosys.v``.
+The results below are of the netlist of ``make synth`` of commit c9aa3e7,
+before V30 and the full-frame slot release of V26 in pk_map, given with
+``NETLIST`` set to its ``1_2_yosys.v``. The gate-level checks were not run
+again on this revision's netlist.
 
 .. list-table::
    :header-rows: 1

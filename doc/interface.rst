@@ -161,7 +161,7 @@ build only. The runs below are the ones we made.
      - 20,000 ``clk``, 7,499 ``s_axil_aclk``
      - pass
    * - ``make xcheck-gate``
-     - netlist of ``make synth``
+     - netlist of ``make synth``, commit c9aa3e7
      - 4,000 ``clk``, 1,499 ``s_axil_aclk``
      - pass, 14 min 48 s
 
@@ -1897,7 +1897,9 @@ allocation context waits for a gap between DBA passes, so it can take up to
 about 1,500 ``clk`` cycles.
 
 A read of a shadow table given while the commit check runs waits for the check
-to end, so it can take up to about 2,000 ``clk`` cycles.
+to end, so it can take up to about 2,000 ``clk`` cycles. During copy-back it
+waits for a cycle without a copy-back write, and those come in almost every
+cycle, so it can take up to about 1,300 ``clk`` cycles.
 
 A read of an active table, and a write of a shadow table, which reads the
 active entry first, wait for a cycle in which the DBA does not read that table.

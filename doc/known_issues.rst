@@ -3,30 +3,28 @@ Known issues
 
 Each entry is a target not met, a check not run, a test that fails or a
 weakness found by reasoning or by a probe, with its reason. Every entry is of
-version 1.0, the RTL with V1 to V29 of the design review. A failing test
+version 1.0, the RTL with V1 to V30 of the design review. A failing test
 also stands in ``dv/known_failures.list``, so that it runs in CI and is
 reported without failing it.
 
 Failing tests
 -------------
 
-No test fails. ``make test-long-both JOBS=4`` passed 76 of 76 runs of the
-long list in 3,233 s, beside a layout, synthesis and the gate-level checks,
-and the CI list of both builds passed 55 of 55 in ``make coverage JOBS=8``
-within ``bash .ci/run``.
+No test fails. The long list last ran whole on the RTL of commit c9aa3e7
+(Verification notes), and the CI list of both builds passed in
+``make coverage JOBS=8`` within ``bash .ci/run``.
 
 Missed targets and checks not run
 ---------------------------------
 
-- pk_csr has no finished layout of this revision. Its RTL changed with V27
-  and V29 of the design review. One run of ``make pnr UNIT=pk_csr`` placed
-  the reduced unit, built its clock tree and routed it globally with a worst
-  setup slack of +364.4 ps and a worst hold slack of +5.5 ps at WC, and its
-  detailed routing with 2 threads held 21.6 GB of the machine's 24 GB. It was
-  stopped after about 70 min, in its second iteration with 10,062 violations
-  left, so that the other layouts and the checks of the revision could run.
-  The layout of pk_csr in the implementation notes is of the RTL before V27
-  and V29 (commit 5902ac7).
+- pk_map has no layout of this revision. Its RTL changed with the full-frame
+  release of V26 and with V30 of the design review, after its last layout,
+  which is of commit c9aa3e7 (implementation notes). The change adds four
+  flops, four 32-bit subtractions from ``tb_frame`` into those flops and a
+  mask on ``slot_state``, so the timing of that layout does not cover it.
+- The long list and the gate-level checks (``make gate``, ``make
+  xcheck-gate``) were not run again after that change. Their last results
+  are of the RTL of commit c9aa3e7 (Verification notes).
 - The CI run passed in 2,045 s (34 min 5 s) on a clean clone with an empty
   ``HOME`` (CI time in the implementation notes), beside the long list and
   the gate-level checks, over the half hour aimed at for the whole run. The ten minutes aimed at for lint, elaboration and
@@ -41,7 +39,7 @@ Missed targets and checks not run
   pk_plan's record register through pk_map into the read request of pk_stat.
   The read address of pk_stat reaches the address pins of the four record
   macros through the same arbitration. ``make synth`` times both in pk_top
-  with ideal wires (worst ``clk`` setup slack of the block +162.1 ps at WC),
+  with ideal wires (worst ``clk`` setup slack of the block +169.3 ps at WC),
   and the unit layout of pk_map times them only against the assumed port
   budgets, so no layout has timed them with real wires.
 - Layout run times come from a machine running simulations, synthesis and
@@ -55,8 +53,8 @@ Missed targets and checks not run
   pk_range alone at 48 ONUs as well as at 256.
 - An ONU number of 48 or more on an input of the reduced pk_range indexes
   past its per-ONU vectors. ``verilator --lint-only -Wall -DPK_UNIT_ONUS=48
-  --top-module pk_range -f rtl/pk_full.f`` gives 52 width warnings on the
-  release RTL for these indexes, the update queue counts and the value RAM
+  --top-module pk_range -f rtl/pk_full.f`` gives 54 width warnings on the
+  RTL of this revision for these indexes, the update queue counts and the value RAM
   addresses, and one for the unused upper address bits, while the flow's own
   elaboration reports none.
 - Without ``PK_UNIT_PINS`` pk_csr is meant to be the same design as before
@@ -171,12 +169,19 @@ Verification gaps
   and finds that cutoff's first ranging, retry or discovery window left in
   place. CUTOFF 0 and backlogged runs are not tested with it.
 - commit_window_read aims shadow reads across the end of a commit check, but
-  a read given during the check waits until the check has ended, so no read
-  of the test returns while a read of the check is still in flight. The rule
-  that the window takes only its own read data is held by the assertions of
-  the pk_csr checker (``a_win_sh_own_gnt``, ``a_win_wait_data``) in every
-  test, and unit_csr fails on ``a_win_sh_own_gnt`` with the window of the
-  RTL before V27.
+  a read given during the check waits until the check has ended, and the
+  last read of the check returns several cycles before ``chk_busy`` falls, so
+  no window read returns while a read of the check is in flight. The window
+  assertions of the pk_csr checker (``a_win_sh_own_gnt``, ``a_win_wait_hold``,
+  ``a_win_wait_data``, ``a_win_wait_load``) rebuild the window's grant and
+  its three-cycle read pipeline from the same signals as the RTL. They cannot
+  see a change in the read latency of the bank, and none checks that the
+  window leaves W_SH_WAIT, so a hang there would end a test only at its
+  watchdog.
+- ``a_payload_stable`` of the pk_csr checker is off while
+  ``s_axil_aresetn`` is low, so it does not see a payload register that an
+  AXI-only reset would change under a request in flight. reset_axi_write is
+  the only check of that case.
 - slip_burst holds a record of a map at the framer into the frame two on, but
   not its trailer, because the framer sink and the scoreboard fail a trailer
   taken after the abort point, so they cannot check the map that the
@@ -257,9 +262,32 @@ Weaknesses
   has not been measured.
 - pk_range keeps one queued bit per ONU for each update queue. An ONU with an
   entry in both queues whose entry in one is sent keeps the other marked as
-  queued until it drains, so a preset that a later swap gives it replaces
-  that older entry in its place rather than joining the back of the queue.
+  queued until it drains, so a later update for it (a drift correction, a
+  preset that a swap gives it, or the update of an aborted map queued again)
+  takes that older entry's place rather than joining the back of the queue.
+  No swap is needed for the case: an ONU in service with a drift correction
+  queued, then suspended in MODE 1 and ranged again, has an entry in both.
   This comes from reading the RTL, and no test makes the case.
+- A swap holds each changed ONU in the update queues until the swap scan has
+  read its new entry, and a held entry at the head of a buffer holds back
+  every entry behind it. The swap frame keeps its cutoff until frame cycle
+  2,048, after the scan, but a realign in the swap frame ends that hold at the
+  new frame start. With a small CUTOFF the next map can then open while the
+  scan still waits for copy-back, and it carries no EqD record, so the
+  updates behind the held head go out one map later. This comes from reading
+  the RTL, and no test realigns during a swap scan.
+- A second swap that changes an ONU whose table read of the first scan is
+  still in flight lets that read clear the hold, so the ONU can be sent with
+  the first swap's PRESET, or sent again when the second scan reads it. Swaps
+  are kept apart by the commit check and copy-back, about 2,000 cycles or
+  more, and the scan ends well within that in every test, but the scan length
+  is not bounded by a proof. The checker clears its own mark of a replaced
+  ONU on any read response for it, so it would not see this case.
+- ``a_replaced_head_stays`` and ``a_replaced_fetch_stays`` of the pk_range
+  checker hold that a replaced entry does not leave before its new table
+  read. They do not check its place after the read, the value then sent, or
+  that no second entry is pushed. swap_update_order checks those at the ports
+  for the cases it builds.
 - The last grant frame is kept in 16 bits, so an allocation that gets no grant
   for 65,536 frames can wait up to POLL_PERIOD frames longer for its poll.
 - A request of the AXI crossing can be taken a second time after a reset of
@@ -300,11 +328,10 @@ Weaknesses
   opened dead would fail there until the sink follows the open rule.
 - The serializer of pk_map starts a map once pk_plan has closed it, as the
   specification gives the map timing (cutoff_drain and realign_deadline
-  check it), so it never reads a slot that is still being written. Starting
-  a map before its close was tried on the one-port ring and made those two
-  tests fail, because the header then leaves before a slip that discards
-  the run and the late maps of kept cutoffs no longer miss DEADLINE. The
-  writer-wins rule of the ring therefore only ever holds a pk_stat read,
+  check it), so it never reads a slot that is still being written. A map
+  started before its close would let the header leave before a slip that
+  discards the run, and the late maps of kept cutoffs would no longer miss
+  DEADLINE, which those two tests check. The writer-wins rule of the ring therefore only ever holds a pk_stat read,
   which unit_map drives on purpose, and no top-level test makes that case.
 - The model cannot see when a run ends, so realign_twice tells it that a run
   lasts from 2,000 to 6,000 cycles and places both realigned cutoffs within
@@ -335,11 +362,8 @@ Weaknesses
   T+4: the slot of T+4 is marked sent, so DEADLINE_MISS does not count frame
   T+4 if that map is late, and ``done_tag`` names T+4, so the work that
   follows a delivered map (statistics, EqD update retirement) is probably
-  applied to the wrong frame. This was seen with a probe (a copy of smoke that
-  holds the trailer of map 8 from frame 6 to frame 10, cycle 59,990) that is
-  not in the suite, and the effect of ``done_tag`` comes from reading the RTL.
-  A fix needs pk_map to keep the end of a map with its own tag, or to refuse a
-  new map while its slot is held. A map that is still in the send queue when
-  its frame is more than four frames past is also never freed, because pk_map
-  frees only slots two to four frames behind, and its tag comes round again
-  eight frames after its own.
+  applied to the wrong frame. This was seen on the RTL before V26 with a probe
+  (a copy of smoke that holds the trailer of map 8 from frame 6 to frame 10,
+  cycle 59,990) that is not in the suite, and the effect of ``done_tag``
+  comes from reading the RTL. A fix needs pk_map to keep the end of a map with
+  its own tag, or to refuse a new map while its slot is held.

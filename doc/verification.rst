@@ -5,10 +5,10 @@ The block is verified at two levels. The hardest units (pk_dba, pk_ctx and
 pk_plan) and every other unit have a testbench of their own in ``dv/unit``. The
 top-level testbench in ``dv/tb`` drives ``pk_top`` through its ports only and
 compares every map record and every strobe with the transaction-level reference
-model in ``dv/model/pk_ref_pkg.sv``. The model and the top-level tests were
-written from the specification by engineers who did not read the RTL. Expected
-values come from the model, from the specification or from an independent model
-inside a unit testbench, never from the design.
+model in ``dv/model/pk_ref_pkg.sv``. The model and the top-level tests take
+their behaviour from the specification alone, without reference to the RTL.
+Expected values come from the model, from the specification or from an
+independent model inside a unit testbench, never from the design.
 
 Every test runs with assertions on, a cycle watchdog, a fixed seed and random
 initial state of the RAM models (``+verilator+rand+reset+2``). The bound
@@ -126,7 +126,10 @@ scoreboard still compares every record and strobe with the model.
      - min_options
 
 ``make test-long-both JOBS=4`` passed 76 of the 76 runs of the long list in
-3,233 s, beside a layout, synthesis and the gate-level checks.
+3,233 s, beside a layout, synthesis and the gate-level checks, on the RTL of
+commit c9aa3e7. The long list was not run again after the pk_map change of
+V26 and V30. Of its runs, slip_burst and range_slip_twice passed in both
+builds and swap_update_order in the full build.
 
 The simulator build and each top-level test print their wall and CPU time,
 and the list run repeats them in its result lines. Most of the CI time is the
@@ -146,7 +149,7 @@ results the testbench prints, and the files it needs:
 
 .. code-block:: text
 
-   unit_ctx     sim     tb_ctx     ctx      dv/checkers/pk_ctx_chk.sv dv/unit/ctx/tb_ctx.sv
+   unit_ctx     sim     tb_ctx     ctx      dv/checkers/pk_common_chk.sv dv/checkers/pk_common_bind.sv dv/checkers/pk_ctx_chk.sv dv/unit/ctx/tb_ctx.sv
 
 RTL modules are found in ``rtl/units`` and ``rtl/common`` by their file names,
 so a line names only the testbench, its packages and the checkers to bind. The
@@ -281,7 +284,12 @@ Unit tests
        before, and never opened. In map_late_free the time base slips in frame
        cycle 0, steps a frame in mid-frame as a realign does, and a trailer is
        held into frame T + 2, and every slot two to four frames behind must
-       be empty once it is out of the send queue
+       be empty once it is out of the send queue. In map_late_far seven slips
+       in a row take the frame number six past a map held at the framer,
+       whose slot must show empty while it is queued and be freed once its
+       trailer is taken. In map_late_slip_end a trailer taken in the cycle of
+       a slip must end its map as not sent, and one taken a cycle before as
+       delivered
    * - unit_tbase
      - the three frame phases, lock, missing strobe, slip and realign in the
        cycle after the strobe, strobes in consecutive cycles and one cycle ahead
@@ -413,11 +421,13 @@ runs in the CI list and in the full build only (``dv/ci.list``).
        a read of another register gets OKAY and its own value
    * - reset_axi_write
      - writes of TIME_FRAME and then DISC_LOG with ``s_axil_aresetn`` low at
-       the first or second ``s_axil_aclk`` edge after the write handshake.
-       Between passes the ``s_axil_aclk`` edges move against ``clk`` in steps
-       of 25 ps, so the ``clk`` side takes the payload at every point from
-       3.75 to 5.6 ns after the request, and the test fails if a 125 ps step
-       of that span is left uncovered. After each pass the TIME_WORD and
+       the first or second ``s_axil_aclk`` edge after the write handshake. At
+       the first the reset meets the edge that would raise the request, so
+       the write must not be applied. At the second the request has risen,
+       and between passes the ``s_axil_aclk`` edges move against ``clk`` in
+       steps of 25 ps, so the ``clk`` side takes the payload at every point
+       from 3.75 to 5.6 ns after the request, on both sides of the reset
+       edge. The test fails if a 125 ps step of that span is left uncovered. After each pass the TIME_WORD and
        TIME_CYCLE snapshot of the last TIME_FRAME read must be unchanged and
        DISC_LOG_LEVEL must not fall, and the eight logged entries are read
        back against the model at the end (both builds)
@@ -1321,9 +1331,9 @@ each swap or realign with the model.
      - SLA and ONU shadow entries with distinct contents in every word are
        read through the table window back to back from the COMMIT write
        through a passing check, and again just after COMMIT falls after
-       copy-back. A read is then aimed across the end of 26 refused checks,
-       from 51 cycles before the end to 45 after it, 8 cycles later on each
-       pass. Every read must return the entry as written. Shadow writes
+       copy-back. A read is then aimed across the end of a refused check in
+       13 passes on the SLA table and 13 on the ONU table, from 51 cycles
+       before the end to 45 after it, 8 cycles later on each pass. Every read must return the entry as written. Shadow writes
        during a check must answer SLVERR, set SHADOW_WR and leave the entry
        and TBL_CMD unchanged (both builds)
    * - commit_profile_index
@@ -1455,7 +1465,10 @@ each swap or realign with the model.
        one map into the frame two on and then slips, slips once in the
        flywheel's word 0 cycle and once in the cycle before it, and follows
        each event by a skipped cutoff, so that no map opens in the ring slot
-       again before its frame tag comes round. Strobes are counted by the
+       again before its frame tag comes round. A third pass holds a record of
+       a map while six strobes 40 cycles apart take the frame number six
+       frames on, so that the two maps queued behind it have the tags of the
+       frames the receiver seeks next. Strobes are counted by the
        frame of their word and must be three per burst of every map delivered
        whole, and none for a discarded frame, up to eight frames after each
        event. Every record and strobe is compared with the model, and
@@ -1622,13 +1635,14 @@ the library give X. The RTL has no asynchronous set or reset and no clock
 gate, and the testbench drives the clocks, so this does not reach the
 start-from-X check.
 
-``make gate`` ran strobe_short on the netlist of ``make synth`` of this
-revision and passed in 32 min 46 s beside other runs. The 144 strobes of 48
+``make gate`` ran strobe_short on the netlist of ``make synth`` of commit
+c9aa3e7, whose pk_map is that before V30 and the full-frame slot release of
+V26, and passed in 32 min 46 s beside other runs. The 144 strobes of 48
 bursts fired on their words, 18 maps and 242 records matched the model, and
 the scoreboard counted 0 errors. ``make xcheck-gate`` passed on the same
 netlist in 14 min 48 s with 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles
 checked after reset. Other tests and the min build have not been run on a
-netlist of this revision.
+netlist, and the gate-level checks have not been run on this revision's.
 
 The start-from-X check runs in Icarus Verilog 13, because it needs four-state
 values. ``dv/xcheck/tb_xcheck.v`` starts with every flop and RAM word at X,

@@ -106,20 +106,20 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=4` (mon_dense) |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
 | CI list | every test passes | 55 of 55 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
-| Long list, both builds | every run passes | 76 of 76 passed in 3,233 s with 4 jobs, beside a layout, synthesis and the gate-level checks | `make test-long-both JOBS=4` |
+| Long list, both builds | every run passes | 76 of 76 passed in 3,233 s with 4 jobs, beside a layout, synthesis and the gate-level checks, on the RTL of commit c9aa3e7. On this revision slip_burst and range_slip_twice passed in both builds and swap_update_order in the full build | `make test-long-both JOBS=4` |
 | Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,912 of 3,917), 99.7% of branches (4,763 of 4,779), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Mutants | 30 faults, at most two waived | 52 rows: 43 killed, 9 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
 | Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 2,045 s (34 min 5 s), beside the long list and the gate-level checks, against the half hour aimed at. Lint, elab and the instrumented CI list took 1,087 s against the ten minutes aimed at for them (known issues) | `bash .ci/run` |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +162.1 ps / +896.7 ps | `make synth` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +169.3 ps / +896.8 ps | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | | 0.0 ps / -2.3 ps on 82 register-file pins, which the unit layouts repair | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.6 ps / +100.2 ps | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, fast corner | 0 ps or more | +1,755.6 ps / +48.9 ps | `make synth` |
-| Standard cells and macros | | 283,295 cells (45,948 flops), 116 macros, 97,377 um2 (38,948 um2 of cells) | `make synth` |
-| Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth`, 144 strobes on their words, 18 maps and 242 records, 0 scoreboard errors | `make gate` |
+| Standard cells and macros | | 284,436 cells (45,952 flops), 116 macros, 97,507 um2 (39,078 um2 of cells) | `make synth` |
+| Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth` of commit c9aa3e7, before V30 and the full-frame slot release of V26 in pk_map, 144 strobes on their words, 18 maps and 242 records, 0 scoreboard errors | `make gate` |
 | Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles on the same netlist, pass | `make xcheck-gate` |
-| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | 11 of 12 units meet it on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +41.6 ps (pk_range, WC), worst hold slack +3.7 ps (pk_ctx, WC). The layout of this revision's pk_csr did not finish (known issues), and the pk_csr layout that passes is of commit 5902ac7, before V27 and V29 of the design review | `make pnr UNIT=<unit>` |
+| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | every unit layout meets it, 11 of 12 on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +41.6 ps (pk_range, WC), worst hold slack +3.7 ps (pk_ctx, WC). The pk_map layout is of commit c9aa3e7, before V30 and the full-frame slot release of V26 of the design review, and this revision's pk_map has no layout (known issues) | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
