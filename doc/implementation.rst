@@ -686,8 +686,7 @@ CI time
 
 ``bash .ci/run`` installs what it needs and then runs the steps below. The
 times are those the script prints in one run on a clean clone with an empty
-``HOME``, on a machine with 8 cores. The long test list (4 jobs) and the
-gate-level checks ran beside it.
+``HOME``, on a machine with 8 cores and nothing else running.
 
 .. list-table::
    :header-rows: 1
@@ -697,24 +696,24 @@ gate-level checks ran beside it.
      - Wall time
    * - Lint, both builds
      - ``make lint BUILD=full``, ``make lint BUILD=min``
-     - 6 s and 7 s
+     - 3 s and 4 s
    * - Elaboration, both builds
      - ``make elab BUILD=full``, ``make elab BUILD=min``
-     - 8 s and 5 s
+     - 4 s and 3 s
    * - Proofs, 2 jobs
      - ``make formal FORMAL_JOBS=2``
-     - 127 s
+     - 106 s
    * - CI list of both builds with the coverage report, 8 jobs
      - ``make coverage JOBS=8``
-     - 1,061 s
+     - 811 s
    * - Start from X, RTL
      - ``make xcheck``
-     - 39 s
+     - 38 s
    * - Mutant table with its proofs, 8 jobs
      - ``make mutants JOBS=8``
-     - 777 s
+     - 807 s
 
-The whole run took 2,045 s (34 min 5 s), over the half hour aimed at.
+The whole run took 1,777 s (29 min 37 s), within the half hour aimed at.
 The CI list runs only instrumented, in the coverage step, so lint,
-elaboration and the CI list took 1,087 s (18 min 7 s) against the ten
+elaboration and the CI list took 825 s (13 min 45 s) against the ten
 minutes aimed at for them.

@@ -25,11 +25,12 @@ Missed targets and checks not run
 - The long list and the gate-level checks (``make gate``, ``make
   xcheck-gate``) were not run again after that change. Their last results
   are of the RTL of commit c9aa3e7 (Verification notes).
-- The CI run passed in 2,045 s (34 min 5 s) on a clean clone with an empty
-  ``HOME`` (CI time in the implementation notes), beside the long list and
-  the gate-level checks, over the half hour aimed at for the whole run. The ten minutes aimed at for lint, elaboration and
-  the CI list are missed: the list runs only instrumented for coverage, and
-  these steps took 1,087 s, of which the instrumented list took 1,061 s. A run
+- The ten minutes aimed at for lint, elaboration and the CI list are missed
+  (CI time in the implementation notes). The list runs only instrumented for
+  coverage, and these steps took 825 s in one run of ``bash .ci/run``, of
+  which the instrumented list took 811 s. The whole run took 1,777 s, within
+  its half hour, with 8 cores and nothing else running, so a machine with 2
+  cores would miss it. A run
   of the list without coverage would repeat every simulation, so CI does not
   make one.
 - Two paths of pk_map run between units without a register. The
@@ -85,11 +86,16 @@ Missed targets and checks not run
   cycles of the RTL, also without grants. Icarus takes the else branch of an
   ``if`` on X, so the RTL run is optimistic, and the Verilator gate run is
   two-state.
-- In ``make coverage`` of the release RTL no test of the CI list takes these
-  branches: the saturating arm of ``mod_sat`` (pk_stat), the reset arm of
-  ``frame_tag_reg`` (pk_brx_queue), a read answered with SLVERR
-  (pk_csr_axil), and unreachable ``default`` items in pk_csr_axil and
-  pk_map.
+- In ``make coverage`` of this revision no test of the CI list takes 16
+  branch points. Five are unreachable ``default`` items (pk_csr_axil line
+  175, pk_dba 212, pk_map 557, pk_plan 648, pk_plan_obs 244), which are also
+  the five lines not hit. The others are the saturating arms of ``mod_sat``
+  (pk_stat 197) and of the event counters (pk_csr_event 199), a read
+  answered with SLVERR (pk_csr_axil 158), the clamp of a negative corrected
+  EqD (pk_mon 576), a RANGE_RETRY of 0 (pk_range_win 486), an update dropped
+  at its fetch as no longer wanted, from either queue (pk_range 466 and
+  467), and one arm each of pk_map 510, pk_plan 560, pk_plan_obs 180 and
+  pk_rpt 478. The annotated sources of the run show which arm.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a path between two units
   has not been timed through a layout.

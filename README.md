@@ -89,8 +89,10 @@ for software.
 
 ## Measured results
 
-Every figure is of the RTL of this revision and names the make target that
-measured it.
+Every figure names the make target that measured it. The figures of
+long-list tests and of the gate-level checks are of the RTL of commit
+c9aa3e7, which differs from this revision in pk_map only (V26 and V30 of the
+design review). The others are of this revision.
 Synthesis and layout figures per unit are in `doc/implementation.rst`.
 
 | Figure | Target | Measured | Make target |
@@ -107,11 +109,11 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
 | CI list | every test passes | 55 of 55 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Long list, both builds | every run passes | 76 of 76 passed in 3,233 s with 4 jobs, beside a layout, synthesis and the gate-level checks, on the RTL of commit c9aa3e7. On this revision slip_burst and range_slip_twice passed in both builds and swap_update_order in the full build | `make test-long-both JOBS=4` |
-| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,912 of 3,917), 99.7% of branches (4,763 of 4,779), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
+| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,917 of 3,922), 99.7% of branches (4,769 of 4,785), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Mutants | 30 faults, at most two waived | 52 rows: 43 killed, 9 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
-| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 2,045 s (34 min 5 s), beside the long list and the gate-level checks, against the half hour aimed at. Lint, elab and the instrumented CI list took 1,087 s against the ten minutes aimed at for them (known issues) | `bash .ci/run` |
+| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 1,777 s (29 min 37 s), nothing else running. Lint, elab and the instrumented CI list took 825 s against the ten minutes aimed at for them (known issues) | `bash .ci/run` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +169.3 ps / +896.8 ps | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | | 0.0 ps / -2.3 ps on 82 register-file pins, which the unit layouts repair | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.6 ps / +100.2 ps | `make synth` |
