@@ -129,7 +129,7 @@ module tb_map_late;
                         done_aborted, ev_sent, ev_abort));
       else if (ev_sent) done_sent[t]++;
       else done_abort[t]++;
-      if (t >= 0) done_state[t] = dut.state_reg[t%4];
+      if (t >= 0) done_state[t] = kept_state_of(t);
     end else if (!rst && (ev_sent || ev_abort)) begin
       error("event without done");
     end
@@ -162,6 +162,12 @@ module tb_map_late;
   // SLOT OF A FRAME
   function automatic bit [1:0] state_of(int t);
     return slot_state[2*(t%4)+:2];
+  endfunction
+
+  // State of the slot inside pk_map, which slot_state shows as empty from two
+  // frames behind.
+  function automatic bit [1:0] kept_state_of(int t);
+    return dut.state_reg[t%4];
   endfunction
 
   function automatic bit holds(int t);
@@ -282,8 +288,8 @@ module tb_map_late;
   // the slot of map 3, and the slot of map 7, held at the framer into frame 9,
   // must be freed as soon as its trailer is taken.
   function automatic void expect_free(int t, string when);
-    if (dut.state_reg[t%4] != 2'd0)
-      error($sformatf("slot of map %0d state %0d %s, expected empty", t, dut.state_reg[t%4], when));
+    if (kept_state_of(t) != 2'd0)
+      error($sformatf("slot of map %0d state %0d %s, expected empty", t, kept_state_of(t), when));
   endfunction
 
   task automatic case_free();
@@ -314,7 +320,7 @@ module tb_map_late;
     hold_cycle[7] = 1000;
     plan_on_time(7);
     wait_cycle(9, 500);
-    if (!holds(7) || dut.state_reg[7%4] != 2'd1) error("slot of map 7 freed while still queued");
+    if (!holds(7) || kept_state_of(7) != 2'd1) error("slot of map 7 freed while still queued");
     if (state_of(7) != 2'd0) error("slot of map 7 not shown empty two frames after its own");
     wait_cycle(9, 1005);
     expect_delivered(7);
@@ -343,7 +349,7 @@ module tb_map_late;
     tb_slip = 1'b0;
     if (cur_frame != 11) error($sformatf("the slips left frame %0d, expected 11", cur_frame));
     wait_cycle(11, 2990);
-    if (!m_map_tvalid || !holds(5) || dut.state_reg[5%4] != 2'd3)
+    if (!m_map_tvalid || !holds(5) || kept_state_of(5) != 2'd3)
       error("slot of map 5 not dead and kept while its trailer is held");
     if (holds(13) && state_of(13) != 2'd0)
       error($sformatf("slot of map 5 stands for frame 13 in state %0d while queued", state_of(13)));
@@ -378,7 +384,7 @@ module tb_map_late;
     slip_at(3, 10000);
     @(negedge clk);
     if (!done_abort.exists(4) || done_sent.exists(4)) error("map 4 not reported as not sent");
-    if (dut.state_reg[4%4] != 2'd3) error("slot of map 4 not dead after a trailer taken in the slip cycle");
+    if (kept_state_of(4) != 2'd3) error("slot of map 4 not dead after a trailer taken in the slip cycle");
 
     hold_frame[5] = 4;
     hold_cycle[5] = 1000;
