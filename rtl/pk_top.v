@@ -207,6 +207,7 @@ module pk_top #(
   wire [63:0] range_ctx_arg;
   wire [`PK_NUM_ONU-1:0] onu_active;
   wire [`PK_NUM_ONU-1:0] grant_en;
+  wire range_swap_busy;
   wire range_eqd_valid;
   wire [`PK_ONU_W-1:0] range_eqd_onu;
   wire [`PK_EQD_W-1:0] range_eqd_value;
@@ -524,6 +525,7 @@ module pk_top #(
       .cfg_cutoff_new(cfg_cutoff_new),
       .cfg_swap_wait(cfg_swap_wait),
       .cfg_swap_wait_next(cfg_swap_wait_next),
+      .range_swap_busy(range_swap_busy),
       .cfg_deadline(cfg_deadline),
       .snap_req(snap_req),
       .tb_frame(tb_frame),
@@ -888,6 +890,7 @@ module pk_top #(
       .ctx_op_rdata(range_ctx_rdata),
       .onu_active(onu_active),
       .grant_en(grant_en),
+      .range_swap_busy(range_swap_busy),
       .eqd_valid(range_eqd_valid),
       .eqd_ready(plan_eqd_ready),
       .eqd_onu(range_eqd_onu),

@@ -36,9 +36,14 @@
     counter_expect(CNT_DEADLINE_MISS, 0, "DEADLINE_MISS");
   endtask
 
-  // The swap hold must cover the scan of pk_range over the ONUs that a swap changed.
+  // The scan of pk_range over the ONUs that a swap changed must end within the swap hold. The
+  // cutoff also waits for it, which the model does not follow, so a longer scan fails here.
 `ifndef PK_GATE
   always @(posedge clk)
-    if (!rst && dut.tb_cutoff && dut.u_range.changed_reg != '0)
-      fail("cutoff while pk_range still scans the ONUs of a swap");
+    if (!rst && dut.u_tbase.range_busy_reg && !dut.u_tbase.hold_on_reg)
+      fail("the scan of a swap outlasted the swap hold");
+
+  always @(posedge clk)
+    if (!rst && dut.tb_cutoff && dut.u_range.hold_reg != '0)
+      fail("cutoff while a swap is not yet applied to the update queues");
 `endif

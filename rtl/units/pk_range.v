@@ -65,6 +65,7 @@ module pk_range (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [`PK_NUM_ONU-1:0] onu_active,
     output wire [`PK_NUM_ONU-1:0] grant_en,
+    output wire                   range_swap_busy,
     output wire                   eqd_valid,
     input  wire                   eqd_ready,
     output wire [  `PK_ONU_W-1:0] eqd_onu,
@@ -556,6 +557,19 @@ module pk_range (
   assign onu_active      = active_reg;
   assign grant_en        = grant_en_reg;
   assign range_init_done = init_done_reg;
+
+  // SWAP IN PROGRESS
+  // High from the cycle after cfg_swap until the scan has read the new entry
+  // of every changed ONU into the update queues (no hold bit left). pk_tbase
+  // holds the cutoff while it is high.
+  reg swap_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) swap_busy_reg <= 1'b0;
+    else swap_busy_reg <= cfg_swap || (|hold_reg);
+  end
+
+  assign range_swap_busy = swap_busy_reg;
 
   // EVENTS
   reg ranged_ev_reg;

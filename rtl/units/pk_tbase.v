@@ -10,6 +10,7 @@ module pk_tbase (
     input  wire [ `PK_FCYC_W-1:0] cfg_cutoff_new,
     input  wire                   cfg_swap_wait,
     input  wire                   cfg_swap_wait_next,
+    input  wire                   range_swap_busy,
     input  wire [ `PK_FCYC_W-1:0] cfg_deadline,
     input  wire                   snap_req,
     output wire [`PK_FRAME_W-1:0] tb_frame,
@@ -266,19 +267,33 @@ module pk_tbase (
   // The cutoff fires in the first cycle of a frame at or past CUTOFF. A swap
   // changes CUTOFF in frame cycle 1, and a realign can skip frame cycle 0, so
   // an equal compare could miss a frame or fire twice in it.
-  // In the frame of a swap the cutoff waits until frame cycle SWAP_HOLD, so
-  // that every unit has taken the new tables and the range scan has ended.
+  //
+  // A swap is applied over many cycles: every unit takes the new tables, and
+  // the range scan reads the new entry of every changed ONU into the update
+  // queues. No cutoff may come before that, so no run plans a map on a swap
+  // that is not yet applied. The hold has two parts:
+  // - the swap hold, from the swap cycle to frame cycle SWAP_HOLD of the swap
+  //   frame, counted on in cycles when a realign ends the swap frame earlier;
+  // - range_swap_busy, registered, while pk_range has a changed ONU not yet
+  //   read into the queues. It rises before the swap hold ends.
   reg cutoff_done_reg;  // cutoff taken in this frame
-  reg swap_frame_reg;  // swap taken in this frame
+  reg [`PK_FCYC_W-1:0] hold_left_reg;  // cycles of the swap hold after this one
+  reg hold_on_reg;  // hold_left_reg is not zero
+  reg range_busy_reg;  // range_swap_busy of the last cycle
   wire swap_cycle = tb_sf_start & cfg_swap_wait;
-  wire swap_hold = swap_cycle | (swap_frame_reg & ~tb_frame_start);
+  wire cutoff_hold = swap_cycle | hold_on_reg | range_busy_reg;
   wire cutoff_open_fly = zero_now | ~cutoff_done_reg;
   wire cutoff_open_align = align_step | ~cutoff_done_reg;
-  wire cutoff_fly = cutoff_open_fly & (fcyc_reg >= cfg_cutoff) &
-      ~(swap_hold & (fcyc_reg < SWAP_HOLD));
-  wire cutoff_early = cutoff_open_align & (cfg_cutoff <= FCYC_ONE) & ~swap_hold;
+  wire cutoff_fly = cutoff_open_fly & (fcyc_reg >= cfg_cutoff) & ~cutoff_hold;
+  wire cutoff_early = cutoff_open_align & (cfg_cutoff <= FCYC_ONE) & ~cutoff_hold;
   wire cutoff_done_next = tb_cutoff | (cutoff_done_reg & ~tb_frame_start);
-  wire swap_frame_next = swap_cycle | (swap_frame_reg & ~tb_frame_start);
+
+  // The swap cycle is frame cycle 0, or frame cycle 1 when a realign enters
+  // the swap frame.
+  wire [`PK_FCYC_W-1:0] hold_start = realign ? (SWAP_HOLD - FCYC_TWO) : (SWAP_HOLD - FCYC_ONE);
+  wire [`PK_FCYC_W-1:0] hold_left_next = swap_cycle ? hold_start :
+      (hold_on_reg ? (hold_left_reg - FCYC_ONE) : {`PK_FCYC_W{1'b0}});
+  wire hold_on_next = swap_cycle | (hold_left_reg > FCYC_ONE);
 
   assign tb_cutoff = realign ? cutoff_early : cutoff_fly;
   assign tb_cutoff_taken = cutoff_done_reg & ~tb_frame_start;
@@ -286,10 +301,14 @@ module pk_tbase (
   always @(posedge clk) begin
     if (rst) begin
       cutoff_done_reg <= 1'b0;
-      swap_frame_reg  <= 1'b0;
+      hold_left_reg   <= {`PK_FCYC_W{1'b0}};
+      hold_on_reg     <= 1'b0;
+      range_busy_reg  <= 1'b0;
     end else begin
       cutoff_done_reg <= cutoff_done_next;
-      swap_frame_reg  <= swap_frame_next;
+      hold_left_reg   <= hold_left_next;
+      hold_on_reg     <= hold_on_next;
+      range_busy_reg  <= range_swap_busy;
     end
   end
 
@@ -305,14 +324,15 @@ module pk_tbase (
   wire align_step_next = ~(zero_l0_prev_next | zero_l1_prev_next);
   wire align_keep_next = ~align_step_next | zero_now_next;
   wire [2:0] align_tag_next = align_keep_next ? frame_next[2:0] : frame_inc_next[2:0];
+  wire hold_next = hold_on_next | range_swap_busy;
 
   wire fly_sf_next = zero_now_next & (frame_next[2:0] == 3'd0);
-  wire fly_hold_next = (fly_sf_next & cfg_swap_wait_next) | (swap_frame_next & ~zero_now_next);
+  wire fly_hold_next = (fly_sf_next & cfg_swap_wait_next) | hold_next;
   wire fly_cutoff_next = (zero_now_next | ~cutoff_done_next) & (fcyc_next >= cutoff_next_value) &
-      ~(fly_hold_next & (fcyc_next < SWAP_HOLD));
+      ~fly_hold_next;
 
   wire align_sf_next = align_step_next & (align_tag_next == 3'd0);
-  wire align_hold_next = (align_sf_next & cfg_swap_wait_next) | (swap_frame_next & ~align_step_next);
+  wire align_hold_next = (align_sf_next & cfg_swap_wait_next) | hold_next;
   wire align_cutoff_next = (align_step_next | ~cutoff_done_next) &
       (cutoff_next_value <= FCYC_ONE) & ~align_hold_next;
 

@@ -79,6 +79,7 @@ module tb_brx;
       .cfg_cutoff_new   (17'd50000),
       .cfg_swap_wait    (1'b0),
       .cfg_swap_wait_next(1'b0),
+      .range_swap_busy  (1'b0),
       .cfg_deadline     (17'd60000),
       .snap_req         (1'b0),
       .tb_frame         (tb_frame),

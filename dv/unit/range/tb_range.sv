@@ -31,6 +31,7 @@ module tb_range;
   logic [           63:0] ctx_op_rdata = '0;
   logic [       NONU-1:0] onu_active;
   logic [       NONU-1:0] grant_en;
+  logic                   range_swap_busy;
   logic                   eqd_valid;
   logic                   eqd_ready = 1'b0;
   logic [  `PK_ONU_W-1:0] eqd_onu;
@@ -135,6 +136,7 @@ module tb_range;
       .ctx_op_rdata   (ctx_op_rdata),
       .onu_active     (onu_active),
       .grant_en       (grant_en),
+      .range_swap_busy(range_swap_busy),
       .eqd_valid      (eqd_valid),
       .eqd_ready      (eqd_ready),
       .eqd_onu        (eqd_onu),
@@ -155,6 +157,40 @@ module tb_range;
   int unsigned ops_on[NONU];  // context ops seen per ONU
 
   assign onu_rd_gnt = onu_rd_en && gnt_allow;
+
+  // SWAP IN PROGRESS
+  // range_swap_busy is high in the cycle after cfg_swap and while a changed
+  // ONU of a swap has had no table read answered since. The checks run at
+  // the falling edge, after the registers of the rising edge have settled.
+  logic [`PK_ONU_W-1:0] t3_a;
+  logic [NONU-1:0] swap_pend = '0;
+  logic busy_exp = 1'b0;
+  int busy_high = 0;  // cycles with range_swap_busy high
+  int busy_runs = 0;  // rises of range_swap_busy
+
+  always @(posedge clk) begin
+    logic [NONU-1:0] p;
+    if (rst) begin
+      swap_pend <= '0;
+      busy_exp  <= 1'b0;
+    end else begin
+      p = swap_pend;
+      busy_exp <= cfg_swap || (|swap_pend);
+      if (onu_rd_valid) p[t3_a] = 1'b0;
+      if (cfg_swap) p = p | cfg_onu_changed;
+      swap_pend <= p;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst) begin
+      if (range_swap_busy !== busy_exp)
+        fail($sformatf("range_swap_busy is %b, expected %b", range_swap_busy, busy_exp));
+      busy_high <= busy_high + range_swap_busy;
+    end
+  end
+
+  always @(posedge range_swap_busy) busy_runs++;
 
   // REFERENCE MODEL
   logic [2:0] exp_state[NONU];
@@ -229,6 +265,7 @@ module tb_range;
     t2_a <= t1_a;
     onu_rd_valid <= t2_v;
     onu_rd_data <= t2_v ? tbl[t2_a] : {$urandom, $urandom};
+    t3_a <= t2_a;
     gnt_allow <= $urandom_range(0, 1);
 
     if (!rst) begin
@@ -1208,6 +1245,8 @@ module tb_range;
                      n_ok, n_failed, n_two, n_cancel, n_done));
     $display("range: windows %0d, ranged %0d, failed %0d, two-part %0d, cancelled %0d, log overflow %0d",
              n_windows, n_ok, n_failed, n_two, n_cancel, n_ovf);
+    $display("range: swap busy %0d times, %0d cycles", busy_runs, busy_high);
+    if (busy_runs < 3 || busy_high < 300) fail("range_swap_busy seen too seldom");
     $display("PASS range");
     $finish;
   end

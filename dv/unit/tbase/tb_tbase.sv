@@ -4,7 +4,7 @@
 module tb_tbase;
 
   localparam longint FRAME_WORDS = 100000;
-  localparam longint WATCHDOG = 6_000_000;
+  localparam longint WATCHDOG = 8_000_000;
   localparam longint SWAP_HOLD = 2048;
 
   // DUT
@@ -19,6 +19,7 @@ module tb_tbase;
   logic        commit_pass = 1'b0;
   logic        swap_wait = 1'b0;
   wire         swap_wait_next;
+  logic        range_busy = 1'b0;
   logic [31:0] tb_frame;
   logic [16:0] tb_fcyc;
   logic [ 1:0] tb_mod3;
@@ -48,6 +49,7 @@ module tb_tbase;
       .cfg_cutoff_new   (cutoff_new),
       .cfg_swap_wait    (swap_wait),
       .cfg_swap_wait_next(swap_wait_next),
+      .range_swap_busy  (range_busy),
       .cfg_deadline     (cfg_deadline),
       .snap_req         (snap_req),
       .tb_frame         (tb_frame),
@@ -120,7 +122,12 @@ module tb_tbase;
   int count_early = 0;  // cutoff or deadline of 0 fired in a realign cycle
   bit cutoff_done;  // model took the cutoff of this frame
   bit swap_frame;  // model swapped in this frame
+  longint hold_end;  // first cycle after the swap hold
+  bit busy_last;  // range_swap_busy of the last cycle
+  bit busy_last_falls;  // range_swap_busy fell in the last cycle
   int count_hold_cutoff = 0;  // cutoff at the hold of a swap frame
+  int count_hold_later = 0;  // cutoff at the hold, in a frame after the swap frame
+  int count_busy_cutoff = 0;  // cutoff in the cycle after range_swap_busy fell
   int count_swaps = 0;
   int count_strobe_snap = 0;
   int count_zero_realign[2];  // realign cycles that the old count held word 0 in
@@ -211,8 +218,11 @@ module tb_tbase;
     exp_start    = (fcyc == 0) || step;
     if (exp_start) cutoff_done = 1'b0;
     if (exp_start) swap_frame = swap_wait && mod_pos(frame_now, 8) == 0;
-    if (exp_start && swap_frame) count_swaps++;
-    exp_cutoff = !cutoff_done && fcyc >= cfg_cutoff && !(swap_frame && fcyc < SWAP_HOLD);
+    if (exp_start && swap_frame) begin
+      count_swaps++;
+      hold_end = c - fcyc + SWAP_HOLD;
+    end
+    exp_cutoff = !cutoff_done && fcyc >= cfg_cutoff && c >= hold_end && !busy_last;
     if (exp_cutoff) cutoff_done = 1'b1;
     exp_deadline = (fcyc == cfg_deadline) || (step && cfg_deadline == 0);
     check("tb_frame", tb_frame, frame_now, c);
@@ -242,6 +252,8 @@ module tb_tbase;
     if (fcyc == 0) count_phase[2] += (two == 0);
     if (tb_cutoff) count_cutoff++;
     if (tb_cutoff && swap_frame && fcyc == SWAP_HOLD) count_hold_cutoff++;
+    if (tb_cutoff && !swap_frame && c == hold_end) count_hold_later++;
+    if (tb_cutoff && c > hold_end && busy_last_falls) count_busy_cutoff++;
     if (tb_deadline) count_deadline++;
     if (realign && fcyc != 0 && (tb_cutoff || tb_deadline) && (cfg_cutoff == 0 || cfg_deadline == 0))
       count_early++;
@@ -271,6 +283,8 @@ module tb_tbase;
     last_zero_lane   = two && (w0 != 0);
     last_frame_index = frame_index;
     last_frame       = frame_now;
+    busy_last_falls  = busy_last && !range_busy;
+    busy_last        = range_busy;
   endtask
 
   task automatic model_reset();
@@ -287,6 +301,9 @@ module tb_tbase;
     last_frame       = 0;
     cutoff_done      = 1'b0;
     swap_frame       = 1'b0;
+    hold_end         = 0;
+    busy_last        = 1'b0;
+    busy_last_falls  = 1'b0;
   endtask
 
   // STIMULUS
@@ -295,6 +312,14 @@ module tb_tbase;
   localparam longint WORD_BASE_CYCLE = 500;
 
   longint strobe_word   [$];
+  // range_swap_busy is high in cycles [busy_from, busy_to) of the segment
+  longint busy_from     [$];
+  longint busy_to       [$];
+
+  function automatic bit busy_at(longint c);
+    busy_at = 1'b0;
+    foreach (busy_from[i]) if (c >= busy_from[i] && c < busy_to[i]) busy_at = 1'b1;
+  endfunction
   longint strobe_cycle_q[$];
   bit     strobe_lane_q [$];
 
@@ -329,6 +354,7 @@ module tb_tbase;
         void'(strobe_lane_q.pop_front());
       end
       frame_strobe      = strobe;
+      range_busy        = busy_at(cycle - segment_start);
       frame_strobe_lane = strobe ? lane : 1'($urandom_range(0, 1));
       // Snapshots are taken often around strobes, where the published time
       // switches from the flywheel to the realigned count.
@@ -349,6 +375,9 @@ module tb_tbase;
     @(negedge clk);
     rst          = 1'b1;
     frame_strobe = 1'b0;
+    range_busy = 1'b0;
+    busy_from.delete();
+    busy_to.delete();
     repeat (4) @(negedge clk);
     // the next negedge drives rst low and starts cycle 0
     segment_start = cycle;
@@ -437,6 +466,11 @@ module tb_tbase;
     cfg_cutoff   = 17'd50000;
     cfg_deadline = 17'd60000;
     do_reset();
+    // range_swap_busy rises two cycles after each swap and falls within the hold
+    for (int k = 1; k <= 3; k++) begin
+      busy_from.push_back(start_cycle(8 * k) + 2);
+      busy_to.push_back(start_cycle(8 * k) + 3 + $urandom_range(0, 1500));
+    end
     cutoff_new = 17'd0;
     commit_pass = 1'b1;
     run_until(cycle + 2);
@@ -467,6 +501,40 @@ module tb_tbase;
     do_reset();
     run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 1000);
 
+    // SEGMENT 6
+    // A commit to CUTOFF 1 swaps at frame 8, and about 200 cycles later a
+    // strobe enters frame 9 by a realign: the hold goes on into frame 9 and
+    // its cutoff comes 2,048 cycles after the swap. The next swap, at frame
+    // 16, meets a realign as well, and range_swap_busy stays high 2,600
+    // cycles, past the hold, so the cutoff of frame 17 waits for it.
+    rst = 1'b1;
+    cfg_cutoff = 17'd50000;
+    cfg_deadline = 17'd60000;
+    w = 8 * FRAME_WORDS + 300 - 3 * WORD_BASE_CYCLE / 2;
+    while (mod_pos(w, 3) != 0) w++;
+    plan_strobe(w);
+    w += 7 * FRAME_WORDS + 300;
+    plan_strobe(w);
+    do_reset();
+    busy_from.push_back(start_cycle(8) + 2);
+    busy_to.push_back(start_cycle(8) + 400);
+    cutoff_new = 17'd1;
+    commit_pass = 1'b1;
+    run_until(cycle + 2);
+    commit_pass = 1'b0;
+    run_until(segment_start + start_cycle(9) - 1000);
+    if (tb_frame != 9) begin
+      errors++;
+      $display("ERROR: frame %0d after the realign of segment 6, expected 9", tb_frame);
+    end
+    // frame 16 starts 7 frames after the realign of frame 9
+    busy_from.push_back(WORD_BASE_CYCLE + floor_div(2 * (w - 300), 3) + 2);
+    busy_to.push_back(WORD_BASE_CYCLE + floor_div(2 * (w - 300), 3) + 2600);
+    commit_pass = 1'b1;
+    run_until(cycle + 2);
+    commit_pass = 1'b0;
+    run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 4000);
+
     // RESULT
     $display("slips %0d, missing %0d, locks %0d, snapshots %0d, cutoffs %0d, deadlines %0d",
              count_slip, count_missing, count_lock, count_snap, count_cutoff, count_deadline);
@@ -476,12 +544,15 @@ module tb_tbase;
              count_early, count_strobe_snap);
     $display("realigns onto the old word 0 in lane 0 %0d, lane 1 %0d", count_zero_realign[0],
              count_zero_realign[1]);
-    $display("swaps %0d, cutoffs at the swap hold %0d", count_swaps, count_hold_cutoff);
+    $display("swaps %0d, cutoffs at the swap hold %0d, at the hold after a realign %0d",
+             count_swaps, count_hold_cutoff, count_hold_later);
+    $display("cutoffs that waited past the hold for range_swap_busy %0d", count_busy_cutoff);
     if (count_slip < 4 || count_missing < 2 || count_lock < 4 || count_snap < 10 ||
         count_phase[0] < 2 || count_phase[1] < 22 || count_phase[2] < 2 ||
         count_cutoff < 20 || count_deadline < 20 || count_early < 2 || count_strobe_snap < 5 ||
         count_zero_realign[0] < 1 || count_zero_realign[1] < 1 ||
-        count_swaps < 3 || count_hold_cutoff < 2)
+        count_swaps < 5 || count_hold_cutoff < 2 || count_hold_later < 1 ||
+        count_busy_cutoff < 1)
       $display("FAIL unit_tbase: scenario did not reach every case");
     else if (errors != 0) $display("FAIL unit_tbase: %0d mismatches", errors);
     else $display("PASS unit_tbase");
