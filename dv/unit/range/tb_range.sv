@@ -1026,6 +1026,8 @@ module tb_range;
     // first swap: a mix of modes, mostly preset
     ch = '0;
     for (int k = 0; k < 48; k++) ch[$urandom_range(0, NONU-1)] = 1'b1;
+    // the last ONU of the scan, so range_swap_busy must wait for the whole scan
+    ch[NONU-1] = 1'b1;
     swap(ch, 0);
     settle(1500);
     check_state("after the first swap");

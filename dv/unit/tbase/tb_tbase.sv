@@ -4,7 +4,7 @@
 module tb_tbase;
 
   localparam longint FRAME_WORDS = 100000;
-  localparam longint WATCHDOG = 8_000_000;
+  localparam longint WATCHDOG = 9_000_000;
   localparam longint SWAP_HOLD = 2048;
 
   // DUT
@@ -128,6 +128,7 @@ module tb_tbase;
   int count_hold_cutoff = 0;  // cutoff at the hold of a swap frame
   int count_hold_later = 0;  // cutoff at the hold, in a frame after the swap frame
   int count_busy_cutoff = 0;  // cutoff in the cycle after range_swap_busy fell
+  int count_swap_realign = 0;  // swap frames entered by a realign
   int count_swaps = 0;
   int count_strobe_snap = 0;
   int count_zero_realign[2];  // realign cycles that the old count held word 0 in
@@ -220,6 +221,7 @@ module tb_tbase;
     if (exp_start) swap_frame = swap_wait && mod_pos(frame_now, 8) == 0;
     if (exp_start && swap_frame) begin
       count_swaps++;
+      count_swap_realign += step;
       hold_end = c - fcyc + SWAP_HOLD;
     end
     exp_cutoff = !cutoff_done && fcyc >= cfg_cutoff && c >= hold_end && !busy_last;
@@ -253,7 +255,8 @@ module tb_tbase;
     if (tb_cutoff) count_cutoff++;
     if (tb_cutoff && swap_frame && fcyc == SWAP_HOLD) count_hold_cutoff++;
     if (tb_cutoff && !swap_frame && c == hold_end) count_hold_later++;
-    if (tb_cutoff && c > hold_end && busy_last_falls) count_busy_cutoff++;
+    if (tb_cutoff && c > hold_end && busy_last_falls && fcyc > cfg_cutoff && !exp_start)
+      count_busy_cutoff++;
     if (tb_deadline) count_deadline++;
     if (realign && fcyc != 0 && (tb_cutoff || tb_deadline) && (cfg_cutoff == 0 || cfg_deadline == 0))
       count_early++;
@@ -301,7 +304,7 @@ module tb_tbase;
     last_frame       = 0;
     cutoff_done      = 1'b0;
     swap_frame       = 1'b0;
-    hold_end         = 0;
+    hold_end         = -1;
     busy_last        = 1'b0;
     busy_last_falls  = 1'b0;
   endtask
@@ -311,7 +314,6 @@ module tb_tbase;
   // WORD_BASE_CYCLE + floor(2 W / 3) with lane (W mod 3 == 1).
   localparam longint WORD_BASE_CYCLE = 500;
 
-  longint strobe_word   [$];
   // range_swap_busy is high in cycles [busy_from, busy_to) of the segment
   longint busy_from     [$];
   longint busy_to       [$];
@@ -505,8 +507,11 @@ module tb_tbase;
     // A commit to CUTOFF 1 swaps at frame 8, and about 200 cycles later a
     // strobe enters frame 9 by a realign: the hold goes on into frame 9 and
     // its cutoff comes 2,048 cycles after the swap. The next swap, at frame
-    // 16, meets a realign as well, and range_swap_busy stays high 2,600
-    // cycles, past the hold, so the cutoff of frame 17 waits for it.
+    // 16, meets a realign as well, and range_swap_busy stays high until 2,600
+    // cycles after the swap, past the hold, so the cutoff of frame 17 waits
+    // for it. A strobe 2,000 cycles ahead of frame 24 then enters the swap
+    // frame by a realign, and at frame 32 a realign comes after the hold
+    // while range_swap_busy is still high.
     rst = 1'b1;
     cfg_cutoff = 17'd50000;
     cfg_deadline = 17'd60000;
@@ -517,7 +522,7 @@ module tb_tbase;
     plan_strobe(w);
     do_reset();
     busy_from.push_back(start_cycle(8) + 2);
-    busy_to.push_back(start_cycle(8) + 400);
+    busy_to.push_back(start_cycle(8) + 100);
     cutoff_new = 17'd1;
     commit_pass = 1'b1;
     run_until(cycle + 2);
@@ -534,6 +539,24 @@ module tb_tbase;
     run_until(cycle + 2);
     commit_pass = 1'b0;
     run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 4000);
+    w += 7 * FRAME_WORDS - 3000;
+    while (mod_pos(w, 3) != 0) w++;
+    plan_strobe(w);
+    busy_from.push_back(WORD_BASE_CYCLE + floor_div(2 * w, 3) + 3);
+    busy_to.push_back(WORD_BASE_CYCLE + floor_div(2 * w, 3) + 1000);
+    commit_pass = 1'b1;
+    run_until(cycle + 2);
+    commit_pass = 1'b0;
+    run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 4000);
+    w += 8 * FRAME_WORDS;
+    busy_from.push_back(WORD_BASE_CYCLE + floor_div(2 * w, 3) + 2);
+    busy_to.push_back(WORD_BASE_CYCLE + floor_div(2 * w, 3) + 2600);
+    w += 3450;
+    plan_strobe(w);
+    commit_pass = 1'b1;
+    run_until(cycle + 2);
+    commit_pass = 1'b0;
+    run_until(segment_start + WORD_BASE_CYCLE + floor_div(2 * w, 3) + 4000);
 
     // RESULT
     $display("slips %0d, missing %0d, locks %0d, snapshots %0d, cutoffs %0d, deadlines %0d",
@@ -546,13 +569,14 @@ module tb_tbase;
              count_zero_realign[1]);
     $display("swaps %0d, cutoffs at the swap hold %0d, at the hold after a realign %0d",
              count_swaps, count_hold_cutoff, count_hold_later);
-    $display("cutoffs that waited past the hold for range_swap_busy %0d", count_busy_cutoff);
+    $display("cutoffs that waited past the hold for range_swap_busy %0d, swap frames entered by a realign %0d",
+             count_busy_cutoff, count_swap_realign);
     if (count_slip < 4 || count_missing < 2 || count_lock < 4 || count_snap < 10 ||
         count_phase[0] < 2 || count_phase[1] < 22 || count_phase[2] < 2 ||
         count_cutoff < 20 || count_deadline < 20 || count_early < 2 || count_strobe_snap < 5 ||
         count_zero_realign[0] < 1 || count_zero_realign[1] < 1 ||
-        count_swaps < 5 || count_hold_cutoff < 2 || count_hold_later < 1 ||
-        count_busy_cutoff < 1)
+        count_swaps < 7 || count_hold_cutoff < 3 || count_hold_later < 1 ||
+        count_busy_cutoff < 2 || count_swap_realign < 1)
       $display("FAIL unit_tbase: scenario did not reach every case");
     else if (errors != 0) $display("FAIL unit_tbase: %0d mismatches", errors);
     else $display("PASS unit_tbase");
