@@ -223,23 +223,41 @@ is set at the cutoff and cleared at the frame start, so a swap that moves
 CUTOFF in frame cycle 1 or a realign that skips frame cycle 0 still gives one
 cutoff per frame.
 
-In the frame of a swap, ``tb_cutoff`` is also held until frame cycle 2,048
-(``PK_SWAP_HOLD``). pk_csr gives pk_tbase the level ``cfg_swap_wait`` (a
-passed check waits for its superframe start), so a superframe start with that
-level high is the swap cycle, and a flag kept to the next frame start marks the
-rest of the swap frame. The hold keeps every unit on the new tables at the
-cutoff. Without it a CUTOFF of 0 or 1 gave a cutoff in the swap cycle or the
-cycle after it, while pk_range still held the old grant-enable vector and its
-ONU scan, pk_notice took its first read-out slot from the old order, and
-pk_range_win still computed the window geometry from the old values.
+After a swap ``tb_cutoff`` is also held, so that every unit has taken the new
+tables and pk_range has read the new entry of every changed ONU into the
+update queues before any run starts. The hold has two parts:
+
+- The swap hold lasts until frame cycle 2,048 (``PK_SWAP_HOLD``) of the swap
+  frame. pk_csr gives pk_tbase the level ``cfg_swap_wait`` (a passed check
+  waits for its superframe start), so a superframe start with that level high
+  is the swap cycle. There pk_tbase loads a down-counter (``hold_left_reg``,
+  with ``hold_on_reg`` high while it is not zero) that counts cycles, not frame
+  cycles. A realign that ends the swap frame early therefore does not end the
+  hold, and the frame it enters takes its cutoff no earlier than 2,048 cycles
+  after the start of the swap frame. When a realign enters the swap frame
+  itself, the swap cycle is frame cycle 1 and the counter starts one lower.
+- ``range_swap_busy`` from pk_range holds the cutoff in any frame. pk_range
+  registers ``cfg_swap`` or any set bit of ``hold_reg`` into it, so it is high
+  from the cycle after ``cfg_swap`` until the scan has read the new entry of
+  every changed ONU. pk_tbase registers it once more (``range_busy_reg``). It
+  rises inside the swap hold and lengthens the hold only when the scan
+  outlasts it (Known issues).
+
+At a CUTOFF of 0 or 1 the cutoff would otherwise come in the swap cycle or
+just after it, while pk_range still holds the old grant-enable vector and
+scans the changed ONUs, pk_notice takes its first read-out slot from the old
+order, and pk_range_win computes the window geometry from the old values. A
+cutoff before the end of the scan could also start a run while a held update
+sits at the head of the EqD queue, and that map would carry no EqD record.
 
 pk_tbase also registers ``tb_cutoff_soon``, the value ``tb_cutoff`` will have
 in the next cycle, computed from the next state of the counters, the cutoff
-flag, the swap flag, ``cfg_swap_wait_next`` and the shadow CUTOFF that a swap
-loads. Only the choice between the flywheel and the realign case depends on
-``frame_strobe``, as a final select in front of the flop. pk_notice drives
-``s_ntc_tready`` from this flop, its sweep flag, ``sys_ready`` and the read-out
-flag, so no compare lies between a flop and the port. A checker assertion
+flag and the hold counter, from ``range_swap_busy``, ``cfg_swap_wait_next``
+and the shadow CUTOFF that a swap loads. Only the choice between the flywheel
+and the realign case depends on ``frame_strobe``, as a final select in front
+of the flop. pk_notice drives ``s_ntc_tready`` from this flop, its sweep flag,
+``sys_ready`` and the read-out flag, so no compare lies between a flop and the
+port. A checker assertion
 requires ``tb_cutoff_soon`` to equal ``tb_cutoff`` in every cycle after reset.
 ``tb_cutoff_taken`` (a cutoff taken in an earlier cycle of this frame) gives
 pk_notice the first open frame of a notice. ``tb_slip`` and ``tb_missing`` are one-cycle pulses. ``snap_req``
@@ -562,7 +580,8 @@ find state that could move to a RAM or go away:
   pinned grants of one run and is searched by allocation once per cycle.
 
 The read-out fields could live in a RAM copied from the new table after the
-swap, since the swap hold leaves 2,048 cycles before the swap frame's read-out.
+swap, since the swap hold leaves 2,048 cycles before the first read-out on the
+new table.
 At 32 entries (60 bits with the slot number) such a RAM stays under the 4,096
 bits at which the RAM wrappers change from flops to macros, so it would still be
 built from flops and would save nothing. An allocation-indexed RAM in place of
@@ -887,9 +906,9 @@ queued ONU takes the place of the old one. A swap that changes a queued ONU
 holds that ONU (``hold_reg``) until the scan has read its new entry. A held
 entry is fetched as usual but is neither sent nor dropped at the buffer head,
 so it and every entry behind it wait there. The read then releases it with the
-new PRESET, or withdraws it when the new MODE is not preset. The maps of a
-swap frame open after its cutoff, when the scan has ended, so a held head does
-not shorten a map.
+new PRESET, or withdraws it when the new MODE is not preset. pk_tbase takes
+no cutoff while a hold bit is set (Time), so the run of every cutoff after a
+swap finds each held entry released, and a held head does not shorten its map.
 
 Quiet windows
 ~~~~~~~~~~~~~

@@ -209,7 +209,8 @@ Findings from verification
 
 Verification found the cases below in the design as built. Every fix below is
 in the RTL of this revision except that of V10, whose RAM was replaced by
-V23. The fix of V12 is narrowed by V14.
+V23. The fix of V12 is narrowed by V14, and the cutoff hold of V6 is
+extended by V31.
 
 .. list-table::
    :header-rows: 1
@@ -630,6 +631,24 @@ V23. The fix of V12 is narrowed by V14.
      - A trailer taken in the cycle of a slip ends its map as not sent.
      - unit_map_late (map_late_slip_end, with a trailer one cycle before a
        slip as the delivered case)
+   * - V31
+     - The cutoff hold of a swap ended at the next frame start. A realign soon
+       after a swap at a small CUTOFF gave the realigned frame its cutoff
+       while pk_range still scanned the changed ONUs, so the map opened with a
+       held update at the head of the EqD queue and carried no EqD record. The
+       held update and every update behind it went out a map late.
+     - medium
+     - pk_tbase holds the cutoff until 2,048 cycles after the start of the
+       swap frame, counted in cycles across a realign, and in any frame while
+       ``range_swap_busy`` from pk_range shows that the scan has not yet read
+       the new entry of every changed ONU.
+     - unit_tbase (segment 6: a realign about 200 cycles after a swap at
+       CUTOFF 1, a swap frame entered by a realign, and realigns with
+       ``range_swap_busy`` high past the hold), unit_range (``range_swap_busy`` at
+       its port in every cycle), the top-level testbench in every RTL
+       simulation (no cutoff while a changed ONU is held, no scan past the
+       swap hold), swap_realign_eqd (slips 60 to 200 cycles into the swap
+       frame, both builds), the layouts of pk_tbase and pk_range
 
 
 Budgets checked by the review

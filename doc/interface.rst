@@ -329,15 +329,26 @@ CUTOFF of 0 fires there in frame cycle 1.
 The frame in which a commit swaps the banks (the **swap frame**) takes its
 cutoff in the first cycle at or past frame cycle ``max(CUTOFF, 2,048)``, with
 the new CUTOFF. We hold the cutoff this long because the swap is applied over
-many cycles (the ranging unit reads the new entry of every changed ONU), and
-every unit must plan the swap frame's run from the new tables alone. The frame
-before the swap frame still uses the old CUTOFF, so a commit that raises CUTOFF
-from 0 gives that frame its cutoff in frame cycle 0 and the swap frame its
-cutoff at the new CUTOFF. With a CUTOFF below 2,048 the swap frame's run ends
-up to 2,048 cycles later than in the other frames. The commit check therefore
-measures the deadline span from ``max(CUTOFF, 2,048)``, and the swap frame
-keeps at least 6,000 cycles between its cutoff and DEADLINE like every other
-frame.
+many cycles (the ranging unit reads the new entry of every changed ONU into
+the EqD update queue), and every unit must plan the swap frame's run from the
+new tables alone. The frame before the swap frame still uses the old CUTOFF,
+so a commit that raises CUTOFF from 0 gives that frame its cutoff in frame
+cycle 0 and the swap frame its cutoff at the new CUTOFF. With a CUTOFF below
+2,048 the swap frame's run ends up to 2,048 cycles later than in the other
+frames. The commit check therefore measures the deadline span from
+``max(CUTOFF, 2,048)``, and the swap frame keeps at least 6,000 cycles between
+its cutoff and DEADLINE like every other frame.
+
+The **swap hold** lasts until frame cycle 2,048 of the swap frame. When a
+realign ends the swap frame earlier, the hold is counted on in cycles, up to
+the cycle that would have been frame cycle 2,048 of the swap frame, and the
+frame that the realign enters takes no cutoff before then. That frame takes
+its cutoff in the first cycle after the hold if its CUTOFF has passed by then.
+
+The cutoff of any frame also waits while the ranging unit has not yet read the
+new entry of every ONU that a swap changed, so no run plans a map on a swap
+that is not yet applied. The scan is not proved to end within the swap hold,
+so this wait can move a cutoff past it (known issues).
 
 A report counts in the map for N+2 exactly when its transfer was accepted on the
 report port in frame N before the cycle of frame N's cutoff (or in an earlier
@@ -496,10 +507,11 @@ A beat is **accepted** when ``s_ntc_tvalid`` and ``s_ntc_tready`` are both high
 at a rising edge of ``clk``. ``s_ntc_tready`` is 0 until READY, and after READY
 it is 1 in every cycle except the cutoff cycle of each frame and the 31
 cycles after it, during which the cells are read out. These are normally frame
-cycles CUTOFF to CUTOFF + 31, and in a swap frame the 32 cycles from its
-cutoff (Frame timeline). ``s_ntc_tready`` is driven from flops, and it is low
-in exactly the cycles given here, also in a cutoff cycle that a realign
-brings.
+cycles CUTOFF to CUTOFF + 31, and otherwise the 32 cycles from the cutoff that
+the Frame timeline gives (a swap frame, or a frame that a realign enters
+during the swap hold).
+``s_ntc_tready`` is driven from flops, and it is low in exactly the cycles
+given here, also in a cutoff cycle that a realign brings.
 Every accepted beat counts once in NTC_ACCEPTED.
 
 Let N be the frame number of the acceptance cycle. The **first frame still open
@@ -2206,6 +2218,11 @@ Meeting requests
    * - A commit's swap and a CUTOFF of 0 or 1, old or new
      - the swap frame takes its cutoff in frame cycle 2,048 with the new
        tables, and the frame before it at its own CUTOFF
+   * - A realign within 2,048 cycles of the start of a swap frame, small
+       CUTOFF
+     - the frame it enters takes its cutoff in the first cycle after the swap
+       hold, in the cycle that would have been frame cycle 2,048 of the swap
+       frame
    * - A notice accepted within one cycle of a swap
      - its slot may be looked up in either table (the order is free); the
        read-out always uses the table active at the cutoff

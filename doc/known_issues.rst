@@ -3,7 +3,7 @@ Known issues
 
 Each entry is a target not met, a check not run, a test that fails or a
 weakness found by reasoning or by a probe, with its reason. Every entry is of
-version 1.0, the RTL with V1 to V30 of the design review. A failing test
+version 1.0, the RTL with V1 to V31 of the design review. A failing test
 also stands in ``dv/known_failures.list``, so that it runs in CI and is
 reported without failing it.
 
@@ -135,11 +135,17 @@ Verification gaps
   the ONU-context port (the scan of a swap, ranging results, EqD updates) or
   debug reads of table 5, which the bound also counts. The checker
   assertions fail any push without room in every test.
-- The 2,048-cycle cutoff hold of a swap frame is shown long enough at run
-  time only. Every top-level RTL simulation fails on a cutoff while pk_range
-  still scans the ONUs of a swap, and swap_all changes all 256 ONUs in one
-  commit at CUTOFF 0. The bound is not proved, and the gate-level run does
-  not check it.
+- The swap hold of 2,048 cycles is shown to cover the swap scan of pk_range
+  at run time only. The cutoff also waits for the scan, so a longer scan
+  cannot let a run plan a map on a swap that is not yet applied. It would
+  move the cutoff past the hold, though, and shorten the planning span of
+  the swap frame, which the commit check measures from ``max(CUTOFF,
+  2,048)``. The model does not follow that wait, so its maps would differ
+  as well. The scan reads the ONU table only in cycles that neither pk_dba
+  nor copy-back uses, so a run still in progress at the swap can lengthen it.
+  Every top-level RTL simulation fails when the scan outlasts the hold, and
+  swap_all changes all 256 ONUs in one commit at CUTOFF 0. The bound is not
+  proved, and the gate-level run does not check it.
 - swap_move reads back the estimate of each allocation but not its history
   words, because a swap leaves the grant and tag of every dropped entry in
   the RAM (Backlog estimate in the specification).
@@ -261,11 +267,13 @@ Weaknesses
   pk_dba.
 - A read of an active table also waits for copy-back, which follows every
   swap, takes about 1,300 cycles and reads only in cycles without a DBA read.
-  Such a read can therefore wait far longer than the bounds above. The swap
-  frame holds its cutoff until frame cycle 2,048, so copy-back meets DBA
-  reads only from a run still in progress at the swap, for example that of a
-  kept cutoff after a realign. This comes from reading the RTL, and the wait
-  has not been measured.
+  Such a read can therefore wait far longer than the bounds above. No
+  cutoff comes until 2,048 cycles after the start of a swap frame, also when
+  a realign enters a new frame in that time, so copy-back meets DBA reads
+  only from a run still in progress at the swap. An example is the run of
+  the frame before, when a realign enters the swap frame soon after that
+  frame's cutoff. This comes from reading the RTL, and the wait has not been
+  measured.
 - pk_range keeps one queued bit per ONU for each update queue. An ONU with an
   entry in both queues whose entry in one is sent keeps the other marked as
   queued until it drains, so a later update for it (a drift correction, a
@@ -274,21 +282,16 @@ Weaknesses
   No swap is needed for the case: an ONU in service with a drift correction
   queued, then suspended in MODE 1 and ranged again, has an entry in both.
   This comes from reading the RTL, and no test makes the case.
-- A swap holds each changed ONU in the update queues until the swap scan has
-  read its new entry, and a held entry at the head of a buffer holds back
-  every entry behind it. The swap frame keeps its cutoff until frame cycle
-  2,048, after the scan, but a realign in the swap frame ends that hold at the
-  new frame start. With a small CUTOFF the next map can then open while the
-  scan still waits for copy-back, and it carries no EqD record, so the
-  updates behind the held head go out one map later. This comes from reading
-  the RTL, and no test realigns during a swap scan.
 - A second swap that changes an ONU whose table read of the first scan is
   still in flight lets that read clear the hold, so the ONU can be sent with
   the first swap's PRESET, or sent again when the second scan reads it. Swaps
   are kept apart by the commit check and copy-back, about 2,000 cycles or
   more, and the scan ends well within that in every test, but the scan length
   is not bounded by a proof. The checker clears its own mark of a replaced
-  ONU on any read response for it, so it would not see this case.
+  ONU on any read response for it, so it would not see this case. In the same
+  case ``range_swap_busy``, which follows the hold bits, can fall before the
+  second scan has read that ONU, so only the swap hold of 2,048 cycles then
+  keeps the cutoff back.
 - ``a_replaced_head_stays`` and ``a_replaced_fetch_stays`` of the pk_range
   checker hold that a replaced entry does not leave before its new table
   read. They do not check its place after the read, the value then sent, or

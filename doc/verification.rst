@@ -18,6 +18,12 @@ The pk_brx_queue checker also asserts that each of the three strobe queues
 reads every burst of a frame whose map pk_map delivers unaborted, unless a
 slip or reset comes first (``a_delivered_not_passed``,
 ``a_delivered_not_skipped`` and ``a_delivered_read``).
+Every top-level simulation of the RTL also fails when a cutoff comes while
+pk_range still holds a changed ONU of a swap in its update queues. It fails as
+well when the scan of a swap outlasts the swap hold, because the cutoff then
+waits for the scan and the model does not follow that wait. Both checks are
+kept in ``dv/tests/commit_cutoff.sv`` and read signals inside the block, so
+the gate-level run leaves them out.
 
 The scoreboard keeps its own copy of the time base and, like the block, acts on
 a frame strobe in the cycle after it. A report, notice, map beat or receiver
@@ -108,9 +114,9 @@ scoreboard still compares every record and strobe with the model.
      - drift_window, rogue_early
      - drift_window, drift_midburst, mon_dense
    * - Swaps with CUTOFF 0 and with moved allocations
-     - swap_move, swap_keep
+     - swap_move, swap_keep, swap_realign_eqd
      - swap_deadline, swap_move, swap_keep, swap_all, commit_cutoff,
-       swap_update_order
+       swap_update_order, swap_realign_eqd
    * - Notices and pinned grants
      - notice_short (both builds)
      - notice_load, notice_late, notice_corner, notice_reset, notice_qw,
@@ -229,7 +235,11 @@ Unit tests
        preset ONU across a later swap, grant enables sampled at the cutoff,
        and a swap that replaces queued updates at the buffer head, in the
        buffer, in the fetch pipeline and in the FIFO, which must keep their
-       places
+       places. ``range_swap_busy`` is compared in every cycle with its rule
+       (high in the cycle after ``cfg_swap`` and while a changed ONU of a swap
+       has had no table read answered since), and the test fails when it
+       rises fewer than three times or is high for fewer than 300 cycles in
+       all
    * - unit_range (EqD updates)
      - pk_range_upd alone against a model of the EqD values: writes to four
        busy ONUs that meet their queued updates in the fetch pipeline and in
@@ -294,7 +304,22 @@ Unit tests
      - the three frame phases, lock, missing strobe, slip and realign in the
        cycle after the strobe, strobes in consecutive cycles and one cycle ahead
        of word 0, cutoff and deadline pulses (also at 0), snapshots around
-       strobes, and twenty realigns in lane 1 in a row
+       strobes, and twenty realigns in lane 1 in a row. Every cutoff is
+       compared with a model of the swap hold and of ``range_swap_busy``.
+       Three swaps move CUTOFF from 50,000 to 0, to 1,000 and back to
+       50,000, each with ``range_swap_busy`` falling inside the hold, and the
+       first two swap frames take their cutoff at the hold.
+       In segment 6 a realign comes about 200 cycles after a swap at CUTOFF
+       1, and the frame it enters must take its cutoff 2,048 cycles after the
+       start of the swap frame. A second swap meets a realign as well, with
+       ``range_swap_busy`` high until 2,600 cycles after the swap, and the
+       cutoff must wait for it past the hold. A third swap frame is entered
+       by a realign 2,000 cycles early, and a fourth swap meets a realign
+       after the hold while ``range_swap_busy`` is still high. The test fails
+       when it sees fewer than seven swaps, fewer than three cutoffs at the
+       hold of a swap frame, no cutoff at the hold after a realign, fewer
+       than two cutoffs that waited for ``range_swap_busy`` or no swap frame
+       entered by a realign
    * - unit_brx
      - strobes on their words and lanes, leads across a frame boundary, dead
        frames skipped, slip, and in brx_realign the first alignment after
@@ -1349,9 +1374,8 @@ each swap or realign with the model.
      - commits of CUTOFF from 50,000 to 0, from 0 to 1 and from 1 to 50,000,
        each with a new slot at the head of the pinned order, while notices
        come at full load and reports flow; every record of every map against
-       the model, the notice counters, no abort and no deadline miss. It also
-       fails if a cutoff of any test comes while pk_range still scans the ONUs
-       of a swap (both builds, long list)
+       the model, the notice counters, no abort and no deadline miss (both
+       builds, long list)
    * - swap_deadline
      - with 1,024 saturated allocations on 256 ONUs and 512 grant records a
        map, CUTOFF 0 with DEADLINE 8,047 refused with reason 7 as in the
@@ -1400,6 +1424,18 @@ each swap or realign with the model.
        updates, keep the others in their places and send the MODE 1 ONU's
        ranging result, with its required EqD, ahead of them (both builds,
        long list)
+   * - swap_realign_eqd
+     - ONUs 0 to 64 in preset mode at CUTOFF 1, and ONU 5 arriving 100 bits
+       late from frame 15 on. A second commit gives ONU 64 a new PRESET and
+       swaps at frame 16 while ONU 64's first update is still queued, with the
+       drift correction of ONU 5 queued behind it. A slip then enters frame 17
+       after 60, 100, 150 or 200 cycles of the swap frame, one pass each. The
+       map of frame 19 must carry the EqD records of ONU 64 (27,064) and ONU
+       5 (19,905) in that order and no burst of ONU 64. Maps 20 to 22 must
+       send neither record again and hold one burst of each ONU, both contexts
+       must read in service with the new EqDs, and SLIP counts 1 with no abort
+       or deadline miss (both builds in the long list, full build in the CI
+       list)
    * - swap_all
      - 1,024 backlogged allocations on 256 ONUs with CUTOFF 0 and DEADLINE
        8,048, then one commit that changes every ONU. By ONU number mod 4 it

@@ -2,7 +2,7 @@ package pk_ref_pkg;
 
   // TYPES
   localparam int REF_RPT_OK = -1;
-  localparam int REF_SWAP_HOLD = 2048;  // earliest cutoff cycle of a swap frame
+  localparam int REF_SWAP_HOLD = 2048;  // cycles from a swap frame's start without a cutoff
 
   // report drop causes, in the order they are checked
   localparam int REF_DROP_RSVD = 0;
@@ -159,7 +159,7 @@ package pk_ref_pkg;
     extern function bit [127:0] ref_alloc_ctx(int a);
     extern function bit [63:0] ref_onu_ctx(int o);
     extern function int unsigned ref_cutoff();
-    // Frame cycle of this frame's cutoff, later than CUTOFF in the frame of a swap.
+    // Frame cycle of this frame's cutoff, later than CUTOFF while the swap hold lasts.
     extern function int unsigned ref_cutoff_cycle();
     extern function longint unsigned ref_share();
     extern function int ref_start_onu();
@@ -204,6 +204,7 @@ package pk_ref_pkg;
     int cur_phase;
     bit run_done;
     bit swap_frame;  // the banks were swapped at the start of this frame
+    longint hold_end;  // first cycle after the swap hold, kept across realigns
     bit [63:0] held_reports[$];
     int held_after;  // held reports at the end of the queue that come after the next cutoff
 
@@ -440,6 +441,7 @@ package pk_ref_pkg;
     share_prev = 0;
     aligned = 0;
     swap_frame = 0;
+    hold_end = 0;
     cur_frame = 0;
     cur_cycle0 = 0;
     cur_phase = 0;
@@ -808,7 +810,8 @@ package pk_ref_pkg;
 
   function int unsigned pk_ref_model::ref_cutoff_cycle();
     int unsigned cutoff = ref_cutoff();
-    return (swap_frame && cutoff < REF_SWAP_HOLD) ? REF_SWAP_HOLD : cutoff;
+    longint hold = hold_end - cur_cycle0;
+    return (hold > longint'(cutoff)) ? int'(hold) : cutoff;
   endfunction
 
   function longint unsigned pk_ref_model::ref_share();
@@ -912,8 +915,12 @@ package pk_ref_pkg;
       end
       release_at.delete(frame);
     end
+    // A frame that a realign enters during the hold keeps the hold of the swap frame.
     swap_frame = frame % 8 == 0 && commit_pending;
-    if (swap_frame) swap_banks();
+    if (swap_frame) begin
+      swap_banks();
+      hold_end = cycle + REF_SWAP_HOLD;
+    end
   endfunction
 
   function void pk_ref_model::ref_slip();

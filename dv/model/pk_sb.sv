@@ -332,7 +332,8 @@ module pk_sb #(
   int ntc_ready_errors;
 
   // READY is low in the 32 readout cycles from a cutoff, which are frame cycles CUTOFF to
-  // CUTOFF + 31 except when a realign comes in between. There either value is taken. A
+  // CUTOFF + 31, or the 32 from the end of the swap hold when that is later, except when a
+  // realign comes in between. There either value is taken. A
   // realigning strobe may hold READY low in its own cycle and in the cycle it takes effect.
   function automatic void notice_cycle();
     longint fcycle = cycle - frame_cycle0;
@@ -394,10 +395,10 @@ module pk_sb #(
       strobe_held_lane = frame_strobe_lane;
       strobe_realigns = frame_strobe && !in_place(cycle, frame_strobe_lane);
 
-      // cutoff, in the first cycle of a frame at or past CUTOFF, and in a swap frame not before
-      // the hold
+      // cutoff, in the first cycle of a frame at or past CUTOFF and not before the end of the
+      // swap hold, also in a frame that a realign entered during the hold
       if (cutoff_cycle0 != frame_cycle0 && cycle - frame_cycle0 >= longint'(cutoff_block) &&
-          !(model.swap_frame && cycle - frame_cycle0 < REF_SWAP_HOLD)) begin
+          cycle >= model.hold_end) begin
         cutoff_cycle0 = frame_cycle0;
         readout_end   = cycle + 32;
         if (modelled) model.ref_cutoff_at(frame, cycle);

@@ -486,12 +486,23 @@ module tb_top;
     return epoch_of_run(t - 2);
   endfunction
 
-  // A swap frame takes its cutoff no earlier than the swap hold.
+  // SWAP HOLD
+  // No cutoff is taken in the 2,048 cycles from a swap frame's start, and a frame that a
+  // realign enters before they end waits for them too. The hold is taken from the swap epoch
+  // as it stands when the frame starts. tb_frame steps at every strobe, so a realign within a
+  // cycle of word 0, which leaves the design's frame number as it was, is not followed here.
+  longint hold_end = 0;  // first cycle after the hold
+
+  always @(posedge clk)
+    if (frame_start_now && epoch_of_run(tb_frame) > 0 &&
+        ep_first_run[epoch_of_run(tb_frame)] == tb_frame)
+      hold_end = cycle + pk_ref_pkg::REF_SWAP_HOLD;
+
   function automatic int cutoff_now();
     int e = epoch_of_run(tb_frame);
-    if (e > 0 && ep_first_run[e] == tb_frame && ep_cutoff[e] < pk_ref_pkg::REF_SWAP_HOLD)
-      return pk_ref_pkg::REF_SWAP_HOLD;
-    return ep_cutoff[e];
+    longint hold = (e > 0 && ep_first_run[e] == tb_frame) ? pk_ref_pkg::REF_SWAP_HOLD :
+        hold_end - (cycle - tb_fcycle);
+    return (hold > ep_cutoff[e]) ? int'(hold) : ep_cutoff[e];
   endfunction
 
   // REPORT ACCEPTANCE
@@ -1116,6 +1127,7 @@ module tb_top;
 `include "commit_window_read.sv"
 `include "swap_update_order.sv"
 `include "slip_burst.sv"
+`include "swap_realign_eqd.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1136,7 +1148,7 @@ module tb_top;
                            "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
                            "realign_deadline", "range_slip", "cutoff_drain", "admission_pinned",
                            "cutoff_swap", "drift_midburst", "range_slip_realign", "range_slip_twice",
-                           "commit_window_read", "swap_update_order", "slip_burst"};
+                           "commit_window_read", "swap_update_order", "slip_burst", "swap_realign_eqd"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1213,6 +1225,7 @@ module tb_top;
   `PK_TEST(commit_window_read)
   `PK_TEST(swap_update_order)
   `PK_TEST(slip_burst)
+  `PK_TEST(swap_realign_eqd)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -272,12 +272,13 @@ module pk_tbase (
   // the range scan reads the new entry of every changed ONU into the update
   // queues. No cutoff may come before that, so no run plans a map on a swap
   // that is not yet applied. The hold has two parts:
-  // - the swap hold, from the swap cycle to frame cycle SWAP_HOLD of the swap
-  //   frame, counted on in cycles when a realign ends the swap frame earlier;
+  // - the swap hold, from the swap cycle until frame cycle SWAP_HOLD of the
+  //   swap frame, counted on in cycles when a realign ends the swap frame
+  //   earlier;
   // - range_swap_busy, registered, while pk_range has a changed ONU not yet
   //   read into the queues. It rises before the swap hold ends.
   reg cutoff_done_reg;  // cutoff taken in this frame
-  reg [`PK_FCYC_W-1:0] hold_left_reg;  // cycles of the swap hold after this one
+  reg [`PK_FCYC_W-1:0] hold_left_reg;  // held cycles left, this one included
   reg hold_on_reg;  // hold_left_reg is not zero
   reg range_busy_reg;  // range_swap_busy of the last cycle
   wire swap_cycle = tb_sf_start & cfg_swap_wait;
