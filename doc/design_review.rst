@@ -306,7 +306,7 @@ extended by V31.
        now reaches one macro per slot.
      - ``make synth``: worst setup slack of ``clk`` +180.5 ps at WC into
        pk_map in the flat netlist, on a path into its CRC register.
-       ``make pnr UNIT=pk_map`` (RTL of commit c9aa3e7): +76.5 ps at WC. The layout before V26 had +58.6 ps on a path ending at an
+       ``make pnr UNIT=pk_map``: +20.9 ps at WC. A layout before V26 had +58.6 ps on a path ending at an
        address pin of a record macro. The read address of pk_stat passes
        through the port arbitration of pk_map without a register, and the
        layout times it only against the assumed port budgets (Known issues).
@@ -648,7 +648,8 @@ extended by V31.
        its port in every cycle), the top-level testbench in every RTL
        simulation (no cutoff while a changed ONU is held, no scan past the
        swap hold), swap_realign_eqd (slips 60 to 200 cycles into the swap
-       frame, both builds), the layouts of pk_tbase and pk_range
+       frame, both builds), ``make pnr UNIT=pk_tbase`` and
+       ``make pnr UNIT=pk_range`` (both meet timing at WC and BC with 0 DRC)
 
 
 Budgets checked by the review

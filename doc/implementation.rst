@@ -446,16 +446,16 @@ number of threads of the run.
      - DRC
      - Run time
    * - pk_tbase
-     - 1,672
+     - 1,745
      - 0
-     - 198 / 0
-     - 44%
-     - +419.7 ps
-     - +35.4 ps
-     - +661.3 ps
-     - +28.4 ps
+     - 211 / 0
+     - 45%
+     - +444.9 ps
+     - +39.2 ps
+     - +681.6 ps
+     - +32.4 ps
      - 0
-     - 31 min, 2 threads
+     - 6 min, 2 threads
    * - pk_rpt
      - 21,211
      - 6
@@ -501,16 +501,16 @@ number of threads of the run.
      - 0
      - 30 min, 3 threads
    * - pk_map
-     - 26,881
+     - 28,878
      - 8
-     - 2,311 / 22,344
+     - 2,473 / 22,344
      - 41%
-     - +76.5 ps
-     - +65.2 ps
-     - +626.3 ps
-     - +27.0 ps
+     - +20.9 ps
+     - +99.5 ps
+     - +621.4 ps
+     - +44.3 ps
      - 0
-     - 68 min, 3 threads
+     - 65 min, 4 threads
    * - pk_plan
      - 17,705
      - 10
@@ -545,16 +545,16 @@ number of threads of the run.
      - 0
      - 38 min, 3 threads
    * - pk_range, 48 ONUs
-     - 35,455
+     - 35,783
      - 1
-     - 5,057 / 102
+     - 5,086 / 102
      - 42%
-     - +41.6 ps
-     - +84.9 ps
-     - +734.0 ps
-     - +33.7 ps
+     - +61.2 ps
+     - +84.2 ps
+     - +741.9 ps
+     - +22.7 ps
      - 0
-     - 118 min, 3 threads
+     - 83 min, 4 threads
    * - pk_mon, DEPTH 32
      - 30,752
      - 5
@@ -578,16 +578,15 @@ number of threads of the run.
      - 0
      - 134 min, 2 threads
 
-The RTL of pk_csr_table, pk_csr_axil, pk_map, pk_range and pk_range_upd
-changed with V26 to V30 of the design review, and no other unit changed. The
-rows of pk_range and pk_csr are of this revision, in which pk_range,
-pk_range_upd and pk_hs_src differ from the RTL laid out in comments only. The
-pk_map row is of commit c9aa3e7, before pk_map compared the full frame number
-of its slots (V26) and ended a map whose trailer is taken in a slip cycle as
-not sent (V30), and this revision's pk_map has no layout (known issues). The
-detailed routing of pk_range waited 54 min of its 118 min while another
-layout routed, and it ran beside simulations. pk_csr ran alone, and the
-machine held at most 22.2 GB of its 24 GB during its detailed routing.
+Every row is of the RTL of this revision. The RTL of pk_csr_table,
+pk_csr_axil, pk_map, pk_range, pk_range_upd and pk_tbase changed with V26 to
+V31 of the design review, and those units were laid out again. pk_tbase
+differs from the RTL it was laid out from in comments only
+(``scripts/equiv_rev.sh c69b558 pk_tbase``). The pk_map and pk_range runs
+overlapped, and the detailed routing of pk_range was held for 21 min of its
+83 min until that of pk_map had ended. pk_map itself was held for about
+3 min of its 65 min, and both ran beside simulations. pk_csr ran alone, and
+the machine held at most 22.2 GB of its 24 GB during its detailed routing.
 
 ``scripts/equiv_rev.sh <revision> <unit> <build dir>`` proves with Yosys that
 a unit, elaborated as the synthesis step of the flow does and with its macros

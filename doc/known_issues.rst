@@ -17,11 +17,6 @@ No test fails. The long list last ran whole on the RTL of commit c9aa3e7
 Missed targets and checks not run
 ---------------------------------
 
-- pk_map has no layout of this revision. Its RTL changed with the full-frame
-  release of V26 and with V30 of the design review, after its last layout,
-  which is of commit c9aa3e7 (implementation notes). The change adds four
-  flops, four 32-bit subtractions from ``tb_frame`` into those flops and a
-  mask on ``slot_state``, so the timing of that layout does not cover it.
 - The long list and the gate-level checks (``make gate``, ``make
   xcheck-gate``) were not run again after that change. Their last results
   are of the RTL of commit c9aa3e7 (Verification notes).

@@ -121,7 +121,7 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Standard cells and macros | | 284,436 cells (45,952 flops), 116 macros, 97,507 um2 (39,078 um2 of cells) | `make synth` |
 | Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth` of commit c9aa3e7, before V30 and the full-frame slot release of V26 in pk_map, 144 strobes on their words, 18 maps and 242 records, 0 scoreboard errors | `make gate` |
 | Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles on the same netlist, pass | `make xcheck-gate` |
-| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | every unit layout meets it, 11 of 12 on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +41.6 ps (pk_range, WC), worst hold slack +3.7 ps (pk_ctx, WC). The pk_map layout is of commit c9aa3e7, before V30 and the full-frame slot release of V26 of the design review, and this revision's pk_map has no layout (known issues) | `make pnr UNIT=<unit>` |
+| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | every unit layout meets it, all 12 on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +20.9 ps (pk_map, WC), worst hold slack +3.7 ps (pk_ctx, WC) | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
