@@ -116,7 +116,7 @@ scoreboard still compares every record and strobe with the model.
    * - Swaps with CUTOFF 0 and with moved allocations
      - swap_move, swap_keep, swap_realign_eqd
      - swap_deadline, swap_move, swap_keep, swap_all, commit_cutoff,
-       swap_update_order, swap_realign_eqd
+       swap_update_order, swap_realign_eqd, swap_realign_load
    * - Notices and pinned grants
      - notice_short (both builds)
      - notice_load, notice_late, notice_corner, notice_reset, notice_qw,
@@ -1436,6 +1436,20 @@ each swap or realign with the model.
        must read in service with the new EqDs, and SLIP counts 1 with no abort
        or deadline miss (both builds in the long list, full build in the CI
        list)
+   * - swap_realign_load
+     - Thirteen commits, each moving a pinned slot to the head of the OFFSET
+       order, with notices at full load and reports flowing. Slips come 1,
+       2, 100, 1,000 and 2,040 cycles into swap frames at CUTOFF 0 and 1 and
+       1,000 cycles in at CUTOFF 1,500. One swap frame is entered by a
+       realign 300 cycles early, and one hold holds two slips, so the frame
+       between them takes no cutoff. Per swap, ``s_ntc_tready`` must fall
+       exactly once, where the swap hold or the frame's own CUTOFF puts the
+       cutoff, and rise 32 cycles later (full build; it never falls in the
+       min build). A report accepted in the cycle before that cutoff must be
+       granted in the map it plans, and one accepted in the cutoff cycle in
+       the next. No map may be sent for a frame whose planning frame took no
+       cutoff. The frames between swaps are cut short by slips, so few
+       strobes are compared (both builds, long list)
    * - swap_all
      - 1,024 backlogged allocations on 256 ONUs with CUTOFF 0 and DEADLINE
        8,048, then one commit that changes every ONU. By ONU number mod 4 it

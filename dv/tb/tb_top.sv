@@ -1128,6 +1128,7 @@ module tb_top;
 `include "swap_update_order.sv"
 `include "slip_burst.sv"
 `include "swap_realign_eqd.sv"
+`include "swap_realign_load.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1148,7 +1149,8 @@ module tb_top;
                            "swap_all", "realign_busy", "realign_backlog", "strobe_passed", "realign_twice",
                            "realign_deadline", "range_slip", "cutoff_drain", "admission_pinned",
                            "cutoff_swap", "drift_midburst", "range_slip_realign", "range_slip_twice",
-                           "commit_window_read", "swap_update_order", "slip_burst", "swap_realign_eqd"};
+                           "commit_window_read", "swap_update_order", "slip_burst", "swap_realign_eqd",
+                           "swap_realign_load"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1226,6 +1228,7 @@ module tb_top;
   `PK_TEST(swap_update_order)
   `PK_TEST(slip_burst)
   `PK_TEST(swap_realign_eqd)
+  `PK_TEST(swap_realign_load)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
