@@ -304,7 +304,7 @@ extended by V31.
        that RAM with four one-port macros per ring (V23), and no unit sets
        ``REQ_REG`` of ``pk_ram_1r1w`` any more. The serializer's row address
        now reaches one macro per slot.
-     - ``make synth``: worst setup slack of ``clk`` +180.5 ps at WC into
+     - ``make synth``: worst setup slack of ``clk`` +183.1 ps at WC into
        pk_map in the flat netlist, on a path into its CRC register.
        ``make pnr UNIT=pk_map``: +20.9 ps at WC. A layout before V26 had +58.6 ps on a path ending at an
        address pin of a record macro. The read address of pk_stat passes

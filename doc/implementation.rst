@@ -132,19 +132,19 @@ fake macros have one liberty view, which serves both corners, and no GDS.
      - ``make synth``
      - ``make synth SYNTH_HIERARCHICAL=1``, RTL of commit 5902ac7
    * - Standard cells (flops)
-     - 284,436 (45,952)
+     - 284,455 (45,971)
      - 294,645 (46,379)
    * - Macros
      - 116
      - 116
    * - Area, standard cells and macros
-     - 39,078 and 58,430 um2
+     - 39,070 and 58,430 um2
      - 40,456 and 58,430 um2
    * - Worst setup slack, ``clk``, WC / BC
-     - +169.3 / +896.8 ps
+     - +162.5 / +896.9 ps
      - +235.4 / +1,028.9 ps
    * - Worst hold slack, ``clk``, WC / BC
-     - 0.0 / -2.3 ps (82 endpoints)
+     - 0.0 / -2.3 ps (80 endpoints)
      - 0.0 / -2.3 ps (84 endpoints)
    * - Worst setup slack, ``s_axil_aclk``, WC / BC
      - +1,624.6 / +1,755.6 ps
@@ -153,14 +153,16 @@ fake macros have one liberty view, which serves both corners, and no GDS.
      - +100.2 / +48.9 ps
      - +100.2 / +48.9 ps
    * - Wall time
-     - about 11 min, beside simulations
+     - 15 min 38 s, beside simulations
      - 7 min 58 s
 
 The worst ``clk`` path of ``make synth`` runs in pk_range, from the index of
-its delivered-update walk to a queued bit of the update queue (+169.3 ps at
-WC), and the worst into pk_map ends on the CRC register of its serializer
-(+180.5 ps). The hierarchical run and the cells of each unit below were not
-repeated on this revision, so they are of the RTL before V26 to V30.
+its delivered-update walk to a queued bit of the ranging update queue
+(+162.5 ps at WC), and the worst into pk_map ends on the CRC register of its
+serializer (+183.1 ps). The 80 hold endpoints under 0 ps at BC are all write
+data pins of register-file macros. The hierarchical run and the cells of each
+unit below were not repeated on this revision, so they are of the RTL before
+V26 to V31.
 
 The cells of each unit from ``make synth SYNTH_HIERARCHICAL=1`` are listed
 below. The top row holds the logic of pk_top itself together with the modules

@@ -35,7 +35,7 @@ Missed targets and checks not run
   pk_plan's record register through pk_map into the read request of pk_stat.
   The read address of pk_stat reaches the address pins of the four record
   macros through the same arbitration. ``make synth`` times both in pk_top
-  with ideal wires (worst ``clk`` setup slack of the block +169.3 ps at WC),
+  with ideal wires (worst ``clk`` setup slack of the block +162.5 ps at WC),
   and the unit layout of pk_map times them only against the assumed port
   budgets, so no layout has timed them with real wires.
 - Layout run times come from a machine running simulations, synthesis and
@@ -67,7 +67,7 @@ Missed targets and checks not run
   specification).
 - ``make synth`` times hold before placement with ideal clocks and no wires,
   so write data and address pins of register files driven straight from
-  flops come out short at BC, by 2.3 ps at worst (82 endpoints in ``make
+  flops come out short at BC, by 2.3 ps at worst (80 endpoints in ``make
   synth``, 84 in ``make synth SYNTH_HIERARCHICAL=1`` of commit 5902ac7, in the monitor's payload
   file and the discovery log). They are left to the hold repair of the layout,
   and every unit layout of the implementation notes has positive hold slack

@@ -114,11 +114,11 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
 | Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 1,777 s (29 min 37 s), nothing else running. Lint, elab and the instrumented CI list took 825 s against the ten minutes aimed at for them (known issues) | `bash .ci/run` |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +169.3 ps / +896.8 ps | `make synth` |
-| Worst hold slack of `clk` before placement, slow / fast corner | | 0.0 ps / -2.3 ps on 82 register-file pins, which the unit layouts repair | `make synth` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +162.5 ps / +896.9 ps | `make synth` |
+| Worst hold slack of `clk` before placement, slow / fast corner | | 0.0 ps / -2.3 ps on 80 register-file pins, which the unit layouts repair | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.6 ps / +100.2 ps | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, fast corner | 0 ps or more | +1,755.6 ps / +48.9 ps | `make synth` |
-| Standard cells and macros | | 284,436 cells (45,952 flops), 116 macros, 97,507 um2 (39,078 um2 of cells) | `make synth` |
+| Standard cells and macros | | 284,455 cells (45,971 flops), 116 macros, 97,499 um2 (39,070 um2 of cells) | `make synth` |
 | Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth` of commit c9aa3e7, before V30 and the full-frame slot release of V26 in pk_map, 144 strobes on their words, 18 maps and 242 records, 0 scoreboard errors | `make gate` |
 | Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles on the same netlist, pass | `make xcheck-gate` |
 | Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | every unit layout meets it, all 12 on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +20.9 ps (pk_map, WC), worst hold slack +3.7 ps (pk_ctx, WC) | `make pnr UNIT=<unit>` |
