@@ -664,10 +664,8 @@ the same netlist and checks every valid, ready, strobe, irq and AXI response
 output in every cycle after reset. ``make xcheck`` runs that testbench on the
 RTL for 20,000 ``clk`` cycles in CI.
 
-The results below are of the netlist of ``make synth`` of commit c9aa3e7,
-before V30 and the full-frame slot release of V26 in pk_map, given with
-``NETLIST`` set to its ``1_2_yosys.v``. The gate-level checks were not run
-again on this revision's netlist.
+The results below are of the netlist of ``make synth`` of this revision,
+given with ``NETLIST`` set to its ``1_2_yosys.v``.
 
 .. list-table::
    :header-rows: 1
@@ -677,10 +675,10 @@ again on this revision's netlist.
      - Result
    * - Netlist under strobe_short
      - ``make gate``
-     - pass: 144 strobes of 48 bursts on their words, 18 maps and 242 records against the model, 0 errors, 32 min 46 s beside other runs
+     - pass: 144 strobes of 48 bursts on their words, 18 maps and 242 records against the model, 0 errors, 19 min beside other runs
    * - Start from X, netlist, 4,000 ``clk`` cycles
      - ``make xcheck-gate``
-     - pass: 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles after reset, 14 min 48 s beside other runs
+     - fail: ``irq`` unknown at ``s_axil_aclk`` cycle 1,248, 1,236 cycles after reset (known issues), 21 min beside other runs
 
 CI time
 -------

@@ -161,21 +161,18 @@ build only. The runs below are the ones we made.
      - 20,000 ``clk``, 7,499 ``s_axil_aclk``
      - pass
    * - ``make xcheck-gate``
-     - netlist of ``make synth``, commit c9aa3e7
-     - 4,000 ``clk``, 1,499 ``s_axil_aclk``
-     - pass, 14 min 48 s
+     - netlist of ``make synth``
+     - over 3,000 ``clk`` and 1,247 ``s_axil_aclk`` before the failure
+     - fail, ``irq`` unknown at ``s_axil_aclk`` cycle 1,248 (known issues)
 
 The traffic covered register access, table writes and reads, a commit request,
 reports and notices (well formed and random) and the first frame strobes. It
 did not cover grants or receiver strobes, because the first commit cannot take
-effect before frame 8, some 530,000 cycles after reset. No run found an
-unknown output.
-
-The netlist run covered the RAM sweep and about 2,900 cycles after it, in
-which 121 register accesses, 734 reports and 357 notices were accepted and
-``irq`` was raised by the flags. The RTL run of the same length accepted
-exactly the same traffic. Icarus runs the netlist at under 10 cycles for each
-second of processor time, so the netlist run is kept short.
+effect before frame 8, some 530,000 cycles after reset. The RTL run found
+no unknown output. The netlist run found ``irq`` unknown, within the
+traffic that follows the RAM sweep, and its cause is not found. Icarus runs
+the netlist at under 20 cycles for each second of processor time, so the
+netlist run is kept short.
 
 ``make gate`` runs the netlist in Verilator under
 strobe_short, two-state, with every flop starting at a random value and

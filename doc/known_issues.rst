@@ -10,16 +10,23 @@ reported without failing it.
 Failing tests
 -------------
 
-No test fails. The long list last ran whole on the RTL of commit c9aa3e7
-(Verification notes), and the CI list of both builds passed in
-``make coverage JOBS=8`` within ``bash .ci/run``.
+No simulation test fails. The long list and the CI list of both builds
+passed on this revision (Verification notes). ``make xcheck-gate`` fails on
+this revision's netlist (below).
 
 Missed targets and checks not run
 ---------------------------------
 
-- The long list and the gate-level checks (``make gate``, ``make
-  xcheck-gate``) were not run again after that change. Their last results
-  are of the RTL of commit c9aa3e7 (Verification notes).
+- ``make xcheck-gate`` fails on the netlist of ``make synth`` of this
+  revision: ``irq`` is unknown at ``s_axil_aclk`` cycle 1,248, 1,236 cycles
+  after reset, while every ``clk`` output checked so far is known. It passed
+  on the netlist of commit c9aa3e7, and since then the RTL of pk_map (V26 and
+  V30), pk_tbase and pk_range (V31) has changed. ``make xcheck`` passes on
+  the RTL, and ``make gate`` passes on the same netlist with two-state values.
+  A probe run of the same netlist showed ``behind_reg`` of pk_map and bit 0
+  of every event input of pk_csr known up to that cycle, so the cause is not
+  found. It may be X pessimism of the cell models or a flop read before it
+  is first written. The check is not part of CI.
 - The ten minutes aimed at for lint, elaboration and the CI list are missed
   (CI time in the implementation notes). The list runs only instrumented for
   coverage, and these steps took 825 s in one run of ``bash .ci/run``, of

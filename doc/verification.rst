@@ -131,11 +131,9 @@ scoreboard still compares every record and strobe with the model.
      - min_options, notice_short
      - min_options
 
-``make test-long-both JOBS=4`` passed 76 of the 76 runs of the long list in
-3,233 s, beside a layout, synthesis and the gate-level checks, on the RTL of
-commit c9aa3e7. The long list was not run again after the pk_map change of
-V26 and V30. Of its runs, slip_burst and range_slip_twice passed in both
-builds and swap_update_order in the full build.
+``make test-long-both JOBS=3`` passed 78 of the 78 runs of the long list in
+3,303 s, beside the gate-level checks and other simulations. swap_realign_load
+joined the list after that run and passed in both builds on its own.
 
 The simulator build and each top-level test print their wall and CPU time,
 and the list run repeats them in its result lines. Most of the CI time is the
@@ -1685,14 +1683,13 @@ the library give X. The RTL has no asynchronous set or reset and no clock
 gate, and the testbench drives the clocks, so this does not reach the
 start-from-X check.
 
-``make gate`` ran strobe_short on the netlist of ``make synth`` of commit
-c9aa3e7, whose pk_map is that before V30 and the full-frame slot release of
-V26, and passed in 32 min 46 s beside other runs. The 144 strobes of 48
+``make gate`` ran strobe_short on the netlist of ``make synth`` of this
+revision and passed in 19 min beside other runs. The 144 strobes of 48
 bursts fired on their words, 18 maps and 242 records matched the model, and
-the scoreboard counted 0 errors. ``make xcheck-gate`` passed on the same
-netlist in 14 min 48 s with 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles
-checked after reset. Other tests and the min build have not been run on a
-netlist, and the gate-level checks have not been run on this revision's.
+the scoreboard counted 0 errors. ``make xcheck-gate`` fails on the same
+netlist: ``irq`` is unknown at ``s_axil_aclk`` cycle 1,248, and the cause is
+not found (known issues). It passed on the netlist of commit c9aa3e7. Other
+tests and the min build have not been run on a netlist.
 
 The start-from-X check runs in Icarus Verilog 13, because it needs four-state
 values. ``dv/xcheck/tb_xcheck.v`` starts with every flop and RAM word at X,

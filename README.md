@@ -89,10 +89,8 @@ for software.
 
 ## Measured results
 
-Every figure names the make target that measured it. The figures of
-long-list tests and of the gate-level checks are of the RTL of commit
-c9aa3e7, which differs from this revision in pk_map only (V26 and V30 of the
-design review). The others are of this revision.
+Every figure names the make target that measured it, and every figure is
+of the RTL of this revision.
 Synthesis and layout figures per unit are in `doc/implementation.rst`.
 
 | Figure | Target | Measured | Make target |
@@ -100,15 +98,15 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Payload with 64 saturated ONUs, 128 words overhead | at least 88% | 91.81% | `make test TEST=saturate_64 SEED=7` |
 | Assured-rate error over 64 frames | within 1 word per frame | 0.000 words per frame short at worst | `make test TEST=saturate_64 SEED=7` |
 | Surplus share against weight | within 2% | 0.01% at worst | `make test TEST=saturate_64 SEED=7` |
-| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test-long-both JOBS=4` (share_1024) |
+| Payload with 1,024 saturated allocations | | 91.80%, share error 0.01% | `make test-long-both JOBS=3` (share_1024) |
 | Map for N+2 complete, 1,024 allocations, 512 grants | cycle 60,000 of frame N | frame cycle 54,656 | `make test TEST=map_deadline` |
 | Report at cycle 49,999 / 50,000 counts in N+2 | yes / no | 49,999 counts in N+2, 50,000 in N+3 | `make test TEST=map_deadline` |
 | Strobe error with 32 ONUs ranged at spread delays and 8 drifting | 0 words | 0 words for every strobe (6,285 compared over 175 maps) | `make test TEST=range_drift` |
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 compared over 55 maps) | `make test` (strobe_cross) |
-| Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=4` (mon_dense) |
+| Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=3` (mon_dense) |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
 | CI list | every test passes | 55 of 55 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
-| Long list, both builds | every run passes | 76 of 76 passed in 3,233 s with 4 jobs, beside a layout, synthesis and the gate-level checks, on the RTL of commit c9aa3e7. On this revision slip_burst and range_slip_twice passed in both builds and swap_update_order in the full build | `make test-long-both JOBS=4` |
+| Long list, both builds | every run passes | 78 of 78 passed in 3,303 s with 3 jobs, beside the gate-level checks and other simulations. swap_realign_load joined the list after that run and passed in both builds on its own | `make test-long-both JOBS=3` |
 | Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,917 of 3,922), 99.7% of branches (4,769 of 4,785), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Mutants | 30 faults, at most two waived | 52 rows: 43 killed, 9 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
@@ -119,8 +117,8 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.6 ps / +100.2 ps | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, fast corner | 0 ps or more | +1,755.6 ps / +48.9 ps | `make synth` |
 | Standard cells and macros | | 284,455 cells (45,971 flops), 116 macros, 97,499 um2 (39,070 um2 of cells) | `make synth` |
-| Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth` of commit c9aa3e7, before V30 and the full-frame slot release of V26 in pk_map, 144 strobes on their words, 18 maps and 242 records, 0 scoreboard errors | `make gate` |
-| Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles on the same netlist, pass | `make xcheck-gate` |
+| Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth`, 144 strobes on their words, 18 maps and 242 records, 0 scoreboard errors | `make gate` |
+| Netlist started from X in Icarus | every control output known after reset | fails on the same netlist: `irq` unknown 1,236 `s_axil_aclk` cycles after reset, cause not found (known issues) | `make xcheck-gate` |
 | Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | every unit layout meets it, all 12 on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +20.9 ps (pk_map, WC), worst hold slack +3.7 ps (pk_ctx, WC) | `make pnr UNIT=<unit>` |
 
 ## Known issues
