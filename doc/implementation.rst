@@ -685,7 +685,8 @@ CI time
 
 ``bash .ci/run`` installs what it needs and then runs the steps below. The
 times are those the script prints in one run on a clean clone with an empty
-``HOME``, on a machine with 8 cores and nothing else running.
+``HOME``, on a machine with 8 cores, with two one-thread simulations
+beside it in its first 8 min.
 
 .. list-table::
    :header-rows: 1
@@ -695,24 +696,24 @@ times are those the script prints in one run on a clean clone with an empty
      - Wall time
    * - Lint, both builds
      - ``make lint BUILD=full``, ``make lint BUILD=min``
-     - 3 s and 4 s
+     - 5 s and 4 s
    * - Elaboration, both builds
      - ``make elab BUILD=full``, ``make elab BUILD=min``
-     - 4 s and 3 s
+     - 7 s and 4 s
    * - Proofs, 2 jobs
      - ``make formal FORMAL_JOBS=2``
-     - 106 s
+     - 121 s
    * - CI list of both builds with the coverage report, 8 jobs
      - ``make coverage JOBS=8``
-     - 811 s
+     - 1,016 s
    * - Start from X, RTL
      - ``make xcheck``
-     - 38 s
+     - 28 s
    * - Mutant table with its proofs, 8 jobs
      - ``make mutants JOBS=8``
-     - 807 s
+     - 748 s
 
-The whole run took 1,777 s (29 min 37 s), within the half hour aimed at.
-The CI list runs only instrumented, in the coverage step, so lint,
-elaboration and the CI list took 825 s (13 min 45 s) against the ten
+The whole run took 1,942 s (32 min 22 s) against the half hour aimed at
+(known issues). The CI list runs only instrumented, in the coverage step, so
+lint, elaboration and the CI list took 1,036 s (17 min 16 s) against the ten
 minutes aimed at for them.

@@ -27,12 +27,12 @@ Missed targets and checks not run
   of every event input of pk_csr known up to that cycle, so the cause is not
   found. It may be X pessimism of the cell models or a flop read before it
   is first written. The check is not part of CI.
-- The ten minutes aimed at for lint, elaboration and the CI list are missed
-  (CI time in the implementation notes). The list runs only instrumented for
-  coverage, and these steps took 825 s in one run of ``bash .ci/run``, of
-  which the instrumented list took 811 s. The whole run took 1,777 s, within
-  its half hour, with 8 cores and nothing else running, so a machine with 2
-  cores would miss it. A run
+- The ten minutes aimed at for lint, elaboration and the CI list, and the
+  half hour aimed at for the whole of ``bash .ci/run``, are missed (CI time
+  in the implementation notes). The list runs only instrumented for
+  coverage, and these steps took 1,036 s in one run of ``bash .ci/run``, of
+  which the instrumented list took 1,016 s. The whole run took 1,942 s with
+  8 cores, so a machine with 2 cores would miss both by more. A run
   of the list without coverage would repeat every simulation, so CI does not
   make one.
 - Two paths of pk_map run between units without a register. The
@@ -95,8 +95,8 @@ Missed targets and checks not run
   (pk_stat 197) and of the event counters (pk_csr_event 199), a read
   answered with SLVERR (pk_csr_axil 158), the clamp of a negative corrected
   EqD (pk_mon 576), a RANGE_RETRY of 0 (pk_range_win 486), an update dropped
-  at its fetch as no longer wanted, from either queue (pk_range 466 and
-  467), and one arm each of pk_map 510, pk_plan 560, pk_plan_obs 180 and
+  at its fetch as no longer wanted, from either queue (pk_range 467 and
+  468), and one arm each of pk_map 510, pk_plan 560, pk_plan_obs 180 and
   pk_rpt 478. The annotated sources of the run show which arm.
 - Unit ports in a layout run get assumed budgets of 500 ps maximum and 20 ps
   minimum, not budgets derived from the block, so a path between two units

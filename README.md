@@ -105,13 +105,13 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Strobe error, leads across a frame boundary | 0 words | 0 words for every strobe (4,177 compared over 55 maps) | `make test` (strobe_cross) |
 | Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=3` (mon_dense) |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
-| CI list | every test passes | 55 of 55 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
+| CI list | every test passes | 56 of 56 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Long list, both builds | every run passes | 78 of 78 passed in 3,303 s with 3 jobs, beside the gate-level checks and other simulations. swap_realign_load joined the list after that run and passed in both builds on its own | `make test-long-both JOBS=3` |
-| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,917 of 3,922), 99.7% of branches (4,769 of 4,785), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
+| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,927 of 3,932), 99.7% of branches (4,783 of 4,799), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Mutants | 30 faults, at most two waived | 52 rows: 43 killed, 9 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
-| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 1,777 s (29 min 37 s), nothing else running. Lint, elab and the instrumented CI list took 825 s against the ten minutes aimed at for them (known issues) | `bash .ci/run` |
+| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 1,942 s (32 min 22 s), missed (known issues), with two one-thread simulations beside it in its first 8 min. Lint, elab and the instrumented CI list took 1,036 s against the ten minutes aimed at for them | `bash .ci/run` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +162.5 ps / +896.9 ps | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | | 0.0 ps / -2.3 ps on 80 register-file pins, which the unit layouts repair | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.6 ps / +100.2 ps | `make synth` |
