@@ -59,20 +59,25 @@ module pk_top #(
   wire snap_req;
   wire [`PK_FCYC_W-1:0] cfg_cutoff;
   wire [`PK_FCYC_W-1:0] cfg_deadline;
-  wire [7:0] cfg_poll_period;
-  wire [15:0] cfg_poll_words;
-  wire [7:0] cfg_poll_limit;
-  wire [7:0] cfg_stale_frames;
+  wire [7:0] run_poll_period;
+  wire [15:0] run_poll_words;
+  wire [7:0] run_poll_limit;
+  wire [7:0] run_stale_frames;
   wire [`PK_WORD_W-1:0] cfg_qw_allow;
   wire [17:0] cfg_abort_lead;
   wire [`PK_EQD_W-1:0] cfg_eqd_max;
   wire [15:0] cfg_resp_time;
-  wire [255:0] cfg_profiles;
-  wire [9:0] cfg_ovh_max;
+  wire [`PK_PRF_W-1:0] cfg_prof0;
+  wire [255:0] run_profiles;
+  wire [9:0] run_ovh_max;
   wire [2047:0] cfg_pinned;
   wire [159:0] cfg_pin_order;
   wire [5:0] cfg_pin_count;
   wire cfg_swap;
+  wire cfg_bank;
+  wire rpt_run_bank;
+  wire rpt_bank_hold;
+  wire [`PK_NUM_ONU-1:0] rpt_run_grant_en;
   wire cfg_swap_wait;
   wire cfg_swap_wait_next;
   wire [`PK_FCYC_W-1:0] cfg_cutoff_new;
@@ -282,6 +287,7 @@ module pk_top #(
       assign ev_ntc_accepted = 1'b0;
       assign ev_ntc_miss = {`PK_NTC_MISS_N{1'b0}};
       wire unused_pin_list = ^{
+        grant_en,
         cfg_pinned,
         cfg_pin_onu,
         cfg_pin_prof,
@@ -425,22 +431,26 @@ module pk_top #(
       .dba_busy(dba_busy),
       .cfg_cutoff(cfg_cutoff),
       .cfg_deadline(cfg_deadline),
-      .cfg_poll_period(cfg_poll_period),
-      .cfg_poll_words(cfg_poll_words),
-      .cfg_poll_limit(cfg_poll_limit),
-      .cfg_stale_frames(cfg_stale_frames),
+      .run_poll_period(run_poll_period),
+      .run_poll_words(run_poll_words),
+      .run_poll_limit(run_poll_limit),
+      .run_stale_frames(run_stale_frames),
       .cfg_qw_allow(cfg_qw_allow),
       .cfg_abort_lead(cfg_abort_lead),
       .cfg_eqd_max(cfg_eqd_max),
       .cfg_resp_time(cfg_resp_time),
-      .cfg_profiles(cfg_profiles),
-      .cfg_ovh_max(cfg_ovh_max),
+      .cfg_prof0(cfg_prof0),
+      .run_profiles(run_profiles),
+      .run_ovh_max(run_ovh_max),
       .cfg_pinned(cfg_pinned),
       .cfg_pin_onu(cfg_pin_onu),
       .cfg_pin_prof(cfg_pin_prof),
       .cfg_pin_order(cfg_pin_order),
       .cfg_pin_count(cfg_pin_count),
       .cfg_swap(cfg_swap),
+      .cfg_bank(cfg_bank),
+      .run_bank(rpt_run_bank),
+      .bank_hold(rpt_bank_hold),
       .cfg_swap_wait(cfg_swap_wait),
       .cfg_swap_wait_next(cfg_swap_wait_next),
       .cfg_cutoff_new(cfg_cutoff_new),
@@ -572,7 +582,7 @@ module pk_top #(
       .tb_slip(tb_slip),
       .tb_mod3(tb_mod3),
       .onu_active(onu_active),
-      .grant_en(grant_en),
+      .bank_sel(cfg_bank),
       .cfg_swap(cfg_swap),
       .cfg_block_moved(cfg_block_moved),
       .moved_wr_en(moved_wr_en),
@@ -595,6 +605,9 @@ module pk_top #(
       .cutoff_drop(rpt_cutoff_drop),
       .run_frame(rpt_run_frame),
       .run_mod3(rpt_run_mod3),
+      .run_grant_en(rpt_run_grant_en),
+      .run_bank(rpt_run_bank),
+      .bank_hold(rpt_bank_hold),
       .rpt_init_done(rpt_init_done),
       .ev_accepted(ev_rpt_accepted),
       .ev_drop(ev_rpt_drop)
@@ -643,13 +656,13 @@ module pk_top #(
       .tb_mod3(rpt_run_mod3),
       .tb_slip(tb_slip),
       .run_start(rpt_drained),
-      .cfg_profiles(cfg_profiles),
-      .cfg_ovh_max(cfg_ovh_max),
-      .cfg_poll_period(cfg_poll_period),
-      .cfg_poll_words(cfg_poll_words),
-      .cfg_poll_limit(cfg_poll_limit),
-      .cfg_stale_frames(cfg_stale_frames),
-      .grant_en(grant_en),
+      .cfg_profiles(run_profiles),
+      .cfg_ovh_max(run_ovh_max),
+      .cfg_poll_period(run_poll_period),
+      .cfg_poll_words(run_poll_words),
+      .cfg_poll_limit(run_poll_limit),
+      .cfg_stale_frames(run_stale_frames),
+      .grant_en(rpt_run_grant_en),
       .sla_rd_en(dba_sla_rd_en),
       .sla_rd_addr(dba_sla_rd_addr),
       .sla_rd_valid(sla_rd_valid_dba),
@@ -698,8 +711,8 @@ module pk_top #(
       .run_frame(rpt_run_frame),
       .cutoff_drop(rpt_cutoff_drop),
       .run_start(rpt_drained),
-      .cfg_profiles(cfg_profiles),
-      .cfg_ovh_max(cfg_ovh_max),
+      .cfg_profiles(run_profiles),
+      .cfg_ovh_max(run_ovh_max),
       .pin_valid(ntc_pin_valid),
       .pin_ready(plan_pin_ready),
       .pin_offset(ntc_pin_offset),
@@ -849,7 +862,7 @@ module pk_top #(
       .cfg_disc_period(cfg_disc_period),
       .cfg_disc_spread(cfg_disc_spread),
       .cfg_range_retry(cfg_range_retry),
-      .cfg_prof0(cfg_profiles[`PK_PRF_W-1:0]),
+      .cfg_prof0(cfg_prof0),
       .disc_now(disc_now),
       .disc_log_pop(disc_log_pop),
       .disc_log_data(disc_log_data),

@@ -9,6 +9,8 @@ module pk_csr_bank #(
     input  wire             clk,
     input  wire             rst,
     input  wire             bank_sel,      // physical bank holding the active table
+    input  wire             run_bank,      // physical bank the DBA run reads
+    input  wire             bank_hold,     // a run or kept cutoff still reads the other bank
     output wire             sweep_done,
     input  wire             copy_start,
     output wire             copy_busy,
@@ -53,6 +55,9 @@ module pk_csr_bank #(
   assign sweep_done = !sweep_busy_reg;
 
   // COPY-BACK READS
+  // Copy-back writes the bank that was active before the swap, so it waits
+  // while a run that took its cutoff before the swap still reads that bank.
+  reg           copy_wait_reg;
   reg           copy_rd_busy_reg;
   reg  [AW-1:0] copy_addr_reg;
   reg           copy_v1_reg;
@@ -65,12 +70,16 @@ module pk_csr_bank #(
 
   always @(posedge clk) begin
     if (rst) begin
+      copy_wait_reg    <= 1'b0;
       copy_rd_busy_reg <= 1'b0;
       copy_addr_reg    <= {AW{1'b0}};
       copy_v1_reg      <= 1'b0;
       copy_v2_reg      <= 1'b0;
     end else begin
       if (copy_start) begin
+        copy_wait_reg <= 1'b1;
+      end else if (copy_wait_reg && !bank_hold) begin
+        copy_wait_reg    <= 1'b0;
         copy_rd_busy_reg <= 1'b1;
         copy_addr_reg    <= {AW{1'b0}};
       end else if (copy_rd) begin
@@ -87,17 +96,22 @@ module pk_csr_bank #(
     copy_a2_reg <= copy_a1_reg;
   end
 
-  assign copy_busy  = copy_rd_busy_reg || copy_v1_reg || copy_v2_reg;
+  assign copy_busy = copy_wait_reg || copy_rd_busy_reg || copy_v1_reg || copy_v2_reg;
 
   // ACTIVE PORT ARBITRATION
+  // A DBA read of the bank before the swap goes to the shadow port, which
+  // takes no shadow access while the commit waits for copy-back.
+  wire dba_old = dba_rd_en && (run_bank != bank_sel);
+  wire dba_act = dba_rd_en && (run_bank == bank_sel);
+
   assign win_rd_gnt = win_rd_en && !dba_rd_en && !copy_rd_busy_reg;
   assign cl_rd_gnt  = cl_rd_en && !dba_rd_en && !copy_rd_busy_reg && !win_rd_en;
 
-  wire          act_en = dba_rd_en || copy_rd || win_rd_gnt || cl_rd_gnt;
+  wire          act_en = dba_act || copy_rd || win_rd_gnt || cl_rd_gnt;
   reg  [AW-1:0] act_addr;
 
   always @(*) begin
-    if (dba_rd_en) act_addr = dba_rd_addr;
+    if (dba_act) act_addr = dba_rd_addr;
     else if (copy_rd) act_addr = copy_addr_reg;
     else if (win_rd_gnt) act_addr = win_rd_addr;
     else act_addr = cl_rd_addr;
@@ -105,7 +119,7 @@ module pk_csr_bank #(
 
   // SHADOW PORT ARBITRATION
   wire copy_wr = copy_v2_reg;
-  assign sh_gnt = sh_en && !sweep_busy_reg && !copy_wr;
+  assign sh_gnt = sh_en && !sweep_busy_reg && !copy_wr && !dba_old;
 
   // RAM PAIR
   wire [2*WIDTH-1:0] ram_rd_flat;
@@ -125,6 +139,11 @@ module pk_csr_bank #(
           ram_en      = 1'b1;
           ram_we      = 1'b1;
           ram_addr    = sweep_addr_reg;
+          ram_wr_data = {WIDTH{1'b0}};
+        end else if (dba_old && !is_active) begin
+          ram_en      = 1'b1;
+          ram_we      = 1'b0;
+          ram_addr    = dba_rd_addr;
           ram_wr_data = {WIDTH{1'b0}};
         end else if (is_active) begin
           ram_en      = act_en;
@@ -179,7 +198,7 @@ module pk_csr_bank #(
   end
 
   always @(posedge clk) begin
-    act_b1_reg <= bank_sel;
+    act_b1_reg <= dba_rd_en ? run_bank : bank_sel;
     act_b2_reg <= act_b1_reg;
     if (|act_v2_reg) act_data_reg <= act_b2_reg ? ram_rd_flat[WIDTH+:WIDTH] : ram_rd_flat[0+:WIDTH];
   end

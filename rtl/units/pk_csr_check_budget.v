@@ -50,9 +50,17 @@ module pk_csr_check_budget (
   wire [17:0] span = {1'b0, deadline} - {1'b0, span_from};
 
   // ABORT_LEAD <= 200,000 - 1.5 x DEADLINE - 1 is tested as 2 x ABORT_LEAD + 3 x DEADLINE <= 399,998.
+  // Synthesis shares adders between the steps, and a gate model can pass an
+  // unknown through a term that is 0 in the RTL, so every register of the
+  // check is cleared before its first load.
   always @(posedge clk) begin
     if (rst || start) begin
-      tl_fail_reg <= 1'b0;
+      al_reg       <= 18'd0;
+      span_reg     <= 18'd0;
+      span_neg_reg <= 1'b0;
+      d3_reg       <= 19'd0;
+      z_reg        <= 20'd0;
+      tl_fail_reg  <= 1'b0;
     end else if (time_step[0]) begin
       al_reg       <= {1'b0, t_eq} + {2'b00, tx_latency};
       span_reg     <= span;
@@ -87,7 +95,12 @@ module pk_csr_check_budget (
 
   always @(posedge clk) begin
     if (rst || start) begin
-      rf_fail_reg <= 1'b0;
+      rf_ew_reg    <= 18'd0;
+      rf_burst_reg <= 11'd0;
+      rf_len_reg   <= 20'd0;
+      rf_ewb_reg   <= 19'd0;
+      rf_qwe_reg   <= 19'd0;
+      rf_fail_reg  <= 1'b0;
     end else if (time_step[0]) begin
       rf_ew_reg    <= rf_eqd_round[22:5];
       rf_burst_reg <= {1'b0, ranging_ovh} + 11'd8;
@@ -119,6 +132,11 @@ module pk_csr_check_budget (
       acc_poll_reg   <= 32'd0;
       split_left_reg <= 7'd0;
       poll_left_reg  <= 8'd0;
+      ovh_poll_reg   <= 17'd0;
+      sum_a_reg      <= 32'd0;
+      sum_b_reg      <= 32'd0;
+      sum_c_reg      <= 32'd0;
+      rec_sum_reg    <= 12'd0;
       adm_fail_reg   <= 1'b0;
       rec_fail_reg   <= 1'b0;
     end else if (time_step[2]) begin

@@ -16,6 +16,7 @@ module pk_csr_config (
     output wire                                swap_now,
     output wire                                swap,
     output wire                                bank_sel,
+    input  wire                                run_bank,
     input  wire                                sla_copy_busy,
     input  wire                                onu_copy_busy,
     input  wire [             `PK_NUM_ONU-1:0] onu_diff,
@@ -30,16 +31,17 @@ module pk_csr_config (
     input  wire [                       127:0] sla_sh_rd_data,
     output wire [              `PK_FCYC_W-1:0] cfg_cutoff,
     output wire [              `PK_FCYC_W-1:0] cfg_deadline,
-    output wire [                         7:0] cfg_poll_period,
-    output wire [                        15:0] cfg_poll_words,
-    output wire [                         7:0] cfg_poll_limit,
-    output wire [                         7:0] cfg_stale_frames,
+    output wire [                         7:0] run_poll_period,
+    output wire [                        15:0] run_poll_words,
+    output wire [                         7:0] run_poll_limit,
+    output wire [                         7:0] run_stale_frames,
     output wire [              `PK_WORD_W-1:0] cfg_qw_allow,
     output wire [                        17:0] cfg_abort_lead,
     output wire [               `PK_EQD_W-1:0] cfg_eqd_max,
     output wire [                        15:0] cfg_resp_time,
-    output wire [                       255:0] cfg_profiles,
-    output wire [                         9:0] cfg_ovh_max,
+    output wire [               `PK_PRF_W-1:0] cfg_prof0,
+    output wire [                       255:0] run_profiles,
+    output wire [                         9:0] run_ovh_max,
     output wire [       `PK_NUM_PINNED*64-1:0] cfg_pinned,
     output wire [`PK_NUM_PINNED*`PK_ONU_W-1:0] cfg_pin_onu,
     output wire [        `PK_NUM_PINNED*2-1:0] cfg_pin_prof,
@@ -210,6 +212,10 @@ module pk_csr_config (
   reg [3:0] act_range_retry_reg;
   reg bank_sel_reg;
   reg swap_reg;
+  reg [31:0] old_poll_reg;
+  reg [7:0] old_stale_reg;
+  reg [255:0] old_profiles_reg;
+  reg [9:0] old_ovh_max_reg;
 
   wire [17:0] chk_abort_lead;
   wire [9:0] chk_ovh_max;
@@ -241,6 +247,10 @@ module pk_csr_config (
       act_range_retry_reg <= RST_RANGE_RETRY;
       bank_sel_reg        <= 1'b0;
       swap_reg            <= 1'b0;
+      old_poll_reg        <= RST_POLL;
+      old_stale_reg       <= RST_STALE;
+      old_profiles_reg    <= {4{RST_PROFILE}};
+      old_ovh_max_reg     <= RST_OVH_MAX;
     end else begin
       swap_reg <= swap_now;
       if (swap_now) begin
@@ -264,6 +274,10 @@ module pk_csr_config (
         act_disc_spread_reg <= sh_disc_spread_reg;
         act_range_retry_reg <= sh_range_retry_reg;
         bank_sel_reg        <= !bank_sel_reg;
+        old_poll_reg        <= act_poll_reg;
+        old_stale_reg       <= act_stale_reg;
+        old_profiles_reg    <= act_profiles_reg;
+        old_ovh_max_reg     <= act_ovh_max_reg;
       end
     end
   end
@@ -406,21 +420,29 @@ module pk_csr_config (
     endcase
   end
 
+  // RUN VALUES
+  // A run that took its cutoff before the last swap plans to its end with the
+  // values active at that cutoff. No later swap can come before it ends,
+  // because copy-back and with it the commit wait for that run.
+  wire run_old = (run_bank != bank_sel_reg);
+  wire [31:0] run_poll = run_old ? old_poll_reg : act_poll_reg;
+
   // OUTPUTS
   assign swap             = swap_reg;
   assign bank_sel         = bank_sel_reg;
   assign cfg_cutoff       = act_cutoff_reg;
   assign cfg_deadline     = act_deadline_reg;
-  assign cfg_poll_period  = act_poll_reg[7:0];
-  assign cfg_poll_limit   = act_poll_reg[15:8];
-  assign cfg_poll_words   = act_poll_reg[31:16];
-  assign cfg_stale_frames = act_stale_reg;
+  assign run_poll_period  = run_poll[7:0];
+  assign run_poll_limit   = run_poll[15:8];
+  assign run_poll_words   = run_poll[31:16];
+  assign run_stale_frames = run_old ? old_stale_reg : act_stale_reg;
   assign cfg_qw_allow     = act_qw_reg;
   assign cfg_abort_lead   = act_abort_lead_reg;
   assign cfg_eqd_max      = act_eqd_max_reg;
   assign cfg_resp_time    = act_resp_time_reg;
-  assign cfg_profiles     = act_profiles_reg;
-  assign cfg_ovh_max      = act_ovh_max_reg;
+  assign cfg_prof0        = act_profiles_reg[`PK_PRF_W-1:0];
+  assign run_profiles     = run_old ? old_profiles_reg : act_profiles_reg;
+  assign run_ovh_max      = run_old ? old_ovh_max_reg : act_ovh_max_reg;
   assign cfg_pinned       = act_pinned_reg;
   assign cfg_pin_order    = act_pin_order_reg;
   assign cfg_pin_count    = act_pin_count_reg;

@@ -15,7 +15,7 @@ module pk_rpt (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             1:0] tb_mod3,
     input  wire [ `PK_NUM_ONU-1:0] onu_active,
-    input  wire [ `PK_NUM_ONU-1:0] grant_en,
+    input  wire                    bank_sel,
     input  wire                    cfg_swap,
     input  wire [ `PK_NUM_ONU-1:0] cfg_block_moved,
     input  wire                    moved_wr_en,
@@ -40,6 +40,9 @@ module pk_rpt (
     output wire                    cutoff_drop,
     output wire [ `PK_FRAME_W-1:0] run_frame,
     output wire [             1:0] run_mod3,
+    output wire [ `PK_NUM_ONU-1:0] run_grant_en,
+    output wire                    run_bank,
+    output wire                    bank_hold,
     output wire                    rpt_init_done,
     output wire                    ev_accepted,
     output wire [  `PK_DROP_N-1:0] ev_drop
@@ -110,6 +113,8 @@ module pk_rpt (
   reg [CNT_W-1:0] kept_left_reg;  // reports before the kept cutoff still in the FIFO
   reg [`PK_FRAME_W-1:0] kept_frame_reg;
   reg [1:0] kept_mod3_reg;
+  reg [`PK_NUM_ONU-1:0] kept_en_reg;
+  reg kept_bank_reg;
   reg drain_cutoff_reg;
   reg drop_cutoff_reg;
   reg [`PK_FRAME_W-1:0] drain_frame_reg;
@@ -122,6 +127,30 @@ module pk_rpt (
   wire drop_cutoff = keep_cutoff && kept_reg && !hold_end;
   wire [`PK_FRAME_W-1:0] start_frame = kept_reg ? kept_frame_reg : tb_frame;
   wire [1:0] start_mod3 = kept_reg ? kept_mod3_reg : tb_mod3;
+
+  // RUN INPUTS
+  // The grant-enable vector and the table bank are taken at the cutoff, also
+  // for a kept one, and stay with the run until dba_done. While the run or the
+  // kept cutoff still uses the bank of before a swap, bank_hold defers the
+  // copy-back into that bank.
+  reg [`PK_NUM_ONU-1:0] run_en_reg;
+  reg run_bank_reg;
+  reg bank_hold_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      run_en_reg    <= {`PK_NUM_ONU{1'b0}};
+      run_bank_reg  <= 1'b0;
+      bank_hold_reg <= 1'b0;
+    end else begin
+      if (drain_start) begin
+        run_en_reg   <= kept_reg ? kept_en_reg : onu_active;
+        run_bank_reg <= kept_reg ? kept_bank_reg : bank_sel;
+      end
+      bank_hold_reg <= ((state_reg != ST_FREE) && (run_bank_reg != bank_sel)) ||
+          (kept_reg && (kept_bank_reg != bank_sel));
+    end
+  end
 
   wire pop_allowed = (state_reg == ST_FREE) ||
       ((state_reg == ST_DRAIN) && (mark_left_reg != {CNT_W{1'b0}}));
@@ -312,7 +341,7 @@ module pk_rpt (
     if (drain_end) begin
       run_frame_reg[0] <= cut_frame_reg + 16'd2;
       run_slot_reg[0]  <= cut_slot_reg;
-      run_onus_reg[0]  <= grant_en;
+      run_onus_reg[0]  <= run_en_reg;
       for (r = 1; r < RUNS; r = r + 1) begin
         run_frame_reg[r] <= run_frame_reg[r-1];
         run_slot_reg[r]  <= run_slot_reg[r-1];
@@ -435,6 +464,7 @@ module pk_rpt (
       drained_reg      <= 1'b0;
       init_done_reg    <= 1'b0;
       kept_reg         <= 1'b0;
+      kept_bank_reg    <= 1'b0;
       drain_cutoff_reg <= 1'b0;
       drop_cutoff_reg  <= 1'b0;
     end else begin
@@ -456,6 +486,8 @@ module pk_rpt (
         kept_left_reg  <= fifo_count - fifo_pop;
         kept_frame_reg <= tb_frame;
         kept_mod3_reg  <= tb_mod3;
+        kept_en_reg    <= onu_active;
+        kept_bank_reg  <= bank_sel;
       end else begin
         if (drain_start) kept_reg <= 1'b0;
         if (fifo_pop) kept_left_reg <= kept_left_reg - 1'b1;
@@ -489,6 +521,9 @@ module pk_rpt (
   assign cutoff_drop   = drop_cutoff_reg;
   assign run_frame     = drain_frame_reg;
   assign run_mod3      = drain_mod3_reg;
+  assign run_grant_en  = run_en_reg;
+  assign run_bank      = run_bank_reg;
+  assign bank_hold     = bank_hold_reg;
   assign rpt_init_done = init_done_reg;
 
 endmodule

@@ -50,20 +50,25 @@ module tb_csr;
   logic          dba_busy = 1'b0;
   logic [  16:0] cfg_cutoff;
   logic [  16:0] cfg_deadline;
-  logic [   7:0] cfg_poll_period;
-  logic [  15:0] cfg_poll_words;
-  logic [   7:0] cfg_poll_limit;
-  logic [   7:0] cfg_stale_frames;
+  logic [   7:0] run_poll_period;
+  logic [  15:0] run_poll_words;
+  logic [   7:0] run_poll_limit;
+  logic [   7:0] run_stale_frames;
   logic [  16:0] cfg_qw_allow;
   logic [  17:0] cfg_abort_lead;
   logic [  21:0] cfg_eqd_max;
   logic [  15:0] cfg_resp_time;
-  logic [ 255:0] cfg_profiles;
-  logic [   9:0] cfg_ovh_max;
+  logic [  63:0] cfg_prof0;
+  logic [ 255:0] run_profiles;
+  logic          cfg_bank;
+  logic          run_bank;
+  logic          bank_hold = 1'b0;
+  logic [   9:0] run_ovh_max;
   logic [2047:0] cfg_pinned;
   logic [ 159:0] cfg_pin_order;
   logic [   5:0] cfg_pin_count;
   logic          cfg_swap;
+  assign run_bank = cfg_bank;
   logic [ 255:0] cfg_onu_changed;
   logic [ 255:0] cfg_block_moved;
   logic          moved_wr_en;
@@ -175,22 +180,26 @@ module tb_csr;
       .dba_busy          (dba_busy),
       .cfg_cutoff        (cfg_cutoff),
       .cfg_deadline      (cfg_deadline),
-      .cfg_poll_period   (cfg_poll_period),
-      .cfg_poll_words    (cfg_poll_words),
-      .cfg_poll_limit    (cfg_poll_limit),
-      .cfg_stale_frames  (cfg_stale_frames),
+      .run_poll_period   (run_poll_period),
+      .run_poll_words    (run_poll_words),
+      .run_poll_limit    (run_poll_limit),
+      .run_stale_frames  (run_stale_frames),
       .cfg_qw_allow      (cfg_qw_allow),
       .cfg_abort_lead    (cfg_abort_lead),
       .cfg_eqd_max       (cfg_eqd_max),
       .cfg_resp_time     (cfg_resp_time),
-      .cfg_profiles      (cfg_profiles),
-      .cfg_ovh_max       (cfg_ovh_max),
+      .cfg_prof0         (cfg_prof0),
+      .run_profiles      (run_profiles),
+      .run_ovh_max       (run_ovh_max),
       .cfg_pinned        (cfg_pinned),
       .cfg_pin_onu       (cfg_pin_onu),
       .cfg_pin_prof      (cfg_pin_prof),
       .cfg_pin_order     (cfg_pin_order),
       .cfg_pin_count     (cfg_pin_count),
       .cfg_swap          (cfg_swap),
+      .cfg_bank          (cfg_bank),
+      .run_bank          (run_bank),
+      .bank_hold         (bank_hold),
       .cfg_onu_changed   (cfg_onu_changed),
       .cfg_block_moved   (cfg_block_moved),
       .moved_wr_en       (moved_wr_en),
@@ -707,12 +716,12 @@ module tb_csr;
     check_eq(cfg_cutoff, 50000, "cfg_cutoff");
     check_eq(cfg_deadline, 60000, "cfg_deadline");
     check_eq(cfg_abort_lead, 12000, "cfg_abort_lead");
-    check_eq(cfg_ovh_max, 128, "cfg_ovh_max");
+    check_eq(run_ovh_max, 128, "run_ovh_max");
     check_eq(cfg_pin_count, 0, "cfg_pin_count");
-    check_eq(cfg_poll_limit, 16, "cfg_poll_limit");
-    check_eq(cfg_poll_words, 8, "cfg_poll_words");
-    check_eq(cfg_poll_period, 8, "cfg_poll_period");
-    check_eq(cfg_stale_frames, 64, "cfg_stale_frames");
+    check_eq(run_poll_limit, 16, "run_poll_limit");
+    check_eq(run_poll_words, 8, "run_poll_words");
+    check_eq(run_poll_period, 8, "run_poll_period");
+    check_eq(run_stale_frames, 64, "run_stale_frames");
     check_eq(cfg_eqd_max, 1600000, "cfg_eqd_max");
     check_eq(irq, 0, "irq after reset");
     // Tables read as zero after the sweep
@@ -1022,11 +1031,11 @@ module tb_csr;
     check_eq(cfg_cutoff, 40000, "active cutoff");
     check_eq(cfg_deadline, 52000, "active deadline");
     check_eq(cfg_abort_lead, 21000, "active abort lead");
-    check_eq(cfg_poll_period, 4, "active poll period");
-    check_eq(cfg_poll_limit, 4, "active poll limit");
-    check_eq(cfg_poll_words, 16, "active poll words");
-    check_eq(cfg_profiles[64+:48], {8'd30, 8'd6, 8'd70, 8'd16, 8'd48, 8'd24}, "active profile 1");
-    check_eq(cfg_ovh_max, 128, "active largest overhead");
+    check_eq(run_poll_period, 4, "active poll period");
+    check_eq(run_poll_limit, 4, "active poll limit");
+    check_eq(run_poll_words, 16, "active poll words");
+    check_eq(run_profiles[64+:48], {8'd30, 8'd6, 8'd70, 8'd16, 8'd48, 8'd24}, "active profile 1");
+    check_eq(run_ovh_max, 128, "active largest overhead");
     check_eq(cfg_onu_changed[0], 1, "ONU 0 changed to preset");
     check_eq(cfg_onu_changed[1], 1, "ONU 1 changed to ranging");
     check_eq(cfg_onu_changed[255:2], 0, "other ONUs unchanged");

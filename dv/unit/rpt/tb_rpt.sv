@@ -21,6 +21,10 @@ module tb_rpt;
   logic [             1:0] tb_mod3;
   logic [ `PK_NUM_ONU-1:0] onu_active = '0;
   logic [ `PK_NUM_ONU-1:0] grant_en = '0;
+  logic                    bank_sel = 1'b0;
+  logic [ `PK_NUM_ONU-1:0] run_grant_en;
+  logic                    run_bank;
+  logic                    bank_hold;
   logic                    cfg_swap = 1'b0;
   logic [ `PK_NUM_ONU-1:0] cfg_block_moved = '0;
   logic                    moved_wr_en = 1'b0;
@@ -57,7 +61,7 @@ module tb_rpt;
       .tb_slip        (tb_slip),
       .tb_mod3        (tb_mod3),
       .onu_active     (onu_active),
-      .grant_en       (grant_en),
+      .bank_sel       (bank_sel),
       .cfg_swap       (cfg_swap),
       .cfg_block_moved(cfg_block_moved),
       .moved_wr_en    (moved_wr_en),
@@ -80,6 +84,9 @@ module tb_rpt;
       .cutoff_drop    (cutoff_drop),
       .run_frame      (run_frame),
       .run_mod3       (),
+      .run_grant_en   (run_grant_en),
+      .run_bank       (run_bank),
+      .bank_hold      (bank_hold),
       .rpt_init_done  (rpt_init_done),
       .ev_accepted    (ev_accepted),
       .ev_drop        (ev_drop)
