@@ -454,8 +454,14 @@ module pk_map (
   end
 
   // SEND QUEUE
+  // The abort point of the head slot is tracked also while the queue is
+  // empty, so the entries are cleared at reset to keep that slot known.
   always @(posedge clk) begin
     if (rst) begin
+      queue_reg[0] <= 2'd0;
+      queue_reg[1] <= 2'd0;
+      queue_reg[2] <= 2'd0;
+      queue_reg[3] <= 2'd0;
       q_wr_reg <= 2'd0;
       q_rd_reg <= 2'd0;
       q_count_reg <= 3'd0;

@@ -295,13 +295,14 @@ module pk_rpt (
   // never taken for a recent frame, however long that time was.
   // A swap can move an allocation to another ONU, enable it again or move its
   // ONU's block, which the runs before it do not show. Those runs are marked
-  // old. They count for a report accepted in a frame before the swap frame, so
+  // old, and so is a run recorded after the swap that plans from the bank of
+  // before it. They count for a report accepted in a frame before the swap frame, so
   // the outcome follows the frame of acceptance and not the time the report
   // leaves the FIFO, and for an allocation the swap kept in place.
   reg [`PK_FR16_W-1:0] cut_frame_reg;
   reg [1:0] cut_slot_reg;  // (N + 2) mod 3
   reg [RUNS-1:0] run_valid_reg;
-  reg [RUNS-1:0] run_old_reg;  // started before the last swap
+  reg [RUNS-1:0] run_old_reg;  // cutoff before the last swap
   reg [`PK_FR16_W-1:0] swap_frame_reg;
   reg [`PK_FR16_W-1:0] run_frame_reg[0:RUNS-1];
   reg [1:0] run_slot_reg[0:RUNS-1];
@@ -332,7 +333,7 @@ module pk_rpt (
         run_old_reg    <= {RUNS{1'b1}};
         swap_frame_reg <= tb_frame[`PK_FR16_W-1:0];
       end else if (drain_end) begin
-        run_old_reg <= {run_old_reg[RUNS-2:0], 1'b0};
+        run_old_reg <= {run_old_reg[RUNS-2:0], run_bank_reg != bank_sel};
       end
     end
   end
