@@ -41,7 +41,8 @@ Units
      - word accumulator with lanes, frame and superframe counters, flywheel and
        lock, cutoff and deadline pulses, time snapshot
    * - pk_rpt
-     - report FIFO, validation, hold at the cutoff and drain before the run
+     - report FIFO, validation, hold at the cutoff and drain before the run,
+       grant-enable vector and table bank of each run
    * - pk_ctx
      - allocation and ONU contexts, each behind its own pk_rmw pipeline
    * - pk_dba
@@ -243,12 +244,13 @@ update queues before any run starts. The hold has two parts:
   rises inside the swap hold and lengthens the hold only when the scan
   outlasts it (Known issues).
 
-At a CUTOFF of 0 or 1 the cutoff would otherwise come in the swap cycle or
-just after it, while pk_range still holds the old grant-enable vector and
-scans the changed ONUs, pk_notice takes its first read-out slot from the old
-order, and pk_range_win computes the window geometry from the old values. A
-cutoff before the end of the scan could also start a run while a held update
-sits at the head of the EqD queue, and that map would carry no EqD record.
+At a CUTOFF of 0 or 1 the cutoff would otherwise come in the swap cycle or just
+after it, while pk_range still scans the changed ONUs and ``onu_active``, which
+gives the run its grant-enable vector, does not yet show their new state,
+pk_notice takes its first read-out slot from the old order, and pk_range_win
+computes the window geometry from the old values. A cutoff before the end of
+the scan could also start a run while a held update sits at the head of the EqD
+queue, and that map would carry no EqD record.
 
 pk_tbase also registers ``tb_cutoff_soon``, the value ``tb_cutoff`` will have
 in the next cycle, computed from the next state of the counters, the cutoff
@@ -339,6 +341,23 @@ its enable with an address and holds both until ``rpt_sla_rd_gnt``
 the granted cycle with its own valid. A grant is given only in a cycle where
 pk_dba does not read and copy-back is not using the port.
 
+pk_dba reads the physical bank ``run_bank`` that pk_rpt gives for its run, and
+every other reader the active bank ``bank_sel``. After a swap the two differ
+until the next drain starts, so only the run of a cutoff from before the swap
+reads the other bank (Run start). pk_csr_bank sends such a DBA read to the
+other RAM of the pair, through the port that serves the shadow side, and holds
+``sh_gnt`` low in that cycle. Each read carries its bank down the read
+pipeline, so the data still comes 3 cycles later on ``sla_rd_data``
+(``onu_rd_data``). The commit is still pending then, so shadow writes are
+refused and only window reads of the shadow bank wait.
+
+Copy-back starts at ``cfg_swap`` but first waits (``copy_wait_reg``, part of
+``copy_busy``) until ``bank_hold`` from pk_rpt is low, because it writes the
+bank that such a run reads. It then reads the active bank in cycles without a
+DBA read and writes each entry into the shadow bank as its data returns.
+pk_csr_config keeps CTRL.COMMIT at 1 until ``copy_busy`` has fallen for both
+tables, so no further commit starts while a run from before the swap remains.
+
 Allocation context
 ~~~~~~~~~~~~~~~~~~
 
@@ -353,28 +372,29 @@ last report frame as the specification gives.
 
 pk_rpt works out the marks when it validates a report. At each run start
 (``rpt_drained``) it shifts the run's frame (the frame latched at the cutoff
-plus 2), its history slot and the grant-enable vector into a record of the
-last six runs. For each slot the newest recorded run whose vector holds the
-report's ONU is the run that wrote the entry, and the entry is marked when
-that run's frame lies 1 to 4 frames after the report's own frame. An entry
-whose run has left the record is older than every frame a report can reach,
-so the estimate stays exact after any time out of service. Six runs cover the
+plus 2), its history slot and its grant-enable vector (``run_grant_en``) into a
+record of the last six runs. For each slot the newest recorded run whose vector
+holds the report's ONU is the run that wrote the entry, and the entry is marked
+when that run's frame lies 1 to 4 frames after the report's own frame. An entry
+whose run has left the record is older than every frame a report can reach, so
+the estimate stays exact after any time out of service. Six runs cover the
 frames N - 2 to N + 2 with one to spare, because pk_tbase takes at most one
 cutoff per frame number. The pk_rpt checker asserts that every run plans a
 later frame than the one before it.
 
 The grant-enable vectors tell which runs visited an allocation only while its
 SLA entry keeps its EN and ONU and its ONU keeps its block, and a swap can
-change all three. At ``cfg_swap`` pk_rpt therefore marks every recorded run old,
-also one that starts in that cycle, and keeps the frame number of that cycle as
-the swap frame S. An old run counts for a report accepted before S, as the old
-tables were in force when it was sent, and for an allocation the swap kept. For
-every other report the search leaves the old runs out, so only a run that read
-the new tables can mark an entry for it. A report accepted before S can still
-be looked up after the swap, and it is then validated with the new tables.
-That outcome differs only for an allocation the swap changed. The report frame
-is compared with S modulo 65,536, which is safe because the old runs leave the
-record within six runs.
+change all three. At ``cfg_swap`` pk_rpt therefore marks every recorded run
+old, also one that starts in that cycle, and keeps the frame number of that
+cycle as the swap frame S. An old run counts for a report accepted before S, as
+the old tables were in force when it was sent, and for an allocation the swap
+kept. For every other report the search leaves the old runs out. A run whose
+drain ends after ``cfg_swap`` is recorded as a new run, also when its cutoff
+came before the swap and it reads the old bank (Known issues). A report
+accepted before S can still be looked up after the swap, and it is then
+validated with the new tables. That outcome differs only for an allocation the
+swap changed. The report frame is compared with S modulo 65,536, which is safe
+because the old runs leave the record within six runs.
 
 pk_csr finds the kept allocations as firmware writes the shadow tables, since
 the commit check reads the shadow bank alone and a check that also read the
@@ -470,15 +490,28 @@ the mark, waits until the last op has reached the RAM and pk_plan is idle,
 and then pulses ``rpt_drained``. That pulse starts pk_dba and pk_plan.
 Reports after the mark stay in the FIFO until ``dba_done``.
 
-A realign can bring a cutoff while the run before is still going. pk_rpt
-keeps that cutoff (its frame, its frame modulo 3 and the number of reports
-then in the FIFO) and starts its drain at ``dba_done``. A cutoff that comes
-during a drain is kept in the same way, and the draining cutoff still gets
-its run. pk_dba latches the run's frame from ``run_frame`` and ``run_mod3``
-of pk_rpt at ``run_cutoff``, which pulses when a drain starts, and not at
-``tb_cutoff``, so a cutoff during a run does not change the frame that run
-plans. pk_plan latches its frame from ``run_frame`` at ``run_cutoff`` too,
-and takes it at ``run_start``, which comes after the run before has closed.
+A realign can bring a cutoff while the run before is still going. pk_rpt keeps
+that cutoff (its frame, its frame modulo 3, the number of reports then in the
+FIFO, its grant-enable vector and its bank) and starts its drain at
+``dba_done``. A cutoff that comes during a drain is kept in the same way, and
+the draining cutoff still gets its run. pk_dba latches the run's frame from
+``run_frame`` and ``run_mod3`` of pk_rpt at ``run_cutoff``, which pulses when a
+drain starts, and not at ``tb_cutoff``, so a cutoff during a run does not
+change the frame that run plans. pk_plan latches its frame from ``run_frame``
+at ``run_cutoff`` too, and takes it at ``run_start``, which comes after the run
+before has closed.
+
+pk_rpt takes the grant-enable vector (``onu_active`` of pk_range) and the
+active bank (``bank_sel`` of pk_csr) in the cycle of each cutoff. A cutoff that
+starts a drain at once loads them into ``run_en_reg`` and ``run_bank_reg``. A
+kept cutoff loads ``kept_en_reg`` and ``kept_bank_reg``, which move to the run
+registers when its drain starts. pk_dba reads ``run_grant_en`` for every ONU it
+fetches and the tables of bank ``run_bank``, and pk_csr gives it POLL,
+STALE_FRAMES and the profiles of that bank (Configuration buses), so a swap or
+a further cutoff during a run changes nothing that the run reads. ``bank_hold``
+is a register, high while the run (from the start of its drain to ``dba_done``)
+or the kept cutoff uses a bank other than ``bank_sel``. It holds copy-back
+(Table read ports of pk_csr).
 
 A slip discards the run of every cutoff before it, and a slip in the cycle of
 a cutoff counts only for the cutoffs before that one. Because ``run_cutoff``
@@ -493,9 +526,10 @@ the cycle of ``dba_done``, takes its place with its own frame and report
 count, and pk_rpt pulses ``cutoff_drop`` in the next cycle so that pk_notice
 drops the pinned list of the replaced cutoff (Pinned grants). A cutoff in the
 cycle of ``dba_done`` starts the drain of the kept one and is kept itself,
-with no drop. pk_range latches its grant-enable vector and quiet window list
-at each cutoff, so the run of the newer cutoff gets nothing of the dropped
-frame. pk_dba and pk_plan latch their frame only at ``run_cutoff``, which the
+with no drop. The newer cutoff brings its own grant-enable vector and bank
+into the kept registers, and pk_range replaces its quiet window list at each
+cutoff, so the run of the newer cutoff gets nothing of the dropped frame.
+pk_dba and pk_plan latch their frame only at ``run_cutoff``, which the
 dropped cutoff never gives. The window that pk_range placed for the dropped frame is
 cancelled by the slip before the newer cutoff, like any window of a
 discarded frame, also when that slip comes before pk_range places it (Quiet
@@ -890,13 +924,14 @@ generated.
 ONU state
 ~~~~~~~~~
 
-pk_range keeps ``onu_active`` (in service now, used by report validation) and
-``grant_en`` (``onu_active`` sampled at ``tb_cutoff``, stable for the run). At
-``cfg_swap`` it reads the ONU table entries whose bit in ``cfg_onu_changed`` is
-set and updates their state. pk_csr sets that bit only when the swap changes
-the ONU's MODE, or its PRESET while MODE is preset. A change of PROFILE, FIRST
-or COUNT alone leaves the bit clear, so an ONU in service is never put back
-through its preset by an unrelated commit.
+pk_range keeps ``onu_active`` (in service now), which report validation uses
+and pk_rpt takes at each cutoff as the run's grant-enable vector (Run start),
+and ``grant_en`` (``onu_active`` sampled at ``tb_cutoff``) for the read-out of
+pk_notice. At ``cfg_swap`` it reads the ONU table entries whose bit in
+``cfg_onu_changed`` is set and updates their state. pk_csr sets that bit only
+when the swap changes the ONU's MODE, or its PRESET while MODE is preset. A
+change of PROFILE, FIRST or COUNT alone leaves the bit clear, so an ONU in
+service is never put back through its preset by an unrelated commit.
 
 EqD updates wait as ONU numbers in two FIFOs, one for ranging results and one
 for the others. Both share a two-cycle fetch of the value, which takes the
@@ -952,10 +987,20 @@ the time before it and does not drop the window.
 Configuration buses
 ~~~~~~~~~~~~~~~~~~~
 
-``cfg_profiles`` holds profile p in bits ``64p+63:64p`` with the ``PK_PRF_``
+``run_profiles`` holds profile p in bits ``64p+63:64p`` with the ``PK_PRF_``
 fields, and ``cfg_pinned`` slot s in bits ``64s+63:64s`` with the ``PK_PIN_``
 fields. ``cfg_pin_order`` lists the enabled slots in increasing OFFSET, 5 bits
 each, then the disabled ones, and ``cfg_pin_count`` the number of enabled ones.
+
+pk_csr_config copies POLL, STALE_FRAMES, the profiles and OVH_MAX into its
+``old_*`` registers at the swap. The ``run_*`` outputs (``run_poll_period``,
+``run_poll_words``, ``run_poll_limit``, ``run_stale_frames``, ``run_profiles``
+and ``run_ovh_max``), which pk_dba and pk_plan read, give these copies while
+``run_bank`` differs from ``bank_sel`` and the active values otherwise. One
+copy is enough, because the commit waits for copy-back and copy-back for
+``bank_hold``, so no second swap can come before such a run ends. pk_range
+takes profile 0 of the active bank on ``cfg_prof0`` for the window geometry,
+and pk_rpt takes ``bank_sel`` on ``cfg_bank``.
 
 Commit check
 ~~~~~~~~~~~~

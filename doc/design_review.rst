@@ -38,13 +38,11 @@ Findings
        split reserve per obstacle, QW_ALLOW and the polling budget.
      - unit_csr (ADMISSION refusal at its bound, with a split reserve, QW_ALLOW
        and the polling budget), commit_traffic (ADMISSION refusal with a
-       pinned slot and QW_ALLOW), admission_pinned (a table exactly at the
-       bound with three pinned slots, a quiet window of QW_ALLOW and the
-       whole polling budget is accepted, one more word of assured rate is
-       refused, and every allocation gets its rate in every map with all
-       reserves in use). admission_pinned is a long test of
-       ``dv/tests.list`` but has no row in ``dv/ci.list``, so neither list
-       runs it and it runs only by name
+       pinned slot and QW_ALLOW), admission_pinned (long list, both
+       builds: a table exactly at the bound with three pinned slots, a quiet
+       window of QW_ALLOW and the whole polling budget is accepted, one more
+       word of assured rate is refused, and every allocation gets its rate in
+       every map with all reserves in use)
    * - R2
      - Grant records were never counted, so 1,024 assured allocations lost
        half their assured words for good and the rotation starved the rest.
@@ -116,16 +114,18 @@ Findings
    * - R11
      - Unbounded cutoff and deadline let a run cross a swap.
      - minor
-     - The check bounds both, and the run latches frame and bank at the
-       cutoff.
+     - The check bounds both, so that without a realign a run ends in the
+       frame of its cutoff. A run keeps the frame, the grant-enable vector
+       and the bank of its own cutoff to its end, also across a swap that a
+       realign brings (V32).
      - unit_csr (TIMELINE refusal), unit_dba (in every case ``tb_frame``
        steps by one after the cutoff in about half of the runs, and every
-       context is compared with the model), cutoff_swap (the largest
-       admitted CUTOFF and DEADLINE in force across two table swaps under
-       backlog, every map against the tables of its run, one past each bound
-       refused). cutoff_swap is a long test of ``dv/tests.list`` but has no
-       row in ``dv/ci.list``, so neither list runs it and it runs only by
-       name
+       context is compared with the model), cutoff_swap (long list, both
+       builds: the largest admitted CUTOFF and DEADLINE in force across two
+       table swaps under backlog, every map against the tables of its run,
+       one past each bound refused, no realign). A run that a realign
+       carries across a swap is covered under V32 (run_enable_swap,
+       run_tables_swap, run_kept_swap, unit_rpt, unit_csr)
    * - R12
      - A report from a burst late in frame N, applied in N+1, subtracted only
        one frame of grants.
@@ -650,6 +650,49 @@ extended by V31.
        swap hold), swap_realign_eqd (slips 60 to 200 cycles into the swap
        frame, both builds), ``make pnr UNIT=pk_tbase`` and
        ``make pnr UNIT=pk_range`` (both meet timing at WC and BC with 0 DRC)
+   * - V32
+     - A realign can bring a swap while the run of an earlier cutoff is in
+       progress or while a cutoff is kept. pk_dba then read the new SLA and ONU
+       tables, POLL, STALE_FRAMES and profiles from the swap on, and a cutoff
+       kept during a run replaced the grant-enable vector that the run read.
+       The slip discards the map of such a run, but the estimates, credits,
+       history and rotation it left differed from the model. After a commit
+       that took all 64 ONUs out of service, allocation 12 kept an estimate 191
+       words too high and the map of frame 19 gave ONU 0 a burst 125 words
+       short. After a commit of new rates the map of frame 18 began with ONU 36
+       instead of ONU 37.
+     - minor
+     - pk_rpt takes the grant-enable vector and the active bank at each
+       cutoff, keeps both with a kept cutoff, and gives them to the run
+       (``run_grant_en``, ``run_bank``). pk_dba reads the tables of that
+       bank, through the shadow port after a swap, and pk_csr_config gives
+       the run the POLL, STALE_FRAMES, profiles and OVH_MAX of that bank.
+       Copy-back, and with it the commit, waits while ``bank_hold`` shows a
+       run or kept cutoff on the old bank.
+     - run_enable_swap (long list, full build: a commit that takes every ONU
+       out of service swaps during a run, the estimate read back through the
+       table window and every later map against the model), run_tables_swap
+       (long list, full build: commits of new rates, of a profile overhead
+       and of POLL or STALE_FRAMES, each swapped during a run),
+       run_kept_swap (long list, full build: a swap while a cutoff is kept),
+       unit_rpt (``run_grant_en``, ``run_bank`` and ``bank_hold`` against
+       the bench's model with the bank flipped in a drain, during a run, with
+       a cutoff kept and while idle), unit_csr (DBA reads of the old bank
+       while ``bank_hold`` is high, copy-back and CTRL.COMMIT held until it
+       falls, the ``run_*`` values before and after)
+   * - V33
+     - ``irq`` went unknown 1,236 ``s_axil_aclk`` cycles after reset in
+       ``make xcheck-gate``. The sum registers of pk_csr_check_budget had no
+       reset, and synthesis shares one adder between the ``sum_step[1]``
+       load and the ``sum_step[3]`` add. The gate model of its term
+       ``(a | m) & ~(m & s)`` gives X for an unknown m with a = 0 and s = 1,
+       where the RTL gives 0, so bit 31 of ``sum_a_reg`` loaded X. The
+       admission result, the REFUSED event, FLAGS bit 4 and the interrupt
+       followed it.
+     - minor
+     - Every register of pk_csr_check_budget is cleared at reset and at the
+       start of each check.
+     - ``make xcheck-gate``
 
 
 Budgets checked by the review

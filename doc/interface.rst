@@ -162,17 +162,15 @@ build only. The runs below are the ones we made.
      - pass
    * - ``make xcheck-gate``
      - netlist of ``make synth``
-     - over 3,000 ``clk`` and 1,247 ``s_axil_aclk`` before the failure
-     - fail, ``irq`` unknown at ``s_axil_aclk`` cycle 1,248 (known issues)
+     - XCHECK-GATE RESULT PENDING
+     - XCHECK-GATE RESULT PENDING
 
 The traffic covered register access, table writes and reads, a commit request,
 reports and notices (well formed and random) and the first frame strobes. It
 did not cover grants or receiver strobes, because the first commit cannot take
-effect before frame 8, some 530,000 cycles after reset. The RTL run found
-no unknown output. The netlist run found ``irq`` unknown, within the
-traffic that follows the RAM sweep, and its cause is not found. Icarus runs
-the netlist at under 20 cycles for each second of processor time, so the
-netlist run is kept short.
+effect before frame 8, some 530,000 cycles after reset. The RTL run found no
+unknown output. Icarus runs the netlist at under 20 cycles for each second of
+processor time, so the netlist run is kept short.
 
 ``make gate`` runs the netlist in Verilator under
 strobe_short, two-state, with every flop starting at a random value and
@@ -370,6 +368,16 @@ no longer kept, and a cutoff that comes in that time does not replace it. The
 earlier cutoff keeps its run, and the new cutoff is kept until that run ends.
 The new cutoff always follows a realign, so the earlier run is discarded and
 its frame gets no map.
+
+A run plans to its end from what was latched at its own cutoff: the frame
+number, the grant-enable vector, and from the active bank the SLA and ONU
+tables, POLL, STALE_FRAMES and the profiles with their overheads. A kept
+cutoff keeps all of these until its run starts. A realign that enters a
+superframe start during a run, or while a cutoff is kept, therefore swaps the
+banks for the later cutoffs only. The run of a cutoff before the swap updates
+the estimates, the credits and deficits, its history entry, the last grant
+frames, S_prev and the rotation from its own tables, also when a slip discards
+its map.
 
 The run of a kept cutoff starts up to one run length late, about 4,660 cycles
 with 1,024 backlogged allocations (``make test TEST=map_deadline``, README),
@@ -1233,8 +1241,12 @@ A check that passes waits for the next superframe start and swaps the banks one
 cycle after it (SWAPPED flag). The check ends at most 2,000 cycles after the
 COMMIT write is applied, so a COMMIT write answered at least 2,000 cycles before
 a superframe start swaps at that start. The new shadow bank is then refilled from the new
-active bank (copy-back, about 1,300 cycles). CTRL.COMMIT reads 1 from the write
-until copy-back ends. A check that fails clears CTRL.COMMIT, sets the REFUSED
+active bank (copy-back, about 1,300 cycles). Copy-back writes the bank that
+was active before the swap, so it starts only when no run plans from that bank,
+neither the run in progress at the swap nor the run of a cutoff kept across it
+(Frame timeline). This can delay copy-back by up to the rest of the run in
+progress and one further run. CTRL.COMMIT reads 1 from the write until
+copy-back ends. A check that fails clears CTRL.COMMIT, sets the REFUSED
 flag and keeps the reason; the active bank does not change.
 
 Writes to the shadow bank (globals, profiles, pinned slots, and table writes
@@ -1908,11 +1920,15 @@ about 1,500 ``clk`` cycles.
 A read of a shadow table given while the commit check runs waits for the check
 to end, so it can take up to about 2,000 ``clk`` cycles. During copy-back it
 waits for a cycle without a copy-back write, and those come in almost every
-cycle, so it can take up to about 1,300 ``clk`` cycles.
+cycle, so it can take up to about 1,300 ``clk`` cycles. While copy-back waits
+for a run that plans from the bank of before the swap, that run reads the
+shadow bank, and a read of a shadow table waits for a cycle without a DBA read
+of that table, as a read of an active table does below.
 
 A read of an active table, and a write of a shadow table, which reads the
 active entry first, wait for a cycle in which the DBA does not read that table.
-A read of an active table also waits for copy-back to end. During a run the DBA reads at most 16 SLA entries in a row (one ONU's
+A read of an active table also waits while copy-back copies that table.
+During a run the DBA reads at most 16 SLA entries in a row (one ONU's
 allocations) and at most 256 ONU entries in a row (one pass), so the command
 takes at most 16 ``clk`` cycles longer on the SLA tables and 256 longer on the
 ONU tables than outside a run.

@@ -3,7 +3,7 @@ Known issues
 
 Each entry is a target not met, a check not run, a test that fails or a
 weakness found by reasoning or by a probe, with its reason. Every entry is of
-version 1.0, the RTL with V1 to V31 of the design review. A failing test
+version 1.0, the RTL with V1 to V33 of the design review. A failing test
 also stands in ``dv/known_failures.list``, so that it runs in CI and is
 reported without failing it.
 
@@ -11,22 +11,13 @@ Failing tests
 -------------
 
 No simulation test fails. The long list and the CI list of both builds
-passed on this revision (Verification notes). ``make xcheck-gate`` fails on
-this revision's netlist (below).
+passed on this revision (Verification notes).
+
+XCHECK-GATE RESULT PENDING
 
 Missed targets and checks not run
 ---------------------------------
 
-- ``make xcheck-gate`` fails on the netlist of ``make synth`` of this
-  revision: ``irq`` is unknown at ``s_axil_aclk`` cycle 1,248, 1,236 cycles
-  after reset, while every ``clk`` output checked so far is known. It passed
-  on the netlist of commit c9aa3e7, and since then the RTL of pk_map (V26 and
-  V30), pk_tbase and pk_range (V31) has changed. ``make xcheck`` passes on
-  the RTL, and ``make gate`` passes on the same netlist with two-state values.
-  A probe run of the same netlist showed ``behind_reg`` of pk_map and bit 0
-  of every event input of pk_csr known up to that cycle, so the cause is not
-  found. It may be X pessimism of the cell models or a flop read before it
-  is first written. The check is not part of CI.
 - The ten minutes aimed at for lint, elaboration and the CI list, and the
   half hour aimed at for the whole of ``bash .ci/run``, are missed (CI time
   in the implementation notes). The list runs only instrumented for
@@ -267,15 +258,29 @@ Weaknesses
   check. unit_csr asserts them with its own driver of the DBA read ports,
   which keeps them as busy as the sweep can. No test measures the wait with
   pk_dba.
-- A read of an active table also waits for copy-back, which follows every
-  swap, takes about 1,300 cycles and reads only in cycles without a DBA read.
-  Such a read can therefore wait far longer than the bounds above. No
-  cutoff comes until 2,048 cycles after the start of a swap frame, also when
-  a realign enters a new frame in that time, so copy-back meets DBA reads
-  only from a run still in progress at the swap. An example is the run of
-  the frame before, when a realign enters the swap frame soon after that
-  frame's cutoff. This comes from reading the RTL, and the wait has not been
+- A read of an active table also waits while copy-back copies that table,
+  which takes about 1,300 cycles and reads only in cycles without a DBA read.
+  Copy-back starts once the runs that plan from the bank of before the swap
+  have ended, and no cutoff comes until 2,048 cycles after the start of a
+  swap frame, also when a realign enters a new frame in that time. Copy-back
+  therefore meets DBA reads only when those runs end less than about 1,300
+  cycles before the swap frame's cutoff, or after it. An example is the run
+  of the frame before, when a realign enters the swap frame soon after that
+  frame's cutoff. The run of the swap frame then reads the table while
+  copy-back copies it, so such a read can wait far longer than the bounds
+  above. This comes from reading the RTL, and the wait has not been
   measured.
+- pk_rpt marks its recorded runs old at ``cfg_swap`` and records a run when
+  its drain ends. A run whose cutoff came before the swap and whose drain
+  ends after it is recorded as a run of the new tables, although it plans
+  from the bank of before the swap. This happens when a realign enters the
+  swap frame during the drain of a run, and for a cutoff kept across the
+  swap. A report accepted from the swap frame on, for an allocation whose
+  history the swap drops, can then subtract that run's grant, which the
+  specification drops with every entry of a frame below S + 2 (Backlog
+  estimate), and its estimate comes out too low by that grant. This comes
+  from reading the RTL and has not been simulated. Recording such a run as
+  old would follow the specification.
 - pk_range keeps one queued bit per ONU for each update queue. An ONU with an
   entry in both queues whose entry in one is sent keeps the other marked as
   queued until it drains, so a later update for it (a drift correction, a

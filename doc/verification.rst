@@ -116,7 +116,8 @@ scoreboard still compares every record and strobe with the model.
    * - Swaps with CUTOFF 0 and with moved allocations
      - swap_move, swap_keep, swap_realign_eqd
      - swap_deadline, swap_move, swap_keep, swap_all, commit_cutoff,
-       swap_update_order, swap_realign_eqd, swap_realign_load
+       swap_update_order, swap_realign_eqd, swap_realign_load,
+       run_enable_swap
    * - Notices and pinned grants
      - notice_short (both builds)
      - notice_load, notice_late, notice_corner, notice_reset, notice_qw,
@@ -1448,6 +1449,28 @@ each swap or realign with the model.
        the next. No map may be sent for a frame whose planning frame took no
        cutoff. The frames between swaps are cut short by slips, so few
        strobes are compared (both builds, long list)
+   * - run_enable_swap
+     - 64 silent ONUs in preset mode with 16 allocations each, ASSURED on a
+       quarter of them, MAXR 400, random weights and no polling. The first
+       commit swaps at frame 8, and a second gives every ONU a new PRESET
+       for superframe start S. Every allocation in service reports about
+       2^20 words in frame S - 2, and a slip 20, 150 or 400 cycles after the
+       cutoff of frame S - 1 enters frame S, so the swap takes every ONU out
+       of service while that run goes on. STATUS must read the new bank
+       with the DBA busy just after the slip and stay busy past the end of
+       the swap hold, and ``s_ntc_tready`` must fall only at the two
+       cutoffs. The map of the kept cutoff must come whole after the hold
+       with eight EqD records and no grant. One allocation of every ONU in
+       service, allocation 12 and the last allocation granted are read back
+       through the table window in frame S. Each estimate must equal its
+       report less its grant in the model's plan of the discarded map, and
+       the maps of the next four
+       frames are compared with the model. The pass with S = 16 slips
+       before the discarded map is opened, and the later ones use S = 24.
+       The block queues the EqD records of an opened discarded map again
+       behind the updates of a swap that comes with the slip, and the model
+       ahead of them, an order the specification leaves open (full build,
+       long list)
    * - swap_all
      - 1,024 backlogged allocations on 256 ONUs with CUTOFF 0 and DEADLINE
        8,048, then one commit that changes every ONU. By ONU number mod 4 it

@@ -20,7 +20,6 @@ module tb_rpt;
   logic                    tb_slip = 1'b0;
   logic [             1:0] tb_mod3;
   logic [ `PK_NUM_ONU-1:0] onu_active = '0;
-  logic [ `PK_NUM_ONU-1:0] grant_en = '0;
   logic                    bank_sel = 1'b0;
   logic [ `PK_NUM_ONU-1:0] run_grant_en;
   logic                    run_bank;
@@ -99,12 +98,12 @@ module tb_rpt;
   // before the cycle in which it started. A run older than the last swap counts
   // for a report accepted in a frame before the swap frame, and for an allocation
   // the last swap kept with its ONU and block.
-  int unsigned cut_frame = 0;
   int unsigned run_frame_q[$];
   logic [`PK_NUM_ONU-1:0] run_onus_q[$];
   int unsigned run_swaps_q[$];
   int unsigned n_swaps = 0;
   int unsigned n_swaps_prev = 0;  // swaps up to the cycle before
+  logic bank_sel_d1 = 1'b0;
   logic [15:0] swap_frame = '0;
   int unsigned n_hist_used = 0;
   int unsigned n_hist_aged = 0;
@@ -233,12 +232,139 @@ module tb_rpt;
   int unsigned n_drop = 0;
   logic [`PK_FRAME_W-1:0] cut_frames_q[$];  // frame of every cutoff
   logic [`PK_FRAME_W-1:0] run_frames_q[$];  // frame of every run start
-  logic [`PK_FRAME_W-1:0] run_due_q[$];  // frame of the next runs, when not the last cutoff's
 
   task automatic fail(string msg);
     $display("FAIL rpt: %s at cycle %0d", msg, cyc);
     $fatal(1);
   endtask
+
+  // RUN INPUTS MODEL
+  // A cutoff starts a drain when no run is in progress, or at dba_done of the
+  // hold when none is kept, and is kept otherwise. A kept cutoff drains at
+  // dba_done, and a newer cutoff replaces it. Every run takes onu_active,
+  // bank_sel and tb_frame of the cycle of its own cutoff. The drain ends in the
+  // cycle before rpt_drained.
+  typedef enum logic [1:0] {
+    M_FREE,
+    M_DRAIN,
+    M_HOLD
+  } run_state_t;
+
+  run_state_t m_state = M_FREE;
+  bit m_kept = 0;
+  logic [`PK_NUM_ONU-1:0] m_kept_en = '0;
+  logic [`PK_NUM_ONU-1:0] m_run_en = '0;
+  logic m_kept_bank = 1'b0;
+  logic m_run_bank = 1'b0;
+  logic [`PK_FRAME_W-1:0] m_kept_frame = '0;
+  logic [`PK_FRAME_W-1:0] m_run_frame = '0;
+  int unsigned m_kept_cut = 0;  // cutoff count, as n_cut
+  int unsigned m_run_cut = 0;
+  bit m_started = 0;  // run_cutoff due
+  bit m_dropped = 0;  // cutoff_drop due
+  logic m_hold = 1'b0;  // bank_hold due
+
+  // bank flips by the state they find, and what follows from them
+  int unsigned n_flip_idle = 0;
+  int unsigned n_flip_drain = 0;
+  int unsigned n_flip_hold = 0;
+  int unsigned n_flip_kept = 0;
+  int unsigned n_kept_flipped = 0;  // drain of a cutoff kept across a flip
+  int unsigned n_start_at_done = 0;  // kept cutoff drains at dba_done, new cutoff in that cycle
+  int unsigned n_start_at_done_flip = 0;  // the same, the two cutoffs on different banks
+  int unsigned n_fall_end = 0;  // bank_hold falls as the last run of the old bank ends
+  int unsigned n_fall_busy = 0;  // bank_hold falls with a run in progress
+  int unsigned n_kept_only = 0;  // cycles with only the kept cutoff on the other bank
+
+  task automatic check_run_inputs();
+    if (rpt_drained) begin
+      if (m_state != M_DRAIN) fail("drained with no drain in progress");
+      m_state = M_HOLD;
+    end
+    if (run_start !== m_started)
+      fail($sformatf("run_cutoff %b, expected %b", run_start, m_started));
+    if (run_start && run_frame !== m_run_frame)
+      fail($sformatf("run of frame %0d, expected %0d", run_frame, m_run_frame));
+    if (cutoff_drop !== m_dropped)
+      fail($sformatf("cutoff_drop %b, expected %b", cutoff_drop, m_dropped));
+    if (run_grant_en !== m_run_en)
+      fail($sformatf("run_grant_en %h, expected %h", run_grant_en, m_run_en));
+    if (run_bank !== m_run_bank) fail($sformatf("run_bank %b, expected %b", run_bank, m_run_bank));
+    if (bank_hold !== m_hold) fail($sformatf("bank_hold %b, expected %b", bank_hold, m_hold));
+  endtask
+
+  // The model one cycle on, from the inputs of this cycle. bank_hold is
+  // registered, so it shows the run and the kept cutoff of the cycle before.
+  task automatic step_run_model();
+    bit hold_end = (m_state == M_HOLD) && dba_done;
+    bit start = ((m_state == M_FREE) && tb_cutoff) || (hold_end && (m_kept || tb_cutoff));
+    bit keep = tb_cutoff && !(start && !m_kept);
+    logic hold_next = ((m_state != M_FREE) && (m_run_bank != bank_sel)) ||
+        (m_kept && (m_kept_bank != bank_sel));
+
+    // cover
+    if (cfg_swap) begin
+      if (m_state == M_FREE && !m_kept) n_flip_idle++;
+      if (m_state == M_DRAIN) n_flip_drain++;
+      if (m_state == M_HOLD) n_flip_hold++;
+      if (m_kept) n_flip_kept++;
+    end
+    if (start && m_kept && m_kept_bank != bank_sel) n_kept_flipped++;
+    if (m_kept && m_kept_bank != bank_sel && m_run_bank == bank_sel) n_kept_only++;
+    if (hold_end && m_kept && tb_cutoff) begin
+      n_start_at_done++;
+      if (m_kept_bank != bank_sel) n_start_at_done_flip++;
+    end
+    if (m_hold && !hold_next) begin
+      if (m_state == M_FREE) n_fall_end++;
+      else n_fall_busy++;
+    end
+
+    // next cycle
+    m_hold = hold_next;
+    m_started = start;
+    m_dropped = keep && m_kept && !hold_end;
+    if (start) begin
+      m_run_en    = m_kept ? m_kept_en : onu_active;
+      m_run_bank  = m_kept ? m_kept_bank : bank_sel;
+      m_run_frame = m_kept ? m_kept_frame : tb_frame;
+      m_run_cut   = m_kept ? m_kept_cut : n_cut;
+      m_state     = M_DRAIN;
+    end else if (hold_end) begin
+      m_state = M_FREE;
+    end
+    if (keep) begin
+      m_kept       = 1;
+      m_kept_en    = onu_active;
+      m_kept_bank  = bank_sel;
+      m_kept_frame = tb_frame;
+      m_kept_cut   = n_cut;
+    end else if (start) begin
+      m_kept = 0;
+    end
+  endtask
+
+  // Counts of the bank flip cases, each of which the test must reach
+  task automatic bank_cover(string name);
+    $display(
+        "%s: bank flips idle %0d, in a drain %0d, in a hold %0d, with a cutoff kept %0d",
+        name, n_flip_idle, n_flip_drain, n_flip_hold, n_flip_kept);
+    $display(
+        "%s: kept across a flip %0d, kept drain at dba_done with a cutoff %0d (%0d across a flip), bank_hold falls at a run end %0d, at a run start %0d, cycles held by the kept cutoff alone %0d",
+        name, n_kept_flipped, n_start_at_done, n_start_at_done_flip, n_fall_end, n_fall_busy,
+        n_kept_only);
+    if (n_flip_idle == 0 || n_flip_drain == 0 || n_flip_hold == 0 || n_flip_kept == 0)
+      fail("a bank flip case not reached");
+    if (n_kept_flipped == 0 || n_start_at_done == 0 || n_start_at_done_flip == 0)
+      fail("no kept cutoff across a flip or no kept drain at dba_done with a cutoff");
+    if (n_fall_end == 0 || n_fall_busy == 0) fail("a bank_hold fall not reached");
+    if (n_kept_only == 0) fail("bank_hold never due to the kept cutoff alone");
+  endtask
+
+  // pk_rpt tests onu_active two cycles before the outcome, and the bench can
+  // change the vector in any cycle, so the inactive test takes it from then.
+  logic [`PK_NUM_ONU-1:0] active_d1 = '0;
+  logic [`PK_NUM_ONU-1:0] active_d2 = '0;
 
   // Expected drop cause per the report format, -1 when applied
   function automatic int expect_cause(logic [63:0] beat, logic [15:0] frame, logic [127:0] e);
@@ -247,13 +373,17 @@ module tb_rpt;
     if (beat[11:0] >= 12'd1024) return `PK_DROP_RANGE;
     if (!e[127]) return `PK_DROP_DISABLED;
     if (e[103:96] != beat[23:16]) return `PK_DROP_ONU;
-    if (!onu_active[beat[23:16]]) return `PK_DROP_INACTIVE;
+    if (!active_d2[beat[23:16]]) return `PK_DROP_INACTIVE;
     age = frame[2:0] - beat[26:24];
     if (age > 3'd3) return `PK_DROP_TAG;
     return -1;
   endfunction
 
   // STIMULUS STATE
+  bit active_churn = 0;  // onu_active changes at every cutoff
+  logic [`PK_NUM_ONU-1:0] active_q[$];  // vectors asked for by the sequence
+  bit churn_now = 0;
+  bit churn_next = 0;
   logic [63:0] beat_q[$];  // directed beats, ahead of the random source
   logic [`PK_ALLOC_W+63:0] op_seen_q[$];  // allocation and argument of every op taken
   bit src_en = 0;
@@ -261,6 +391,12 @@ module tb_rpt;
   int unsigned frame_steps = 0;  // frame steps asked for by the sequence
   int unsigned src_pct = 70;
   int unsigned src_mode = 0;  // 0 mixed, 1 all valid
+
+  function automatic logic [`PK_NUM_ONU-1:0] random_active();
+    logic [`PK_NUM_ONU-1:0] active;
+    for (int i = 0; i < `PK_NUM_ONU; i++) active[i] = ($urandom_range(0, 5) != 0);
+    return active;
+  endfunction
 
   function automatic logic [63:0] make_beat();
     logic [63:0] b;
@@ -305,9 +441,12 @@ module tb_rpt;
     sla_rd_valid <= s2_v;
     sla_rd_data <= s2_v ? s2_d : {$urandom, $urandom, $urandom, $urandom};
     gnt_allow <= ($urandom_range(0, 99) < gnt_pct);
+    active_d1 <= onu_active;
+    active_d2 <= active_d1;
+    bank_sel_d1 <= bank_sel;
 
     if (!rst) begin
-      if (tb_cutoff) cut_frame = tb_frame;
+      check_run_inputs();
 
       // A drop follows only a cutoff that replaces a kept one, one cycle later.
       if (cutoff_drop) begin
@@ -325,11 +464,10 @@ module tb_rpt;
       // runs and swaps in the order pk_rpt sees them: a run that starts in a
       // swap cycle is old, and a lookup granted in a swap cycle sees the swap
       if (rpt_drained) begin
-        // A kept cutoff can start its run after a newer cutoff has come.
-        if (run_due_q.size() != 0) run_frame_q.push_front(run_due_q.pop_front() + 2);
-        else run_frame_q.push_front(cut_frame + 2);
-        run_onus_q.push_front(grant_en);
-        run_swaps_q.push_front(n_swaps_prev);
+        run_frame_q.push_front(m_run_frame + 2);
+        run_onus_q.push_front(m_run_en);
+        // A run that plans from the bank of before the last swap is old.
+        run_swaps_q.push_front((m_run_bank != bank_sel_d1) ? n_swaps_prev - 1 : n_swaps_prev);
         if (run_frame_q.size() > 6) begin
           void'(run_frame_q.pop_back());
           void'(run_onus_q.pop_back());
@@ -367,7 +505,8 @@ module tb_rpt;
         if (sent_q.size() == 0) fail("event without a report");
         if (ev_accepted && ev_drop != 0) fail("accepted and dropped together");
         if (!$onehot0(ev_drop)) fail($sformatf("drop causes not one-hot: %b", ev_drop));
-        if (held && epoch_q[0] == n_cut) fail("report after the mark applied before dba_done");
+        if (m_state != M_FREE && epoch_q[0] >= m_run_cut)
+          fail("report after the mark applied before dba_done");
         entry = '0;
         if ((sent_q[0] & `PK_RPT_RSVD_MASK) == 0 && sent_q[0][11:10] == 2'd0) begin
           if (look_entry_q.size() == 0) fail("report outcome without a lookup");
@@ -437,7 +576,7 @@ module tb_rpt;
       if (rpt_drained) begin
         if (!held) fail("drained without a cutoff");
         if (n_drained != 0) fail("second drained pulse for one cutoff");
-        if (epoch_q.size() != 0 && epoch_q[0] != n_cut)
+        if (epoch_q.size() != 0 && epoch_q[0] < m_run_cut)
           fail("drained with reports before the mark left");
         if (op_q.size() != 0) fail("drained with context ops pending");
         if (n_ops != 0 && cyc - last_op_cyc < 8) fail("drained before the last op reached the RAM");
@@ -449,6 +588,8 @@ module tb_rpt;
         n_drained++;
         drained_cyc = cyc;
       end
+
+      step_run_model();
     end
 
     // stream source, TDATA held while stalled
@@ -485,6 +626,7 @@ module tb_rpt;
       cfg_swap <= 1'b1;
       cfg_block_moved <= block_next;
       bank <= !bank;
+      bank_sel <= !bank;
       keep_swap  = keep_next;
       block_swap = block_next;
       prepare_swap(!bank);
@@ -492,13 +634,21 @@ module tb_rpt;
 
     // cutoff pulse on request
     tb_cutoff <= 1'b0;
+    churn_now = churn_next;
+    churn_next = 0;
     if (cut_req) begin
       cut_req = 0;
       tb_cutoff <= 1'b1;
       held = 1;
       cut_cyc = cyc;
       n_cut++;
+      churn_now  = active_churn;
+      churn_next = active_churn;
     end
+    // A new vector in the cutoff cycle and another in the cycle after, so that
+    // a run takes neither the vector of its drain start nor a neighbour's.
+    if (churn_now) onu_active <= random_active();
+    else if (active_q.size() != 0) onu_active <= active_q.pop_front();
     // dba_done in the cycle of a cutoff, on request
     if (done_req) begin
       done_req = 0;
@@ -522,16 +672,10 @@ module tb_rpt;
   endtask
 
   task automatic new_frame(int step);
-    logic [`PK_NUM_ONU-1:0] active, enabled;
-    for (int i = 0; i < `PK_NUM_ONU; i++) begin
-      active[i]  = ($urandom_range(0, 5) != 0);
-      enabled[i] = ($urandom_range(0, 3) != 0);
-    end
     // Whole vectors only: Verilator 5.052 applied a non-blocking assignment to
-    // an element indexed by this loop for the last index alone.
+    // an element indexed by a loop for the last index alone.
     frame_steps += step;
-    onu_active <= active;
-    grant_en   <= enabled;
+    active_q.push_back(random_active());
     @(posedge clk);
   endtask
 
@@ -601,12 +745,72 @@ module tb_rpt;
     quiesce();
   endtask
 
+  // A swap, which flips bank_sel, as soon as the moved bits of the last one
+  // are written. Returns in the cycle of the flip.
+  task automatic flip();
+    int unsigned swaps = n_swaps;
+    while (moved_wq.size() != 0) @(posedge clk);
+    swap_cyc = cyc + 2;
+    while (n_swaps == swaps) @(posedge clk);
+  endtask
+
+  // A run whose hold gets a kept cutoff, replaced by a newer one in some
+  // rounds, with a bank flip before the run (phase 0), early in its drain (1),
+  // in the hold before the kept cutoff (2), while it is kept (3), between it
+  // and a newer cutoff that replaces it (4), or both in the hold before it and
+  // while it is kept (5). The kept cutoff drains at dba_done, with a new
+  // cutoff in that cycle when cut_at_done is set.
+  // pk_csr never flips twice in one run, because copy-back waits for bank_hold
+  // to fall, but with two flips only the kept cutoff holds the bank.
+  task automatic kept_round(int unsigned lead, int unsigned hold_cycles, int phase,
+                            bit cut_at_done);
+    src_en = 1;
+    while (moved_wq.size() != 0) @(posedge clk);
+    if (phase == 0) flip();
+    repeat (lead) @(posedge clk);
+    n_drained = 0;
+    cut_req = 1;
+    if (phase == 1) swap_cyc = cyc + 4;
+    wait_drained();
+    if (phase == 2 || phase == 5) flip();
+    repeat ($urandom_range(1, hold_cycles)) @(posedge clk);
+    realign_cutoff(0);
+    if (phase == 4) flip();
+    if (phase == 4 || $urandom_range(0, 2) == 0) begin
+      repeat ($urandom_range(1, 40)) @(posedge clk);
+      realign_cutoff(1);
+    end
+    if (phase == 3 || phase == 5) flip();
+    repeat ($urandom_range(1, hold_cycles)) @(posedge clk);
+    n_drained = 0;
+    if (cut_at_done) begin
+      frame_steps += 1;
+      cut_req = 1;
+      done_req = 1;
+      dba_done_next = 1;
+      repeat (3) @(posedge clk);
+      finish_kept();
+    end else begin
+      end_run_kept();
+      wait_drained();
+      repeat ($urandom_range(1, hold_cycles)) @(posedge clk);
+      end_run();
+    end
+  endtask
+
   // Two cutoffs during a run, the second replacing the first, then a cutoff
   // in the cycle of dba_done while one is kept, then two cutoffs during a
   // long drain. Only a replaced cutoff gives a drop, and its frame no run.
+  // The bank flips with no run, between the two cutoffs of the first run and
+  // after them, while the cutoff before dba_done is kept and during the long
+  // drain, so that a replaced cutoff and a kept one each sit on the other
+  // bank. pk_csr never flips twice in one run, because copy-back waits for
+  // bank_hold to fall, but with two flips only the kept cutoff holds the bank.
   task automatic drop_case();
     logic [`PK_FRAME_W-1:0] want_q[$];
     int unsigned drops;
+    active_churn = 1;
+    flip();
 
     // two cutoffs during a run, reports flowing between them
     src_en = 1;
@@ -616,10 +820,12 @@ module tb_rpt;
     want_q.push_back(cut_frames_q[$]);
     repeat ($urandom_range(5, 60)) @(posedge clk);
     realign_cutoff(0);
+    flip();
     repeat ($urandom_range(1, 60)) @(posedge clk);
     realign_cutoff(1);
     want_q.push_back(cut_frames_q[$]);
     if (n_drop != 1) fail($sformatf("%0d drops after the second cutoff in a run, expected 1", n_drop));
+    flip();
     repeat (30) @(posedge clk);
     src_en = 0;
     n_drained = 0;
@@ -630,7 +836,7 @@ module tb_rpt;
     repeat (10) @(posedge clk);
     realign_cutoff(0);
     want_q.push_back(cut_frames_q[$]);
-    run_due_q.push_back(cut_frames_q[$]);
+    flip();
     repeat (10) @(posedge clk);
     n_drained = 0;
     frame_steps += 1;
@@ -652,11 +858,11 @@ module tb_rpt;
     held = 1;
     repeat (3) @(posedge clk);
     want_q.push_back(cut_frames_q[$]);
-    run_due_q.push_back(cut_frames_q[$]);
     realign_cutoff(0);
     realign_cutoff(1);
     want_q.push_back(cut_frames_q[$]);
-    if (n_drained != 0) fail("drain ended before the cutoffs it was to keep");
+    flip();
+    if (n_drained != 0) fail("drain ended before the cutoffs it was to keep and the flip");
     ctx_pct = 85;
     src_mode = 0;
     finish_kept();
@@ -670,6 +876,7 @@ module tb_rpt;
       if (i < run_frames_q.size() && run_frames_q[i] != want_q[i])
         fail($sformatf("run %0d of frame %0d, expected %0d", i, run_frames_q[i], want_q[i]));
     end
+    bank_cover("rpt_drop");
     $display("PASS rpt_drop");
     $finish;
   endtask
@@ -724,8 +931,7 @@ module tb_rpt;
     quiesce();
     gnt_pct = 100;
     ctx_pct = 100;
-    onu_active <= '1;
-    grant_en   <= '1;
+    active_q.push_back('1);
     for (int a = 1; a <= 3; a++) pinned[a] = 1'b1;
     pinned_block[9:5] = '1;
     sla[bank][1][127] = 1'b1;
@@ -770,6 +976,15 @@ module tb_rpt;
     if (hist1 != 3'b000 || $countones(hist2) != 2)
       fail($sformatf("second swap: entries used %b %b, expected none, two", hist1, hist2));
     if (n_hist_kept != 4) fail($sformatf("%0d entries kept over a swap, expected 4", n_hist_kept));
+
+    // kept cutoffs and bank flips, the history no longer checked, and last a
+    // cutoff kept across a flip with no cutoff at dba_done
+    active_churn = 1;
+    for (int phase = 0; phase < 6; phase++)
+      kept_round($urandom_range(5, 100), $urandom_range(1, 100), phase, phase == 3);
+    kept_round($urandom_range(5, 100), $urandom_range(1, 100), 3, 0);
+    quiesce();
+    bank_cover("rpt_keep");
     $display("PASS rpt_keep");
     $finish;
   endtask
@@ -785,8 +1000,7 @@ module tb_rpt;
       sla[0][i] = {$urandom, $urandom, $urandom, $urandom};
       sla[0][i][127] = (i < 64) ? ($urandom_range(0, 7) != 0) : 1'($urandom);
     end
-    for (int i = 0; i < `PK_NUM_ONU; i++) onu_active[i] = ($urandom_range(0, 5) != 0);
-    for (int i = 0; i < `PK_NUM_ONU; i++) grant_en[i] = ($urandom_range(0, 3) != 0);
+    active_q.push_back(random_active());
 
     // reset, with both banks of moved bits cleared as pk_csr does
     for (int i = 0; i < 2 * `PK_NUM_ALLOC; i++) moved_wq.push_back({11'(i), 1'b0});
@@ -837,13 +1051,25 @@ module tb_rpt;
     ctx_pct  = 85;
 
     // cutoffs with the stream running, beats at the cutoff cycle included, and
-    // after 12 rounds swaps in the stream, the drain and the run
-    for (int k = 0; k < 28; k++) begin
-      int unsigned lead = $urandom_range(5, 300);
-      int unsigned hold = $urandom_range(1, 400);
-      if (k >= 12 && cyc >= swap_cyc) swap_cyc = cyc + 2 + $urandom_range(0, lead + hold + 40);
+    // after 12 rounds swaps in the stream, the drain and the run, and every
+    // other round one with a kept cutoff
+    active_churn = 1;
+    for (int k = 0; k < 32; k++) begin
+      // Declarations in this static block are set once, so each round draws
+      // here. Rounds 19 and 31 keep a cutoff across a flip, the first with a
+      // new cutoff at dba_done and the second without.
+      int unsigned lead, hold;
+      bit at_done;
+      lead = $urandom_range(5, 300);
+      hold = $urandom_range(1, 400);
+      at_done = (k == 19) || (k != 31 && $urandom_range(0, 1) == 1);
       if (k % 3 == 0) src_mode = 1;
-      run_cutoff(lead, hold);
+      if (k >= 12 && k % 2 == 1) begin
+        kept_round(lead, hold, ((k - 13) / 2) % 6, at_done);
+      end else begin
+        if (k >= 12 && cyc >= swap_cyc) swap_cyc = cyc + 2 + $urandom_range(0, lead + hold + 40);
+        run_cutoff(lead, hold);
+      end
       src_mode = 0;
       if (k % 4 == 3) begin
         quiesce();
@@ -897,6 +1123,7 @@ module tb_rpt;
     $display(
         "rpt: history entries used %0d (%0d before a swap, %0d kept over one), aged %0d, dropped by a swap %0d, swaps %0d",
         n_hist_used, n_hist_old, n_hist_kept, n_hist_aged, n_hist_dropped, n_swaps);
+    bank_cover("rpt");
     $display("PASS rpt");
     $finish;
   end
