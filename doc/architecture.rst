@@ -388,9 +388,10 @@ change all three. At ``cfg_swap`` pk_rpt therefore marks every recorded run
 old, also one that starts in that cycle, and keeps the frame number of that
 cycle as the swap frame S. An old run counts for a report accepted before S, as
 the old tables were in force when it was sent, and for an allocation the swap
-kept. For every other report the search leaves the old runs out. A run whose
-drain ends after ``cfg_swap`` is recorded as a new run, also when its cutoff
-came before the swap and it reads the old bank (Known issues). A report
+kept. For every other report the search leaves the old runs out. A run
+recorded after ``cfg_swap`` whose cutoff came before the swap plans from the
+old bank (``run_bank`` differs from ``bank_sel`` at the end of its drain), so
+it is recorded old as well. A report
 accepted before S can still be looked up after the swap, and it is then
 validated with the new tables. That outcome differs only for an allocation the
 swap changed. The report frame is compared with S modulo 65,536, which is safe

@@ -668,12 +668,14 @@ extended by V31.
        bank, through the shadow port after a swap, and pk_csr_config gives
        the run the POLL, STALE_FRAMES, profiles and OVH_MAX of that bank.
        Copy-back, and with it the commit, waits while ``bank_hold`` shows a
-       run or kept cutoff on the old bank.
+       run or kept cutoff on the old bank. A run recorded after a swap that
+       plans from the old bank counts as a run before the swap in the
+       history rule.
      - run_enable_swap (long list, full build: a commit that takes every ONU
        out of service swaps during a run, the estimate read back through the
        table window and every later map against the model), run_tables_swap
-       (long list, full build: commits of new rates, of a profile overhead
-       and of POLL or STALE_FRAMES, each swapped during a run),
+       (long list, full build: commits of new rates, and of a profile
+       overhead and POLL, each swapped during a run),
        run_kept_swap (long list, full build: a swap while a cutoff is kept),
        unit_rpt (``run_grant_en``, ``run_bank`` and ``bank_hold`` against
        the bench's model with the bank flipped in a drain, during a run, with
@@ -688,11 +690,14 @@ extended by V31.
        ``(a | m) & ~(m & s)`` gives X for an unknown m with a = 0 and s = 1,
        where the RTL gives 0, so bit 31 of ``sum_a_reg`` loaded X. The
        admission result, the REFUSED event, FLAGS bit 4 and the interrupt
-       followed it.
+       followed it. The same reading found the send queue of pk_map unreset,
+       while the head slot read from it is compared every cycle, so the
+       serializer's idle decision of a netlist could go unknown at the first
+       maps.
      - minor
      - Every register of pk_csr_check_budget is cleared at reset and at the
-       start of each check.
-     - ``make xcheck-gate``
+       start of each check, and the send queue of pk_map at reset.
+     - ``make xcheck-gate`` (pk_csr only, because the check reaches no map)
 
 
 Budgets checked by the review

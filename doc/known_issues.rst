@@ -79,6 +79,15 @@ Missed targets and checks not run
   cycles of the RTL, also without grants. Icarus takes the else branch of an
   ``if`` on X, so the RTL run is optimistic, and the Verilator gate run is
   two-state.
+- The X check reaches no cutoff, so no DBA run, map, swap or copy-back runs
+  in it. A reading of the RTL for registers that are read before their first
+  load found more that can pass an unknown to a control output in a gate
+  model once that logic runs, and they are not reset: the lookup pipeline of
+  pk_rpt and the SLA read data ahead of the drop decision (masked by
+  ``d3_valid_reg``), the per-entry close and extent words of pk_mon_list,
+  the snapshot and found registers of pk_range_win before the first cutoff,
+  and the weight register ahead of the multipliers of pk_dba_pass. Each is
+  masked in the RTL, and none has been run at gate level past the window.
 - In ``make coverage`` of this revision no test of the CI list takes 16
   branch points. Five are unreachable ``default`` items (pk_csr_axil line
   175, pk_dba 212, pk_map 557, pk_plan 648, pk_plan_obs 244), which are also
@@ -270,17 +279,6 @@ Weaknesses
   copy-back copies it, so such a read can wait far longer than the bounds
   above. This comes from reading the RTL, and the wait has not been
   measured.
-- pk_rpt marks its recorded runs old at ``cfg_swap`` and records a run when
-  its drain ends. A run whose cutoff came before the swap and whose drain
-  ends after it is recorded as a run of the new tables, although it plans
-  from the bank of before the swap. This happens when a realign enters the
-  swap frame during the drain of a run, and for a cutoff kept across the
-  swap. A report accepted from the swap frame on, for an allocation whose
-  history the swap drops, can then subtract that run's grant, which the
-  specification drops with every entry of a frame below S + 2 (Backlog
-  estimate), and its estimate comes out too low by that grant. This comes
-  from reading the RTL and has not been simulated. Recording such a run as
-  old would follow the specification.
 - pk_range keeps one queued bit per ONU for each update queue. An ONU with an
   entry in both queues whose entry in one is sent keeps the other marked as
   queued until it drains, so a later update for it (a drift correction, a
@@ -310,7 +308,7 @@ Weaknesses
   the ``clk`` side alone. The second take is answered SLVERR while the sweep
   runs and is not applied. The handshake proof allows one take for each
   reset of the destination.
-- The text of mutant M23 occurs twice in ``pk_csr_bank.v``, that of M73
+- The text of mutant M23 occurs three times in ``pk_csr_bank.v``, that of M73
   twice in ``pk_map.v`` and that of M78 twice in ``pk_csr_check_profile.v``,
   so the mutant runner finds each by its
   line number alone. If such a line moves, its row must be given its new
@@ -383,3 +381,20 @@ Weaknesses
   cycle 59,990) that is not in the suite, and the effect of ``done_tag``
   comes from reading the RTL. A fix needs pk_map to keep the end of a map with
   its own tag, or to refuse a new map while its slot is held.
+- Copy-back waits for the runs that plan from the bank of before a swap, and
+  while it copies, reads of the active table by pk_rpt (report validation)
+  and by pk_range wait for it, for about 1,030 cycles. When a realign enters
+  the swap frame soon after a cutoff and that run ends before the swap
+  frame's cutoff, copy-back can overlap the drain of the swap frame's cutoff
+  and start its run up to about 1,000 cycles late, which takes from the
+  6,000 cycles the commit check allows between the cutoff and DEADLINE. Before
+  copy-back waited, it always ended inside the swap hold. This comes from
+  reading the RTL and has not been measured.
+- When a slip comes with a realign into a swap frame that changes the PRESET
+  of ONUs whose EqD updates sit in a map already opened and then discarded,
+  the block queues those updates again behind the updates of the swap, and
+  the model ahead of them. The specification does not give the order.
+  run_enable_swap therefore slips before the discarded map is opened in its
+  first pass and uses a swap frame after the first swap's updates have gone
+  out in the others. Which order is right, and whether a re-queued update can
+  carry the PRESET that the swap replaced, has not been worked out.

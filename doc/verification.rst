@@ -212,7 +212,11 @@ Unit tests
      - every drop cause and its order, reports at the cutoff cycle, the drain
        before the run, the hold until the run ends, a full FIFO with nothing
        lost, and the history marks of each report against a record of the
-       last six runs and their grant-enable vectors. 16 swaps fall at random
+       last six runs and their grant-enable vectors. Every cycle the run's
+       vector, bank and ``bank_hold`` are checked against the cutoff that
+       each run took them from, with the bank flipped while idle, in a drain,
+       in the hold before ``dba_done`` and while a cutoff is kept, and a run
+       that plans from the bank of before a swap must count as old. 16 swaps fall at random
        in the report stream, the drain and the run, each one cycle after a
        frame step, each moving allocations to other ONUs or changing their
        EN and moving ONU blocks, with the moved bits written as pk_csr
@@ -1471,6 +1475,20 @@ each swap or realign with the model.
        behind the updates of a swap that comes with the slip, and the model
        ahead of them, an order the specification leaves open (full build,
        long list)
+   * - run_tables_swap
+     - the population of run_enable_swap with DEADLINE 20,000. A realign
+       enters the swap frame 16 40 cycles (CUTOFF 1) or 300 cycles (CUTOFF 0)
+       after the cutoff of frame 15's backlogged run. The swap of the first
+       pass changes ASSURED, MAXR and WEIGHT of every SLA entry and keeps
+       ONU, FIRST and COUNT, and that of the second raises GUARD of profile
+       0 from 32 to 56 and turns on polling (1,000 words, 32 polls, period
+       2). STATUS must read the new bank with the DBA busy before the swap
+       frame's cutoff, and a report dropped by range sent after the realign
+       must be counted only after that cutoff, so the cutoff was kept. Map 18
+       must begin with the ONU of the model's rotation after frame 15's run,
+       one context per ONU read back in frame 16 must equal the model's, and
+       in the second pass map 18's first burst must carry the new overhead
+       and a poll of 1,000 words must be granted (full build, long list)
    * - swap_all
      - 1,024 backlogged allocations on 256 ONUs with CUTOFF 0 and DEADLINE
        8,048, then one commit that changes every ONU. By ONU number mod 4 it
