@@ -132,37 +132,35 @@ fake macros have one liberty view, which serves both corners, and no GDS.
      - ``make synth``
      - ``make synth SYNTH_HIERARCHICAL=1``, RTL of commit 5902ac7
    * - Standard cells (flops)
-     - 284,455 (45,971)
+     - 289,686 (46,734)
      - 294,645 (46,379)
    * - Macros
      - 116
      - 116
    * - Area, standard cells and macros
-     - 39,070 and 58,430 um2
+     - 39,734 and 58,449 um2
      - 40,456 and 58,430 um2
    * - Worst setup slack, ``clk``, WC / BC
-     - +162.5 / +896.9 ps
+     - +186.2 / +896.7 ps
      - +235.4 / +1,028.9 ps
    * - Worst hold slack, ``clk``, WC / BC
      - 0.0 / -2.3 ps (80 endpoints)
      - 0.0 / -2.3 ps (84 endpoints)
    * - Worst setup slack, ``s_axil_aclk``, WC / BC
-     - +1,624.6 / +1,755.6 ps
+     - +1,624.7 / +1,755.6 ps
      - +1,599.5 / +1,744.0 ps
    * - Worst hold slack, ``s_axil_aclk``, WC / BC
      - +100.2 / +48.9 ps
      - +100.2 / +48.9 ps
    * - Wall time
-     - 15 min 38 s, beside simulations
+     - 28 min 40 s, beside three unit layouts and simulations
      - 7 min 58 s
 
-The worst ``clk`` path of ``make synth`` runs in pk_range, from the index of
-its delivered-update walk to a queued bit of the ranging update queue
-(+162.5 ps at WC), and the worst into pk_map ends on the CRC register of its
-serializer (+183.1 ps). The 80 hold endpoints under 0 ps at BC are all write
+The worst ``clk`` path of ``make synth`` runs in pk_map, from the word count
+of its serializer to the CRC register (+186.2 ps at WC). The 80 hold endpoints under 0 ps at BC are all write
 data pins of register-file macros. The hierarchical run and the cells of each
 unit below were not repeated on this revision, so they are of the RTL before
-V26 to V31.
+V26 to V33.
 
 The cells of each unit from ``make synth SYNTH_HIERARCHICAL=1`` are listed
 below. The top row holds the logic of pk_top itself together with the modules
@@ -678,7 +676,7 @@ given with ``NETLIST`` set to its ``1_2_yosys.v``.
      - pass: 144 strobes of 48 bursts on their words, 18 maps and 242 records against the model, 0 errors, 19 min beside other runs
    * - Start from X, netlist, 4,000 ``clk`` cycles
      - ``make xcheck-gate``
-     - fail: ``irq`` unknown at ``s_axil_aclk`` cycle 1,248, 1,236 cycles after reset (known issues), 21 min beside other runs
+     - pass: 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles checked after reset, 41 min beside unit layouts
 
 CI time
 -------

@@ -162,8 +162,8 @@ build only. The runs below are the ones we made.
      - pass
    * - ``make xcheck-gate``
      - netlist of ``make synth``
-     - XCHECK-GATE RESULT PENDING
-     - XCHECK-GATE RESULT PENDING
+     - 4,000 ``clk``, 1,499 ``s_axil_aclk``
+     - pass
 
 The traffic covered register access, table writes and reads, a commit request,
 reports and notices (well formed and random) and the first frame strobes. It

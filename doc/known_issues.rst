@@ -13,8 +13,6 @@ Failing tests
 No simulation test fails. The long list and the CI list of both builds
 passed on this revision (Verification notes).
 
-XCHECK-GATE RESULT PENDING
-
 Missed targets and checks not run
 ---------------------------------
 

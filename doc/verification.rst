@@ -41,7 +41,10 @@ it the shortest and the longest run in cycles (``run_min`` and ``run_max``,
 2,000 and 6,000 in realign_twice). A cutoff that comes between the two bounds
 of the run ahead of a kept one is reported as not modelled. A kept cutoff's
 run starts at the header of its map or at the next cutoff, whichever comes
-first. Every other test leaves both bounds at 0, so each run starts at its own
+first. The model copies the active tables and the grant-enable vector at the
+kept cutoff and plans its run from that copy, so a swap that comes before the
+run starts changes only the later runs and reports. A kept run whose frame a
+slip discarded opens no map and takes no EqD update from the queue. Every other test leaves both bounds at 0, so each run starts at its own
 cutoff, which gives the same maps while no second cutoff comes within a run.
 
 Running
@@ -97,7 +100,8 @@ scoreboard still compares every record and strobe with the model.
    * - Slips and realigns
      - strobe_passed (first alignments after ``rst`` only), slip_burst
      - strobe_realign, strobe_passed, realign_busy, realign_backlog,
-       realign_twice, realign_deadline, cutoff_drain, slip_burst
+       realign_twice, realign_deadline, cutoff_drain, slip_burst,
+       run_kept_swap
    * - Commits and the commit check
      - commit_traffic, commit_range_fit, commit_index, commit_profile_index,
        commit_window_read
@@ -1616,6 +1620,32 @@ each swap or realign with the model.
        must match the slips made and the model. The model keeps both run
        bounds at 0, because B does not replace A, so it runs A and B at their
        cutoffs in the block's order (both builds, long list)
+   * - run_kept_swap
+     - 64 silent ONUs in preset mode with 16 allocations each, STALE_FRAMES
+       0, polling off, DEADLINE 30,000 and one report of about 2^20 words
+       from every allocation, so every run is backlogged. Three passes, each
+       with a commit waiting for superframe start C that changes ASSURED,
+       MAXR and WEIGHT of every SLA entry and keeps ONU, FIRST and COUNT. The
+       second also sets CUTOFF 0, and the third also changes the PRESET of
+       ONUs 0 to 62. A first slip 60, 300 or 900 cycles into the run of
+       frame C - 2 enters C - 1, whose cutoff is kept, and a second slip 300,
+       1,000 or 1,700 cycles before that run ends enters C, so the banks swap
+       while the cutoff is kept. The run length is measured in the frame
+       before and given to the model as ``run_max`` with 150 cycles to spare.
+       One probe report after each cutoff, all to ONU 63, which no commit
+       changes, shows the end of each run on RPT_ACCEPTED, because a report
+       accepted during a run is applied when the run ends. The run of C - 2
+       must be seen in progress after the swap and ended before the cutoff of
+       C, and the kept run of C - 1 in progress at that cutoff. STATUS just
+       after the swap must show the new bank with the DBA busy. Maps C and
+       C + 1 may come only as a header and an aborted trailer with no
+       record, map C + 2 must follow the kept run, and maps C + 2 to C + 4
+       must arrive whole. One allocation context of every ONU is read back
+       in frame C + 1 against the model, and some of ONUs 0 to 62 must hold
+       a grant of the kept run. In the third pass map C + 2 may grant ONU 63
+       alone. SLIP, DEADLINE_MISS, MAP_ABORT and RPT_ACCEPTED are checked in
+       each pass, and the test fails unless every pass made the case (full
+       build, long list)
 
 Notice tests
 ------------

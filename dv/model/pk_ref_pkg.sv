@@ -220,8 +220,13 @@ package pk_ref_pkg;
     bit kept;
     int unsigned kept_frame;
     bit kept_discarded;  // a slip came after it, so its map is never sent
+    longint unsigned kept_swaps;  // swaps up to its cutoff
+    bit swap_dropped[1024];  // the last swap dropped the allocation's history
     bit kept_enable[256];  // grant-enable vector latched at its cutoff
     bit cut_enable[256];   // the same for the run being planned
+    bit [127:0] kept_sla[1024];  // active tables latched at its cutoff
+    bit [63:0] kept_onu[256];
+    bit [31:0] kept_reg[1024];
     ref_pin_t kept_found[$];  // its read-out, before the quiet windows
     longint unsigned kept_dropped;  // cutoffs replaced by a newer one
 
@@ -854,6 +859,7 @@ package pk_ref_pkg;
                  onu_active[old_onu][49:40] == onu_shadow[new_onu][49:40] &&
                  onu_active[old_onu][60:56] == onu_shadow[new_onu][60:56];
       if (!keep) for (int h = 0; h < 3; h++) hist_live[a][h] = 0;
+      swap_dropped[a] = !keep;
     end
 
     if (win_out && !win_disc && onu_active[win_onu] != onu_shadow[win_onu]) window_cancel();
@@ -1126,14 +1132,35 @@ package pk_ref_pkg;
       kept_frame = n;
       kept_found = found;
       kept_enable = cut_enable;
+      kept_sla = sla_active;
+      kept_onu = onu_active;
+      kept_reg = reg_active;
       kept_discarded = 0;
+      kept_swaps = count.swaps;
     end
   endfunction
 
-  // The run before has ended, so the kept cutoff's run starts.
+  // The run before has ended, so the kept cutoff's run starts. A swap since its cutoff changes
+  // the tables of later runs and reports only, so the run is planned from the latched copy and
+  // the active tables are put back after it.
   function void pk_ref_model::kept_start(int keep);
+    bit [127:0] sla_now[1024] = sla_active;
+    bit [63:0] onu_now[256] = onu_active;
+    bit [31:0] reg_now[1024] = reg_active;
+    bit enable_now[256] = cut_enable;
+    sla_active = kept_sla;
+    onu_active = kept_onu;
+    reg_active = kept_reg;
     cut_enable = kept_enable;
     void'(run_frame(kept_frame, kept_found, !kept_discarded));
+    // Its frame is below the swap frame plus 2, so a swap since its cutoff drops the entries
+    // it wrote for the allocations whose history that swap dropped.
+    if (count.swaps != kept_swaps)
+      foreach (swap_dropped[a]) if (swap_dropped[a]) hist_live[a][(kept_frame+2)%3] = 0;
+    sla_active = sla_now;
+    onu_active = onu_now;
+    reg_active = reg_now;
+    cut_enable = enable_now;
     run_first += run_min;
     run_last += run_max;
     kept = 0;
@@ -1309,9 +1336,11 @@ package pk_ref_pkg;
     end
 
     // map records
+    // A kept run that a slip discarded before it started opens no map, so its updates stay
+    // queued in their places.
     m.frame = t;
     m.beats.push_back({4'h1, 28'd0, t});
-    while (eqd_queue.size() != 0 && m.updates.size() < 8) begin
+    while (queued && eqd_queue.size() != 0 && m.updates.size() < 8) begin
       ref_eqd_update_t u = eqd_queue.pop_front();
       m.updates.push_back(u);
       m.beats.push_back({4'h7, u.onu[7:0], 30'd0, u.eqd});

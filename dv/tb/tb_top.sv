@@ -1131,6 +1131,7 @@ module tb_top;
 `include "swap_realign_load.sv"
 `include "run_enable_swap.sv"
 `include "run_tables_swap.sv"
+`include "run_kept_swap.sv"
 
   // Each test starts from its own initial block, so that every test compiles on its own.
   bit test_go = 1'b0;
@@ -1152,7 +1153,8 @@ module tb_top;
                            "realign_deadline", "range_slip", "cutoff_drain", "admission_pinned",
                            "cutoff_swap", "drift_midburst", "range_slip_realign", "range_slip_twice",
                            "commit_window_read", "swap_update_order", "slip_burst", "swap_realign_eqd",
-                           "swap_realign_load", "run_enable_swap", "run_tables_swap"};
+                           "swap_realign_load", "run_enable_swap", "run_tables_swap",
+                           "run_kept_swap"};
 
 `define PK_TEST(name) \
   initial begin \
@@ -1233,6 +1235,7 @@ module tb_top;
   `PK_TEST(swap_realign_load)
   `PK_TEST(run_enable_swap)
   `PK_TEST(run_tables_swap)
+  `PK_TEST(run_kept_swap)
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";

@@ -958,6 +958,69 @@ module pk_ref_test;
     finish_case();
   endtask
 
+  // A realign in the run of frame 14 keeps the cutoff of frame 15, and a second one enters
+  // frame 16 with a commit waiting before that run ends. The kept run of frame 15 must plan
+  // from the tables and the grant-enable vector of its own cutoff, and the cutoff of frame 16,
+  // kept in turn, from those of the swap. The new PRESET of ONU 3 waits for map 18, because
+  // the discarded run of frame 15 opens no map.
+  task automatic case_kept_swap();
+    ref_map m;
+    longint s1;
+    longint s2;
+    start_case("kept cutoff across a swap");
+    model.ref_write_reg(12'h080, 1);
+    model.ref_write_onu(1, onu_entry(2, 0, 0, 0, 1));
+    model.ref_write_onu(2, onu_entry(2, 0, 0, 1, 1));
+    model.ref_write_onu(3, onu_entry(2, 0, 0, 2, 0));
+    model.ref_write_sla(0, sla(1, 1, 0, 64 * 1000, 1000, 0));
+    model.ref_write_sla(1, sla(1, 2, 0, 64 * 300, 1000, 0));
+    bring_up();
+    model.run_min = 2000;
+    model.run_max = 3000;
+    void'(model.ref_report(report(0, 1, 1, 100000), 9, 1000));
+    void'(model.ref_report(report(1, 2, 1, 100000), 9, 1001));
+    for (int n = 9; n < 14; n++) begin
+      m = model.ref_run(n);
+      model.ref_map_delivered(n + 2);
+      next_frame();
+    end
+
+    // new ASSURED for allocation 0 and ONU 2 out of service from frame 16
+    model.ref_write_sla(0, sla(1, 1, 0, 64 * 100, 1000, 0));
+    model.ref_write_onu(2, onu_entry(0, 0, 0, 1, 1));
+    model.ref_write_onu(3, onu_entry(2, 777, 0, 2, 0));
+    model.ref_commit();
+    model.ref_cutoff_at(14, cycle0 + 1);
+    check("map 16 planned", model.maps.size(), 1);
+
+    s1 = cycle0 + 400;
+    model.ref_slip();
+    model.ref_frame_start(15, s1, 0);
+    model.ref_cutoff_at(15, s1 + 1);
+    check("cutoff of frame 15 kept", model.kept, 1);
+
+    s2 = cycle0 + 2500;
+    model.ref_slip();
+    model.ref_frame_start(16, s2, 0);
+    check("swap at frame 16", model.count.swaps, 2);
+    model.ref_cutoff_at(16, s2 + REF_SWAP_HOLD);
+    check("cutoff of frame 16 kept", model.kept_frame, 16);
+    check("grant of allocation 0 in frame 17, ASSURED of its cutoff", model.hist_grant[0][17 % 3], 1000);
+    check("grant of allocation 1 in frame 17, ONU 2 enabled at its cutoff", model.hist_grant[1][17 % 3], 300);
+    check("ONU 2 not enabled at the cutoff of frame 16", model.kept_enable[2], 0);
+    check("ASSURED of allocation 0 active after the kept run", model.sla_active[0][54:32], 64 * 100);
+    check("update of ONU 3 still queued", model.eqd_queue.size(), 1);
+
+    model.ref_map_header(18);
+    check("map 18 planned", model.maps.size(), 1);
+    m = model.maps[0];
+    check("grant of allocation 0 in map 18", map_words(m, 0, 0), 100);
+    check("no grant of allocation 1 in map 18", map_words(m, 1, 0), 0);
+    check("update of ONU 3 in map 18", m.beats[1], eqd(3, 777));
+    model.ref_map_delivered(18);
+    finish_case();
+  endtask
+
   // A swap keeps the history of an allocation with a new ASSURED and of one whose ONU changes
   // only its profile, and drops it for one whose ONU moves FIRST with the same COUNT and for
   // one disabled. Every allocation gets 100 assured words a frame before the swap.
@@ -1092,6 +1155,7 @@ module pk_ref_test;
     case_ranging_frame_end();
     case_swap_history();
     case_swap_keep();
+    case_kept_swap();
     case_rogue_margin();
     case_table_window();
     $display("%0d checks", checks);

@@ -68,7 +68,6 @@ module tb_csr;
   logic [ 159:0] cfg_pin_order;
   logic [   5:0] cfg_pin_count;
   logic          cfg_swap;
-  assign run_bank = cfg_bank;
   logic [ 255:0] cfg_onu_changed;
   logic [ 255:0] cfg_block_moved;
   logic          moved_wr_en;
@@ -2212,6 +2211,700 @@ module tb_csr;
              write_cycles[0], write_cycles[1]);
   endtask
 
+  // RUN BANK AND BANK HOLD
+  // Outside test_bank_hold the run follows the active bank and bank_hold stays low. Inside it both
+  // are driven as pk_rpt drives them: the drain start takes the active bank, or the bank of a kept
+  // cutoff, and bank_hold is registered from the run in progress and the kept cutoff.
+  bit   run_model = 1'b0;
+  bit   run_reads = 1'b0;
+  bit   run_busy = 1'b0;
+  bit   kept_busy = 1'b0;
+  logic run_bank_reg = 1'b0;
+  logic kept_bank_reg = 1'b0;
+
+  assign run_bank = run_model ? run_bank_reg : cfg_bank;
+
+  always @(posedge clk) begin
+    bank_hold <= run_model && !rst && ((run_busy && (run_bank_reg != cfg_bank)) ||
+                                       (kept_busy && (kept_bank_reg != cfg_bank)));
+  end
+
+  task automatic run_begin();
+    @(negedge clk);
+    run_bank_reg = kept_busy ? kept_bank_reg : cfg_bank;
+    kept_busy = 1'b0;
+    run_busy = 1'b1;
+    run_reads = 1'b1;
+  endtask
+
+  task automatic run_finish();
+    @(negedge clk);
+    run_reads = 1'b0;
+    dba_sla_rd_en = 1'b0;
+    dba_onu_rd_en = 1'b0;
+    run_busy = 1'b0;
+  endtask
+
+  task automatic cutoff_keep();
+    @(negedge clk);
+    kept_bank_reg = cfg_bank;
+    kept_busy = 1'b1;
+  endtask
+
+  // TABLE AND REGISTER MODEL
+  // Tables by physical bank, and the run registers each bank was committed with.
+  typedef struct packed {
+    logic [31:0]  poll;
+    logic [7:0]   stale;
+    logic [255:0] profiles;
+    logic [9:0]   ovh_max;
+  } run_config_t;
+
+  logic [127:0] sla_model   [2][`PK_NUM_ALLOC];
+  logic [ 63:0] onu_model   [2][`PK_NUM_ONU];
+  logic         model_bank = 1'b0;
+  run_config_t  bank_config [2];
+  run_config_t  next_config;
+  bit           swap_armed = 1'b0;
+  bit           hold_on = 1'b0;
+  int           hold_sla_index[$];  // entries written in every configuration
+  int           hold_onu_index[$];
+
+  always @(posedge clk) begin
+    if (swap_armed && tb_sf_start) begin
+      model_bank <= !model_bank;
+      bank_config[!model_bank] <= next_config;
+    end
+  end
+
+  function automatic run_config_t reset_config();
+    run_config_t c;
+    c.poll     = 32'h0008_1008;
+    c.stale    = 8'd64;
+    c.profiles = {4{64'h0000_2808_5020_4020}};
+    c.ovh_max  = 10'd128;
+    return c;
+  endfunction
+
+  // Four profiles a few words apart, within the PROFILE and MONITOR rules for every variant
+  function automatic run_config_t hold_config(input int variant);
+    run_config_t c;
+    c.poll = {16'(8 + 8 * variant), 8'(2 + variant), 8'(3 + 2 * variant)};
+    c.stale = 8'(40 + 13 * variant);
+    c.ovh_max = '0;
+    for (int p = 0; p < 4; p++) begin
+      int guard;
+      int preamble;
+      int delim;
+      guard = 16 + 4 * variant + p;
+      preamble = 40 + 2 * variant;
+      delim = 16 + variant;
+      c.profiles[64*p+:64] = {
+        16'd0, 8'(delim + 8 + variant + p), 8'(6 + variant + p), 8'(60 + variant + p), 8'(delim),
+        8'(preamble), 8'(guard)
+      };
+      if (guard + preamble + delim > int'(c.ovh_max)) c.ovh_max = 10'(guard + preamble + delim);
+    end
+    return c;
+  endfunction
+
+  function automatic int pick_sla();
+    if ($urandom_range(0, 3) == 0) return $urandom_range(0, `PK_NUM_ALLOC - 1);
+    return hold_sla_index[$urandom_range(0, hold_sla_index.size() - 1)];
+  endfunction
+
+  function automatic int pick_onu();
+    if ($urandom_range(0, 3) == 0) return $urandom_range(0, `PK_NUM_ONU - 1);
+    return hold_onu_index[$urandom_range(0, hold_onu_index.size() - 1)];
+  endfunction
+
+  task automatic model_reset();
+    for (int a = 0; a < `PK_NUM_ALLOC; a++) begin
+      sla_model[0][a] = '0;
+      sla_model[1][a] = '0;
+    end
+    for (int o = 0; o < `PK_NUM_ONU; o++) begin
+      onu_model[0][o] = '0;
+      onu_model[1][o] = '0;
+    end
+    model_bank = 1'b0;
+    bank_config[0] = reset_config();
+    bank_config[1] = reset_config();
+    next_config = reset_config();
+  endtask
+
+  // Copy-back as the model sees it once CTRL.COMMIT reads 0
+  task automatic model_copy_back();
+    for (int a = 0; a < `PK_NUM_ALLOC; a++) sla_model[!model_bank][a] = sla_model[model_bank][a];
+    for (int o = 0; o < `PK_NUM_ONU; o++) onu_model[!model_bank][o] = onu_model[model_bank][o];
+  endtask
+
+  // Disabled SLA entries and ONUs in MODE 0 take no part in the commit check, so their other bits
+  // can be random and tell the two banks apart.
+  task automatic write_hold_config(input int variant);
+    run_config_t c;
+    logic [127:0] e;
+    foreach (hold_sla_index[k]) begin
+      e = {$urandom, $urandom, $urandom, $urandom};
+      e[`PK_SLA_EN] = 1'b0;
+      tbl_write(0, hold_sla_index[k], e, OKAY);
+      sla_model[!model_bank][hold_sla_index[k]] = e;
+    end
+    foreach (hold_onu_index[k]) begin
+      e = {64'd0, $urandom, $urandom};
+      e[`PK_ONU_MODE] = `PK_MODE_OFF;
+      tbl_write(1, hold_onu_index[k], e, OKAY);
+      onu_model[!model_bank][hold_onu_index[k]] = e[63:0];
+    end
+    c = hold_config(variant);
+    wr(R_POLL, c.poll);
+    wr(R_STALE, 32'(c.stale));
+    for (int p = 0; p < 4; p++) begin
+      wr(R_PROF + 12'(8 * p), c.profiles[64*p+:32]);
+      wr(R_PROF + 12'(8 * p + 4), c.profiles[64*p+32+:32]);
+    end
+    next_config = c;
+  endtask
+
+  // The check ends within 2,000 cycles of the COMMIT write.
+  task automatic hold_commit();
+    logic [31:0] data;
+    wr(R_FLAGS, 32'hFFFF);
+    wr(R_CTRL, 32'd1);
+    clk_cycles(2100);
+    rd_check(R_CTRL, 32'd1);
+    rd(R_FLAGS, data);
+    check(!data[`PK_FL_REFUSED], "configuration of the bank hold admitted");
+  endtask
+
+  task automatic hold_swap();
+    int swaps_before;
+    swaps_before = swaps;
+    swap_armed = 1'b1;
+    sf_pulse();
+    swap_armed = 1'b0;
+    clk_cycles(2);
+    check_eq(swaps, swaps_before + 1, "one swap at the superframe start");
+  endtask
+
+  // Polls CTRL.COMMIT until copy-back has ended and returns the cycles it took.
+  task automatic hold_copy_end(output int cycles);
+    logic [31:0] data;
+    longint from;
+    int t;
+    from = cyc;
+    t = 0;
+    do begin
+      rd(R_CTRL, data);
+      t++;
+    end while (data[0] && t < 400);
+    check_eq(data, 0, "CTRL.COMMIT clears after copy-back");
+    cycles = int'(cyc - from);
+    model_copy_back();
+  endtask
+
+  // DBA RUN READS
+  // Reads of both tables while the run is busy. Each read is checked against the model bank that
+  // the run took at its cutoff.
+  always @(negedge clk) begin
+    if (run_reads) begin
+      dba_sla_rd_en   = ($urandom_range(0, 3) != 0);
+      dba_sla_rd_addr = 10'(pick_sla());
+      dba_onu_rd_en   = ($urandom_range(0, 1) != 0);
+      dba_onu_rd_addr = 8'(pick_onu());
+    end
+  end
+
+  logic [127:0] sla_expect[$];
+  logic [ 63:0] onu_expect[$];
+  int old_reads[2] = '{0, 0};  // SLA and ONU reads of the bank before the swap
+  int old_differs[2] = '{0, 0};  // of those, entries that differ in the two banks
+  int new_reads[2] = '{0, 0};  // reads of the active bank after a hold
+  int swap_reads = 0;  // reads in the swap cycle and the one after it
+  int holds_done = 0;
+
+  always @(posedge clk) begin
+    if (rst || !hold_on) begin
+      sla_expect.delete();
+      onu_expect.delete();
+    end else begin
+      if ((dba_sla_rd_en || dba_onu_rd_en) && ((swap_armed && tb_sf_start) || cfg_swap)) begin
+        swap_reads++;
+      end
+      if (dba_sla_rd_en) begin
+        sla_expect.push_back(sla_model[run_bank][dba_sla_rd_addr]);
+        if (run_bank != model_bank) begin
+          old_reads[0]++;
+          if (sla_model[0][dba_sla_rd_addr] != sla_model[1][dba_sla_rd_addr]) old_differs[0]++;
+        end else if (holds_done > 0) new_reads[0]++;
+      end
+      if (dba_onu_rd_en) begin
+        onu_expect.push_back(onu_model[run_bank][dba_onu_rd_addr]);
+        if (run_bank != model_bank) begin
+          old_reads[1]++;
+          if (onu_model[0][dba_onu_rd_addr] != onu_model[1][dba_onu_rd_addr]) old_differs[1]++;
+        end else if (holds_done > 0) new_reads[1]++;
+      end
+      if (sla_rd_valid_dba) begin
+        if (sla_expect.size() == 0) check(1'b0, "SLA DBA data without a read");
+        else check_eq(sla_rd_data, sla_expect.pop_front(), "SLA DBA data of the run's bank");
+      end
+      if (onu_rd_valid_dba) begin
+        if (onu_expect.size() == 0) check(1'b0, "ONU DBA data without a read");
+        else check_eq(onu_rd_data, onu_expect.pop_front(), "ONU DBA data of the run's bank");
+      end
+    end
+  end
+
+  // HOLD MONITORS
+  wire [1:0] sla_ram_write = {
+    dut.u_table.u_sla_bank.g_bank[1].ram_en && dut.u_table.u_sla_bank.g_bank[1].ram_we,
+    dut.u_table.u_sla_bank.g_bank[0].ram_en && dut.u_table.u_sla_bank.g_bank[0].ram_we
+  };
+  wire [1:0] onu_ram_write = {
+    dut.u_table.u_onu_bank.g_bank[1].ram_en && dut.u_table.u_onu_bank.g_bank[1].ram_we,
+    dut.u_table.u_onu_bank.g_bank[0].ram_en && dut.u_table.u_onu_bank.g_bank[0].ram_we
+  };
+  wire copy_write = dut.u_table.u_sla_bank.copy_v2_reg || dut.u_table.u_onu_bank.copy_v2_reg;
+  wire window_old_wait = (dut.u_table.win_state_reg == 3'd3) &&
+      (dut.u_table.win_table_reg[0] ? dut.u_table.u_onu_bank.dba_old : dut.u_table.u_sla_bank.dba_old);
+
+  int hold_cycles = 0;
+  int kept_cycles = 0;  // hold cycles with only the kept cutoff on the old bank
+  int window_waits = 0;  // cycles a shadow read of the window waits for an old-bank DBA read
+  int hold_writes = 0;  // writes into the bank the run reads during the hold
+  int hold_idle = 0;  // hold cycles without a pending commit
+  int copy_writes = 0;  // copy-back writes after a hold
+  int run_values_wrong = 0;
+  int prof0_wrong = 0;
+  int bank_wrong = 0;
+  int run_old_cycles = 0;
+  int run_new_cycles = 0;
+  int hold_length = 0;
+  int short_holds = 0;  // holds of one or two cycles
+  bit hold_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) hold_seen <= 1'b0;
+    if (hold_on && !rst) begin
+      if (bank_hold) begin
+        hold_cycles++;
+        hold_length++;
+        hold_seen <= 1'b1;
+        if (!run_busy) kept_cycles++;
+        if (sla_ram_write[run_bank_reg] || onu_ram_write[run_bank_reg]) hold_writes++;
+        if (!dut.commit_pending) hold_idle++;
+      end else begin
+        if (hold_length > 0 && hold_length <= 2) short_holds++;
+        hold_length = 0;
+        if (hold_seen && copy_write) copy_writes++;
+      end
+      if (window_old_wait) window_waits++;
+
+      if ({run_poll_words, run_poll_limit, run_poll_period} !== bank_config[run_bank].poll ||
+          run_stale_frames !== bank_config[run_bank].stale ||
+          run_profiles !== bank_config[run_bank].profiles ||
+          run_ovh_max !== bank_config[run_bank].ovh_max) begin
+        run_values_wrong++;
+        if (run_values_wrong <= 5) begin
+          $display("ERROR [%s] run values of bank %0d: POLL 0x%0h STALE %0d OVH_MAX %0d at %0t",
+                   phase, run_bank, {run_poll_words, run_poll_limit, run_poll_period},
+                   run_stale_frames, run_ovh_max, $time);
+        end
+      end
+      if (run_bank != model_bank) run_old_cycles++;
+      else run_new_cycles++;
+      if (cfg_prof0 !== bank_config[model_bank].profiles[63:0]) prof0_wrong++;
+      if (cfg_bank !== model_bank) bank_wrong++;
+    end
+  end
+
+  // WINDOW DURING THE HOLD
+  int window_counts[5] = '{0, 0, 0, 0, 0};  // CTRL, active, shadow reads, refused, ignored COMMIT
+  int refused_sla[$];  // entries of refused shadow writes, read back after copy-back
+  int refused_onu[$];
+
+  task automatic hold_traffic(input int cycles);
+    logic [127:0] e;
+    logic [ 31:0] data;
+    longint last;
+    int index;
+    bit refused;
+    refused = 1'b0;
+    last = cyc + cycles;
+    while (cyc < last) begin
+      case ($urandom_range(0, 6))
+        0: begin
+          rd(R_CTRL, data);
+          check_eq(data, 1, "CTRL.COMMIT during the bank hold");
+          rd(R_STATUS, data);
+          check_eq(data[3:2], {model_bank, 1'b1}, "STATUS.BANK and COMMIT pending during the hold");
+          window_counts[0]++;
+        end
+        1: begin
+          index = pick_sla();
+          tbl_read(2, index, e);
+          check_eq(e, sla_model[model_bank][index], $sformatf("SLA active %0d during the hold", index));
+          window_counts[1]++;
+        end
+        2: begin
+          index = pick_onu();
+          tbl_read(3, index, e);
+          check_eq(e, {64'd0, onu_model[model_bank][index]}, $sformatf(
+                   "ONU active %0d during the hold", index));
+          window_counts[1]++;
+        end
+        // Copy-back has not begun, so the shadow bank still holds the old active entries.
+        3: begin
+          index = pick_sla();
+          tbl_read(0, index, e);
+          check_eq(e, sla_model[!model_bank][index], $sformatf(
+                   "SLA shadow %0d before copy-back", index));
+          window_counts[2]++;
+        end
+        4: begin
+          index = pick_onu();
+          tbl_read(1, index, e);
+          check_eq(e, {64'd0, onu_model[!model_bank][index]}, $sformatf(
+                   "ONU shadow %0d before copy-back", index));
+          window_counts[2]++;
+        end
+        5: begin
+          e = {$urandom, $urandom, $urandom, $urandom};
+          if ($urandom_range(0, 1)) begin
+            index = pick_sla();
+            tbl_write(0, index, e, SLVERR);
+            refused_sla.push_back(index);
+          end else begin
+            index = pick_onu();
+            tbl_write(1, index, e, SLVERR);
+            refused_onu.push_back(index);
+          end
+          refused = 1'b1;
+          window_counts[3]++;
+        end
+        default: begin
+          case ($urandom_range(0, 2))
+            0: wr_resp(R_POLL, $urandom, SLVERR);
+            1: wr_resp(R_STALE, $urandom, SLVERR);
+            default: wr_resp(R_PROF + 12'(4 * $urandom_range(0, 7)), $urandom, SLVERR);
+          endcase
+          refused = 1'b1;
+          wr_resp(R_CTRL, 32'd1, OKAY);
+          window_counts[3]++;
+          window_counts[4]++;
+        end
+      endcase
+    end
+    if (refused) begin
+      rd(R_FLAGS, data);
+      check(data[`PK_FL_SHADOW_WR], "SHADOW_WR after a write refused in the hold");
+    end
+  endtask
+
+  // After copy-back the shadow bank equals the new active bank, and the shadow registers keep
+  // the committed values.
+  task automatic check_shadow_copy();
+    logic [127:0] e;
+    int sla_list[$];
+    int onu_list[$];
+    sla_list = {hold_sla_index, refused_sla};
+    onu_list = {hold_onu_index, refused_onu};
+    repeat (16) sla_list.push_back($urandom_range(0, `PK_NUM_ALLOC - 1));
+    repeat (8) onu_list.push_back($urandom_range(0, `PK_NUM_ONU - 1));
+    refused_sla.delete();
+    refused_onu.delete();
+    foreach (sla_list[k]) begin
+      tbl_read(0, sla_list[k], e);
+      check_eq(e, sla_model[model_bank][sla_list[k]], $sformatf(
+               "SLA shadow %0d after copy-back", sla_list[k]));
+    end
+    foreach (onu_list[k]) begin
+      tbl_read(1, onu_list[k], e);
+      check_eq(e, {64'd0, onu_model[model_bank][onu_list[k]]}, $sformatf(
+               "ONU shadow %0d after copy-back", onu_list[k]));
+    end
+    rd_check(R_POLL, bank_config[model_bank].poll);
+    rd_check(R_STALE, 32'(bank_config[model_bank].stale));
+    for (int p = 0; p < 4; p++) begin
+      rd_check(R_PROF + 12'(8 * p), bank_config[model_bank].profiles[64*p+:32]);
+      rd_check(R_PROF + 12'(8 * p + 4), bank_config[model_bank].profiles[64*p+32+:32]);
+    end
+  endtask
+
+  // Ends the run on the old bank, then copy-back must take the whole table after bank_hold falls.
+  task automatic hold_release();
+    int cycles;
+    run_finish();
+    @(negedge clk);
+    check_eq(bank_hold, 0, "bank_hold falls after the run on the old bank");
+    rd_check(R_CTRL, 32'd1);
+    hold_copy_end(cycles);
+    // Copy-back reads 1,024 SLA entries one per cycle, so a shorter time means it began early.
+    check(cycles >= `PK_NUM_ALLOC, $sformatf(
+          "copy-back ends %0d cycles after bank_hold falls, not before the whole table", cycles));
+    $display("bank hold: CTRL.COMMIT read 0 %0d cycles after bank_hold fell", cycles);
+    holds_done++;
+    check_shadow_copy();
+  endtask
+
+  // A run across the swap reads the tables and registers of its own cutoff until it ends, and
+  // copy-back waits for it.
+  task automatic test_bank_hold();
+    int all[$];
+    int cycles;
+    phase = "bank hold set-up";
+    clk_reset_pulse(10);
+    model_reset();
+    for (int a = 1; a < `PK_NUM_ALLOC - 1; a++) all.push_back(a);
+    all.shuffle();
+    hold_sla_index = {0, `PK_NUM_ALLOC - 1};
+    for (int k = 0; k < 62; k++) hold_sla_index.push_back(all[k]);
+    all.delete();
+    for (int o = 1; o < `PK_NUM_ONU - 1; o++) all.push_back(o);
+    all.shuffle();
+    hold_onu_index = {0, `PK_NUM_ONU - 1};
+    for (int k = 0; k < 30; k++) hold_onu_index.push_back(all[k]);
+    run_model = 1'b1;
+    hold_on = 1'b1;
+
+    write_hold_config(1);
+    hold_commit();
+    hold_swap();
+    hold_copy_end(cycles);
+
+    // The run takes its cutoff in the swap cycle and reads from the swap on.
+    phase = "bank hold, run from the swap cycle";
+    write_hold_config(2);
+    hold_commit();
+    fork
+      run_begin();
+      hold_swap();
+    join
+    check_eq(bank_hold, 1, "bank_hold while the run reads the old bank");
+    hold_traffic(4000);
+    hold_release();
+    phase = "bank hold, run after the hold";
+    run_begin();
+    check_eq(run_bank_reg, cfg_bank, "a run after the hold takes the active bank");
+    clk_cycles(800);
+    run_finish();
+
+    // A run in progress and a kept cutoff both hold the old bank across the swap.
+    phase = "bank hold, kept cutoff";
+    write_hold_config(3);
+    run_begin();
+    hold_commit();
+    clk_cycles($urandom_range(10, 300));
+    cutoff_keep();
+    clk_cycles($urandom_range(1, 100));
+    hold_swap();
+    hold_traffic(1500);
+    run_finish();
+    clk_cycles(300);
+    check_eq(bank_hold, 1, "bank_hold between the run and the kept run");
+    rd_check(R_CTRL, 32'd1);
+    run_begin();
+    check_eq(run_bank_reg, !cfg_bank, "the kept run takes the old bank");
+    hold_traffic(1500);
+    hold_release();
+    phase = "bank hold, run after the kept run";
+    run_begin();
+    clk_cycles(800);
+    run_finish();
+
+    // Runs that end in the swap cycle or one or two cycles after it
+    for (int k = 0; k < 3; k++) begin
+      phase = $sformatf("bank hold, run ends %0d cycles after the swap", k);
+      write_hold_config(5 + k);
+      run_begin();
+      hold_commit();
+      fork
+        hold_swap();
+        begin
+          @(posedge clk iff (swap_armed && tb_sf_start));
+          repeat (k) @(posedge clk);
+          run_finish();
+        end
+      join
+      hold_copy_end(cycles);
+      check_shadow_copy();
+      run_begin();
+      clk_cycles(200);
+      run_finish();
+    end
+
+    // A clk reset in the hold leaves no commit or copy-back waiting.
+    phase = "bank hold, clk reset in the hold";
+    write_hold_config(4);
+    hold_commit();
+    run_begin();
+    clk_cycles(50);
+    hold_swap();
+    clk_cycles(500);
+    @(negedge clk);
+    rst = 1'b1;
+    run_reads = 1'b0;
+    dba_sla_rd_en = 1'b0;
+    dba_onu_rd_en = 1'b0;
+    run_busy = 1'b0;
+    kept_busy = 1'b0;
+    run_bank_reg = 1'b0;
+    model_reset();
+    clk_cycles(10);
+    @(negedge clk);
+    rst = 1'b0;
+    wait_ready();
+    rd_check(R_CTRL, 32'd0);
+    rd_check(R_STATUS, 32'h0000_0002);
+    tbl_read(2, hold_sla_index[2], entry);
+    check_eq(entry, 0, "SLA active cleared by the reset in the hold");
+    tbl_read(1, hold_onu_index[2], entry);
+    check_eq(entry, 0, "ONU shadow cleared by the reset in the hold");
+    phase = "bank hold, commit after the reset";
+    write_hold_config(1);
+    hold_commit();
+    hold_swap();
+    hold_copy_end(cycles);
+    check(cycles < 2 * `PK_NUM_ALLOC, "copy-back without a hold after the reset");
+    check_shadow_copy();
+    run_begin();
+    clk_cycles(800);
+    run_finish();
+    clk_cycles(10);
+
+    run_model = 1'b0;
+    hold_on = 1'b0;
+    $display("bank hold: old-bank DBA reads %0d SLA and %0d ONU, %0d and %0d of entries that differ",
+             old_reads[0], old_reads[1], old_differs[0], old_differs[1]);
+    $display("bank hold: new-bank DBA reads %0d SLA and %0d ONU, %0d reads at the swap", new_reads[0],
+             new_reads[1], swap_reads);
+    $display("bank hold: %0d hold cycles, %0d with only a kept cutoff, %0d holds of 1 or 2 cycles",
+             hold_cycles, kept_cycles, short_holds);
+    $display("bank hold: %0d window waits for an old-bank read, %0d copy-back writes after a hold",
+             window_waits, copy_writes);
+    $display("bank hold: run values %0d cycles old, %0d new", run_old_cycles, run_new_cycles);
+    $display("bank hold: window in the hold %0d CTRL, %0d active, %0d shadow reads, %0d refused, %0d COMMIT writes",
+             window_counts[0], window_counts[1], window_counts[2], window_counts[3],
+             window_counts[4]);
+    check_eq(hold_writes, 0, "writes into the run's bank while bank_hold is high");
+    check_eq(hold_idle, 0, "hold cycles without a pending commit");
+    check_eq(run_values_wrong, 0, "cycles with run values not of the run's bank");
+    check_eq(prof0_wrong, 0, "cycles with cfg_prof0 not of the active bank");
+    check_eq(bank_wrong, 0, "cycles with cfg_bank not the model bank");
+    for (int t = 0; t < 2; t++) begin
+      check(old_reads[t] > 0, "DBA reads of the old bank covered");
+      check(old_differs[t] > 0, "old-bank reads of entries that differ covered");
+      check(new_reads[t] > 0, "new-bank reads after a hold covered");
+    end
+    check(swap_reads > 0, "DBA reads at the swap covered");
+    check(kept_cycles > 0, "hold by a kept cutoff covered");
+    check_eq(short_holds, 2, "holds of one and two cycles");
+    check(window_waits > 0, "window wait for an old-bank read covered");
+    check(copy_writes > 0, "copy-back after a hold covered");
+    check(run_old_cycles > 0 && run_new_cycles > 0, "run values of both banks covered");
+    foreach (window_counts[k]) check(window_counts[k] > 0, "window access in the hold covered");
+  endtask
+
+  // COMMIT CHECK REGISTERS FROM RANDOM INITIAL VALUES
+  // The simulation has no X, so a second pk_csr_check_budget on the inputs of the one in the DUT
+  // starts from other random values. A register that still carries its initial value differs between
+  // the two.
+  pk_csr_check_budget u_budget_twin (
+      .clk           (clk),
+      .rst           (rst),
+      .start         (dut.u_config.u_check.u_budget.start),
+      .time_step     (dut.u_config.u_check.u_budget.time_step),
+      .sum_step      (dut.u_config.u_check.u_budget.sum_step),
+      .cutoff        (dut.u_config.u_check.u_budget.cutoff),
+      .deadline      (dut.u_config.u_check.u_budget.deadline),
+      .t_eq          (dut.u_config.u_check.u_budget.t_eq),
+      .tx_latency    (dut.u_config.u_check.u_budget.tx_latency),
+      .qw_allow      (dut.u_config.u_check.u_budget.qw_allow),
+      .eqd_max       (dut.u_config.u_check.u_budget.eqd_max),
+      .resp_time     (dut.u_config.u_check.u_budget.resp_time),
+      .poll_limit    (dut.u_config.u_check.u_budget.poll_limit),
+      .poll_words    (dut.u_config.u_check.u_budget.poll_words),
+      .ranging_ovh   (dut.u_config.u_check.u_budget.ranging_ovh),
+      .ovh_max       (dut.u_config.u_check.u_budget.ovh_max),
+      .ranging_seen  (dut.u_config.u_check.u_budget.ranging_seen),
+      .pin_count     (dut.u_config.u_check.u_budget.pin_count),
+      .acc_pin       (dut.u_config.u_check.u_budget.acc_pin),
+      .acc_rate      (dut.u_config.u_check.u_budget.acc_rate),
+      .acc_ovh       (dut.u_config.u_check.u_budget.acc_ovh),
+      .rec_count     (dut.u_config.u_check.u_budget.rec_count),
+      .sum_loops_done(),
+      .tl_fail       (),
+      .rf_fail       (),
+      .adm_fail      (),
+      .rec_fail      (),
+      .abort_lead    ()
+  );
+
+`define TB_BUDGET_SAME(name) \
+  if (dut.u_config.u_check.u_budget.name !== u_budget_twin.name) begin \
+    budget_differs++; \
+    if (budget_first == "") budget_first = $sformatf("%s at %0t", `"name`", $time); \
+  end
+
+  bit    budget_armed = 1'b0;
+  int    budget_differs = 0;  // register cycles that differ after the first reset
+  int    budget_initial = 0;  // registers that differ at the start
+  int    budget_checks = 0;  // commit checks seen
+  string budget_first = "";
+
+  always @(posedge clk) begin
+    if (rst) budget_armed <= 1'b1;
+    if (!budget_armed) begin
+      budget_initial = 0;
+      `TB_BUDGET_SAME(sum_a_reg)
+      `TB_BUDGET_SAME(sum_b_reg)
+      `TB_BUDGET_SAME(sum_c_reg)
+      `TB_BUDGET_SAME(z_reg)
+      `TB_BUDGET_SAME(rf_len_reg)
+      budget_initial = budget_differs;
+      budget_differs = 0;
+      budget_first = "";
+    end else begin
+      if (dut.u_config.u_check.u_budget.start) budget_checks++;
+      `TB_BUDGET_SAME(al_reg)
+      `TB_BUDGET_SAME(span_reg)
+      `TB_BUDGET_SAME(span_neg_reg)
+      `TB_BUDGET_SAME(d3_reg)
+      `TB_BUDGET_SAME(z_reg)
+      `TB_BUDGET_SAME(tl_fail_reg)
+      `TB_BUDGET_SAME(rf_ew_reg)
+      `TB_BUDGET_SAME(rf_burst_reg)
+      `TB_BUDGET_SAME(rf_len_reg)
+      `TB_BUDGET_SAME(rf_ewb_reg)
+      `TB_BUDGET_SAME(rf_qwe_reg)
+      `TB_BUDGET_SAME(rf_fail_reg)
+      `TB_BUDGET_SAME(acc_split_reg)
+      `TB_BUDGET_SAME(acc_poll_reg)
+      `TB_BUDGET_SAME(split_left_reg)
+      `TB_BUDGET_SAME(poll_left_reg)
+      `TB_BUDGET_SAME(ovh_poll_reg)
+      `TB_BUDGET_SAME(sum_a_reg)
+      `TB_BUDGET_SAME(sum_b_reg)
+      `TB_BUDGET_SAME(sum_c_reg)
+      `TB_BUDGET_SAME(rec_sum_reg)
+      `TB_BUDGET_SAME(adm_fail_reg)
+      `TB_BUDGET_SAME(rec_fail_reg)
+    end
+  end
+
+`undef TB_BUDGET_SAME
+
+  task automatic check_budget_known();
+    phase = "commit check registers from random initial values";
+    $display("commit check registers: %0d of 5 wide ones differ at the start, %0d checks seen",
+             budget_initial, budget_checks);
+    check(budget_initial > 0, "the two budget blocks start from different random values");
+    check(budget_checks > 0, "commit checks seen by the budget twin");
+    check_eq(budget_differs, 0, $sformatf(
+             "budget register cycles that depend on initial values (first %s)", budget_first));
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2258,6 +2951,8 @@ module tb_csr;
     test_check_pin_order();
     test_response_stall();
     test_write_in_run();
+    test_bank_hold();
+    check_budget_known();
 
     if (errors == 0 && checks > 500) $display("PASS tb_csr (%0d checks)", checks);
     else $display("FAIL tb_csr: %0d errors in %0d checks", errors, checks);

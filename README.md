@@ -112,13 +112,13 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
 | Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 1,942 s (32 min 22 s), missed (known issues), with two one-thread simulations beside it in its first 8 min. Lint, elab and the instrumented CI list took 1,036 s against the ten minutes aimed at for them | `bash .ci/run` |
-| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +162.5 ps / +896.9 ps | `make synth` |
+| Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +186.2 ps / +896.7 ps | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | | 0.0 ps / -2.3 ps on 80 register-file pins, which the unit layouts repair | `make synth` |
-| Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.6 ps / +100.2 ps | `make synth` |
+| Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.7 ps / +100.2 ps | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, fast corner | 0 ps or more | +1,755.6 ps / +48.9 ps | `make synth` |
-| Standard cells and macros | | 284,455 cells (45,971 flops), 116 macros, 97,499 um2 (39,070 um2 of cells) | `make synth` |
+| Standard cells and macros | | 289,686 cells (46,734 flops), 116 macros, 98,184 um2 (39,734 um2 of cells) | `make synth` |
 | Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth`, 144 strobes on their words, 18 maps and 242 records, 0 scoreboard errors | `make gate` |
-| Netlist started from X in Icarus | every control output known after reset | fails on the same netlist: `irq` unknown 1,236 `s_axil_aclk` cycles after reset, cause not found (known issues) | `make xcheck-gate` |
+| Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles after reset, every control output known, pass | `make xcheck-gate` |
 | Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | every unit layout meets it, all 12 on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +20.9 ps (pk_map, WC), worst hold slack +3.7 ps (pk_ctx, WC) | `make pnr UNIT=<unit>` |
 
 ## Known issues
