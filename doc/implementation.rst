@@ -307,7 +307,7 @@ about 20 GB.
 Settings per unit
 ~~~~~~~~~~~~~~~~~
 
-Every unit has a placement density of 0.60. Any other top, pk_top included,
+Every unit but pk_csr has a placement density of 0.60, and pk_csr has 0.56. Any other top, pk_top included,
 gets 40% utilization, a 2 um halo and a hold margin of 10 ps.
 
 .. list-table::
@@ -377,7 +377,7 @@ gets 40% utilization, a 2 um halo and a hold margin of 10 ps.
      - 40%
      - 2
      - 10
-     - ``VERILOG_DEFINES = -D PK_UNIT_PINS=4``, ``NUM_CORES = 2``
+     - ``VERILOG_DEFINES = -D PK_UNIT_PINS=4``, ``NUM_CORES = 2``, ``PLACE_DENSITY = 0.56``
 
 The settings have these reasons:
 
@@ -394,7 +394,9 @@ The settings have these reasons:
 - pk_csr runs at 40% because at 50% and 55% the clock tree step cannot place
   its leaf buffers (DPL-0036). Its detailed routing runs out of memory with 4
   threads (21.3 GB) and fits with 2. The setting is an ``override`` because
-  ``scripts/pnr.sh`` sets ``NUM_CORES`` on the command line.
+  ``scripts/pnr.sh`` sets ``NUM_CORES`` on the command line. At a density of
+  0.60 the incremental global route after its hold repair stopped with
+  GRT-0183 (heap underflow in 3D maze routing), and at 0.56 it completes.
 - The reduced sizes of pk_range, pk_mon and pk_csr are described under
   Reduced units.
 

@@ -104,6 +104,9 @@ DENSITY_pk_map = 0.60
 DENSITY_pk_plan = 0.60
 DENSITY_pk_brx = 0.60
 DENSITY_pk_dba = 0.60
+# At 0.60 the incremental global route after the hold repair of pk_csr
+# stopped with GRT-0183 (heap underflow in 3D maze routing).
+DENSITY_pk_csr = 0.56
 
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY = $(or $(DENSITY_$(UNIT)),0.60)
