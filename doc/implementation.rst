@@ -580,9 +580,12 @@ number of threads of the run.
      - 0
      - 134 min, 2 threads
 
-Every row is of the RTL of this revision. The RTL of pk_csr_table,
-pk_csr_axil, pk_map, pk_range, pk_range_upd and pk_tbase changed with V26 to
-V31 of the design review, and those units were laid out again. pk_tbase
+Every row but those of pk_csr and pk_map is of the RTL of this revision.
+V32 and V33 of the design review changed pk_rpt, pk_csr and pk_map, and
+pk_rpt was laid out again. The layouts of pk_csr and pk_map of this RTL did
+not finish (Known issues), so their rows are of commit 50c94cb. The RTL of
+pk_csr_table, pk_csr_axil, pk_map, pk_range, pk_range_upd and pk_tbase
+changed with V26 to V31, and those units were laid out again then. pk_tbase
 differs from the RTL it was laid out from in comments only
 (``scripts/equiv_rev.sh c69b558 pk_tbase``). The pk_map and pk_range runs
 overlapped, and the detailed routing of pk_range was held for 21 min of its

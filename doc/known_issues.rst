@@ -10,12 +10,29 @@ reported without failing it.
 Failing tests
 -------------
 
-No simulation test fails. The long list and the CI list of both builds
-passed on this revision (Verification notes).
+No simulation test that was run fails. The CI list of both builds passed
+on this revision, and the long list was not run whole on it (below).
 
 Missed targets and checks not run
 ---------------------------------
 
+- pk_csr and pk_map have no finished layout of this RTL, so their rows in
+  the implementation notes are of commit 50c94cb, before V32 and V33
+  changed both. The first layout of this pk_csr stopped in the incremental
+  global route after the hold repair with GRT-0183 (heap underflow in 3D
+  maze routing). The second, at a placement density of 0.56, passed global
+  routing with a worst setup slack of +246.7 ps and no negative slack at WC
+  there, and was stopped in the first pass of detailed routing, at 40% with
+  2,404 violations, because it would not have ended inside the working
+  session. The layout of this pk_map ran beside it, left global routing with
+  19 setup endpoints it could not repair (WC slack -27.1 ps, on the CRC and
+  ``behind_reg`` paths of its serializer) and was stopped in the second pass
+  of detailed routing for the same reason. Sign-off at both corners of these
+  two units on this RTL is therefore not shown. The gate-level checks ran on
+  the netlist of ``make synth`` of this RTL.
+- The long list was not run whole on this revision, because the unit
+  layouts of the change held the machine. Which of its tests ran is in the
+  Verification notes. The min build ran only its CI list.
 - The ten minutes aimed at for lint, elaboration and the CI list, and the
   half hour aimed at for the whole of ``bash .ci/run``, are missed (CI time
   in the implementation notes). The list runs only instrumented for

@@ -136,9 +136,14 @@ scoreboard still compares every record and strobe with the model.
      - min_options, notice_short
      - min_options
 
-``make test-long-both JOBS=3`` passed 78 of the 78 runs of the long list in
-3,303 s, beside the gate-level checks and other simulations. swap_realign_load
-joined the list after that run and passed in both builds on its own.
+The long list was not run whole on this revision. Its last whole run passed
+78 of 78 on the revision before (``make test-long-both JOBS=3``). On the RTL
+of this revision these long-list tests passed in the full build, each on its
+own with seed 1: run_enable_swap, run_tables_swap, run_kept_swap and
+cutoff_swap. On the RTL before its last pk_rpt and pk_map change (recording a
+run of the old bank as old, clearing the send queue) smoke, swap_realign_eqd,
+swap_realign_load, realign_twice, realign_busy, realign_deadline, cutoff_drain
+and swap_keep passed as well. The CI list runs in ``bash .ci/run``.
 
 The simulator build and each top-level test print their wall and CPU time,
 and the list run repeats them in its result lines. Most of the CI time is the
