@@ -459,16 +459,16 @@ number of threads of the run.
      - 0
      - 6 min, 2 threads
    * - pk_rpt
-     - 21,211
+     - 24,374
      - 6
-     - 2,674 / 1,328
+     - 3,097 / 1,328
      - 43%
-     - +520.2 ps
-     - +87.7 ps
-     - +812.3 ps
-     - +39.3 ps
+     - +560.2 ps
+     - +74.6 ps
+     - +833.6 ps
+     - +44.9 ps
      - 0
-     - 42 min, 3 threads
+     - 152 min, 2 threads
    * - pk_ctx
      - 13,312
      - 18
@@ -583,7 +583,10 @@ number of threads of the run.
 Every row but those of pk_csr and pk_map is of the RTL of this revision.
 V32 and V33 of the design review changed pk_rpt, pk_csr and pk_map, and
 pk_rpt was laid out again. The layouts of pk_csr and pk_map of this RTL did
-not finish (Known issues), so their rows are of commit 50c94cb. The RTL of
+not finish (Known issues), so their rows are of commit 50c94cb. The pk_rpt run
+overlapped those two and ``make synth``, and its detailed routing was
+stopped for about 20 min so that pk_map's could run in memory, which its 152 min
+include. The RTL of
 pk_csr_table, pk_csr_axil, pk_map, pk_range, pk_range_upd and pk_tbase
 changed with V26 to V31, and those units were laid out again then. pk_tbase
 differs from the RTL it was laid out from in comments only

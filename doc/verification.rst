@@ -209,7 +209,14 @@ Unit tests
        REFUSE.INDEX of ALLOC_RANGE, a reset in the SLA pass of a check, the
        order and overlap of 32 pinned slots, AXI responses held while
        BREADY and RREADY stay low, and the wait of shadow writes and active
-       reads under the densest DBA reads of a run
+       reads under the densest DBA reads of a run. A last segment drives
+       ``run_bank`` and ``bank_hold`` as pk_rpt does for runs and kept
+       cutoffs across a swap. Every DBA read must return the entry of the
+       run's own bank, no write may reach that bank and CTRL.COMMIT must stay
+       1 while ``bank_hold`` is high, copy-back must then refill the shadow
+       bank, and the ``run_*`` registers must follow the run's bank in every
+       cycle. The registers of the commit check's budget block are compared
+       every cycle with a second copy started from other random values
    * - unit_ctx
      - random report, ONU and debug ops against a reference array, forwarding
        of back-to-back ops, DBA passes with debug reads in the gaps, history

@@ -106,7 +106,7 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Densest legal burst pattern on the shortest profile the monitor rule admits | every delimiter matched, no rogue word | 0 unmatched, 0 rogue words, 855 strobes on their words | `make test-long-both JOBS=3` (mon_dense) |
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
 | CI list | every test passes | 56 of 56 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
-| Long list, both builds | every run passes | 78 of 78 passed in 3,303 s with 3 jobs, beside the gate-level checks and other simulations. swap_realign_load joined the list after that run and passed in both builds on its own | `make test-long-both JOBS=3` |
+| Long list, both builds | every run passes | not run whole on this revision (known issues). The new tests run_enable_swap, run_tables_swap and run_kept_swap and cutoff_swap passed on its RTL, each on its own in the full build. The last whole run, on the revision before, passed 78 of 78 | `make test-long-both JOBS=3` |
 | Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,927 of 3,932), 99.7% of branches (4,783 of 4,799), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Mutants | 30 faults, at most two waived | 52 rows: 43 killed, 9 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
@@ -119,7 +119,7 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Standard cells and macros | | 289,686 cells (46,734 flops), 116 macros, 98,184 um2 (39,734 um2 of cells) | `make synth` |
 | Netlist under a top-level test | passes | strobe_short passes on the netlist of `make synth`, 144 strobes on their words, 18 maps and 242 records, 0 scoreboard errors | `make gate` |
 | Netlist started from X in Icarus | every control output known after reset | 4,000 `clk` and 1,499 `s_axil_aclk` cycles after reset, every control output known, pass | `make xcheck-gate` |
-| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | every unit layout meets it, all 12 on the RTL of this revision, pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +20.9 ps (pk_map, WC), worst hold slack +3.7 ps (pk_ctx, WC) | `make pnr UNIT=<unit>` |
+| Unit layouts: every net routed, 0 DRC, no negative slack at WC and BC | every unit | 10 of the 12 units laid out on the RTL of this revision, pk_rpt among them, meet it. pk_csr and pk_map meet it only in their layouts of commit 50c94cb, because their layouts of this RTL did not finish (known issues). pk_range, pk_mon and pk_csr at the reduced sizes of the implementation notes. Worst setup slack +20.9 ps (pk_map of 50c94cb, WC), worst hold slack +3.7 ps (pk_ctx, WC) | `make pnr UNIT=<unit>` |
 
 ## Known issues
 
