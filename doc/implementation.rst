@@ -681,7 +681,7 @@ given with ``NETLIST`` set to its ``1_2_yosys.v``.
      - Result
    * - Netlist under strobe_short
      - ``make gate``
-     - pass: 144 strobes of 48 bursts on their words, 18 maps and 242 records against the model, 0 errors, 19 min beside other runs
+     - pass: 144 strobes of 48 bursts on their words, 18 maps and 242 records against the model, 0 errors, 29 min beside ``bash .ci/run``
    * - Start from X, netlist, 4,000 ``clk`` cycles
      - ``make xcheck-gate``
      - pass: 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles checked after reset, 41 min beside unit layouts

@@ -1767,12 +1767,11 @@ gate, and the testbench drives the clocks, so this does not reach the
 start-from-X check.
 
 ``make gate`` ran strobe_short on the netlist of ``make synth`` of this
-revision and passed in 19 min beside other runs. The 144 strobes of 48
-bursts fired on their words, 18 maps and 242 records matched the model, and
-the scoreboard counted 0 errors. ``make xcheck-gate`` fails on the same
-netlist: ``irq`` is unknown at ``s_axil_aclk`` cycle 1,248, and the cause is
-not found (known issues). It passed on the netlist of commit c9aa3e7. Other
-tests and the min build have not been run on a netlist.
+revision and passed in 29 min beside ``bash .ci/run``. The 144 strobes of
+48 bursts fired on their words, 18 maps and 242 records matched the model,
+and the scoreboard counted 0 errors. ``make xcheck-gate`` passed on the same
+netlist, with 4,000 ``clk`` and 1,499 ``s_axil_aclk`` cycles checked after
+reset. Other tests and the min build have not been run on a netlist.
 
 The start-from-X check runs in Icarus Verilog 13, because it needs four-state
 values. ``dv/xcheck/tb_xcheck.v`` starts with every flop and RAM word at X,
