@@ -691,8 +691,8 @@ CI time
 
 ``bash .ci/run`` installs what it needs and then runs the steps below. The
 times are those the script prints in one run on a clean clone with an empty
-``HOME``, on a machine with 8 cores, with two one-thread simulations
-beside it in its first 8 min.
+``HOME``, on a machine with 8 cores, with ``make gate`` beside it in its
+first 29 min.
 
 .. list-table::
    :header-rows: 1
@@ -702,24 +702,27 @@ beside it in its first 8 min.
      - Wall time
    * - Lint, both builds
      - ``make lint BUILD=full``, ``make lint BUILD=min``
-     - 5 s and 4 s
+     - 9 s and 6 s
    * - Elaboration, both builds
      - ``make elab BUILD=full``, ``make elab BUILD=min``
-     - 7 s and 4 s
+     - 9 s and 10 s
    * - Proofs, 2 jobs
      - ``make formal FORMAL_JOBS=2``
-     - 121 s
+     - 173 s
    * - CI list of both builds with the coverage report, 8 jobs
      - ``make coverage JOBS=8``
-     - 1,016 s
+     - 2,155 s
    * - Start from X, RTL
      - ``make xcheck``
-     - 28 s
+     - 54 s
    * - Mutant table with its proofs, 8 jobs
      - ``make mutants JOBS=8``
-     - 748 s
+     - 1,467 s
 
-The whole run took 1,942 s (32 min 22 s) against the half hour aimed at
+The whole run took 3,895 s (64 min 55 s) against the half hour aimed at
 (known issues). The CI list runs only instrumented, in the coverage step, so
-lint, elaboration and the CI list took 1,036 s (17 min 16 s) against the ten
-minutes aimed at for them.
+lint, elaboration and the CI list took 2,189 s (36 min 29 s) against the ten
+minutes aimed at for them. The run on the revision before, with no gate run
+beside it, took 1,942 s, of which 1,036 s for lint, elaboration and the CI
+list. The larger unit benches of pk_csr and pk_rpt also lengthen the
+coverage and mutant steps.

@@ -36,9 +36,11 @@ Missed targets and checks not run
 - The ten minutes aimed at for lint, elaboration and the CI list, and the
   half hour aimed at for the whole of ``bash .ci/run``, are missed (CI time
   in the implementation notes). The list runs only instrumented for
-  coverage, and these steps took 1,036 s in one run of ``bash .ci/run``, of
-  which the instrumented list took 1,016 s. The whole run took 1,942 s with
-  8 cores, so a machine with 2 cores would miss both by more. A run
+  coverage, and these steps took 2,189 s in the run of ``bash .ci/run`` of
+  this revision, of which the instrumented list took 2,155 s, with ``make
+  gate`` beside it. The whole run took 3,895 s with 8 cores (1,942 s on the
+  revision before, with nothing of that size beside it), so a machine with 2
+  cores would miss both by more. A run
   of the list without coverage would repeat every simulation, so CI does not
   make one.
 - Two paths of pk_map run between units without a register. The

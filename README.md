@@ -107,11 +107,11 @@ Synthesis and layout figures per unit are in `doc/implementation.rst`.
 | Misses of notices accepted before their cutoff and inside the horizon, notice port loaded in every cycle | 0 | 0 (799,616 notices, of which 767,842 in time) | `make test TEST=notice_load` |
 | CI list | every test passes | 56 of 56 passed, both builds | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Long list, both builds | every run passes | not run whole on this revision (known issues). The new tests run_enable_swap, run_tables_swap and run_kept_swap and cutoff_swap passed on its RTL, each on its own in the full build. The last whole run, on the revision before, passed 78 of 78 | `make test-long-both JOBS=3` |
-| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,927 of 3,932), 99.7% of branches (4,783 of 4,799), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
+| Line and branch coverage, CI list of both builds | 90% | 99.9% of lines (3,980 of 3,985), 99.7% of branches (4,848 of 4,864), 50 of 50 cover points | `make coverage JOBS=8` (in `bash .ci/run`) |
 | Mutants | 30 faults, at most two waived | 52 rows: 43 killed, 9 proved equivalent, none waived or open | `make mutants JOBS=8` (in `bash .ci/run`) |
 | Proofs of the common cells, queues and event rules | every proof closed | 10 of 10 pass | `make formal FORMAL_JOBS=2` (in `bash .ci/run`) |
 | Start from X, RTL in Icarus, every control output known after reset | | 20,000 `clk` and 7,499 `s_axil_aclk` cycles, pass | `make xcheck` (in `bash .ci/run`) |
-| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 1,942 s (32 min 22 s), missed (known issues), with two one-thread simulations beside it in its first 8 min. Lint, elab and the instrumented CI list took 1,036 s against the ten minutes aimed at for them | `bash .ci/run` |
+| Whole CI run, clean clone, empty HOME, 8 cores | half an hour | 3,895 s (64 min 55 s), missed (known issues), with `make gate` beside it in its first 29 min. Lint, elab and the instrumented CI list took 2,189 s against the ten minutes aimed at for them | `bash .ci/run` |
 | Worst setup slack of `clk` before placement, slow / fast corner | 0 ps or more | +186.2 ps / +896.7 ps | `make synth` |
 | Worst hold slack of `clk` before placement, slow / fast corner | | 0.0 ps / -2.3 ps on 80 register-file pins, which the unit layouts repair | `make synth` |
 | Worst setup / hold slack of `s_axil_aclk`, slow corner | 0 ps or more | +1,624.7 ps / +100.2 ps | `make synth` |
